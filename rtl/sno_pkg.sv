@@ -1,0 +1,840 @@
+// ============================================================================
+// sno_pkg.sv : shared types, configuration and register map
+// ============================================================================
+
+package sno_pkg;
+
+  // ==========================================================================
+  // Limits and widths
+  // ==========================================================================
+
+  localparam int unsigned MAX_CTRL = 8;
+  localparam int unsigned MAX_COLLARS_PER_CTRL = 16;
+  localparam int unsigned MAX_COLLARS = MAX_CTRL * MAX_COLLARS_PER_CTRL;
+  localparam int unsigned MIN_WIDTH = 8;
+  localparam int unsigned MAX_WIDTH = 144;
+  localparam int unsigned MIN_DEPTH = 64;
+  localparam int unsigned MAX_DEPTH = 16384;
+  localparam int unsigned MAX_SPARE_ROWS = 4;
+  localparam int unsigned MAX_SPARE_COLS = 2;
+  localparam int unsigned MAX_ELEMENTS = 16;
+  localparam int unsigned MAX_OPS = 8;
+  localparam int unsigned MAX_PAIRS = 16;
+  localparam int unsigned MAX_REPEAT = 16;
+  localparam int unsigned FIFO_DEPTH = 32;
+
+  localparam int unsigned ADDR_W = 14;
+  localparam int unsigned DEPTH_W = 15;
+  localparam int unsigned DATA_W = MAX_WIDTH;
+  localparam int unsigned BIT_W = 8;
+  localparam int unsigned WIDTH_W = 8;
+  localparam int unsigned ROW_W = 12;
+  localparam int unsigned COL_W = 4;
+  localparam int unsigned MUX_W = 5;
+  localparam int unsigned PERM_W = 4;
+  localparam int unsigned LAT_W = 2;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned CTRL_W = 3;
+  localparam int unsigned COLLAR_W = 4;
+  localparam int unsigned GCOLLAR_W = 7;
+  localparam int unsigned ELEM_W = 4;
+  localparam int unsigned OPIDX_W = 3;
+  localparam int unsigned PAIR_W = 4;
+  localparam int unsigned REPEAT_W = 4;
+  localparam int unsigned PAUSE_W = 24;
+  localparam int unsigned BUDGET_W = 16;
+  localparam int unsigned REG_ADDR_W = 16;
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned FLIT_W = 16;
+  localparam int unsigned SEQ_W = 4;
+  localparam int unsigned LEN_W = 3;
+  localparam int unsigned OTP_ADDR_W = 10;
+  localparam int unsigned OTP_DATA_W = 32;
+  localparam int unsigned COUNT_W = 32;
+
+  // ==========================================================================
+  // Network timing
+  // ==========================================================================
+
+  // Longest round trip is 8 nodes x 4 register stages plus two packets and the
+  // node service time, well under 128 cycles, so a resend never meets the
+  // original packet on the ring.
+  localparam int unsigned RING_TIMEOUT = 256;
+  localparam int unsigned RING_RETRY_LIMIT = 3;
+  localparam logic [15:0] CRC_POLY = 16'h1021;
+  localparam logic [15:0] CRC_INIT = 16'hFFFF;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    PORT_SP = 2'd0,
+    PORT_2P = 2'd1,
+    PORT_DP = 2'd2
+  } sno_port_type_e;
+
+  // Logical row bit i is driven by physical row bit row_perm[i].
+  typedef logic [ROW_W-1:0][PERM_W-1:0] sno_row_perm_t;
+
+  typedef struct packed {
+    sno_port_type_e      port_type;
+    logic [DEPTH_W-1:0]  depth;
+    logic [WIDTH_W-1:0]  width;
+    logic [LAT_W-1:0]    latency;
+    logic [MUX_W-1:0]    mux;
+    sno_row_perm_t       row_perm;
+    logic                mirror;
+    logic [WEIGHT_W-1:0] weight;
+  } sno_collar_cfg_t;
+
+  typedef struct packed {
+    logic [3:0]                        num_ctrl;
+    logic [4:0]                        collars_per_ctrl;
+    logic [1:0]                        ring_stages;
+    logic [2:0]                        spare_rows;
+    logic [1:0]                        spare_cols;
+    logic [4:0]                        fail_list;
+    sno_collar_cfg_t [MAX_COLLARS-1:0] collar;
+  } sno_cfg_t;
+
+  // ==========================================================================
+  // Configuration helpers
+  // ==========================================================================
+
+  function automatic sno_row_perm_t perm_identity();
+    sno_row_perm_t perm;
+    for (int i = 0; i < ROW_W; i++) perm[i] = PERM_W'(i);
+    return perm;
+  endfunction
+
+  function automatic sno_row_perm_t perm_swap(int unsigned a, int unsigned b);
+    sno_row_perm_t perm;
+    perm    = perm_identity();
+    perm[a] = PERM_W'(b);
+    perm[b] = PERM_W'(a);
+    return perm;
+  endfunction
+
+  function automatic sno_row_perm_t perm_reverse(int unsigned bits);
+    sno_row_perm_t perm;
+    perm = perm_identity();
+    for (int i = 0; i < int'(bits); i++) perm[i] = PERM_W'(int'(bits) - 1 - i);
+    return perm;
+  endfunction
+
+  function automatic int unsigned clog2(int unsigned value);
+    int unsigned result;
+    result = 0;
+    while ((1 << result) < value) result++;
+    return result;
+  endfunction
+
+  function automatic int unsigned trailing_zeros(int unsigned value);
+    int unsigned result;
+    result = 0;
+    if (value == 0) return 32;
+    while (((value >> result) & 1) == 0) result++;
+    return result;
+  endfunction
+
+  function automatic sno_collar_cfg_t collar_entry(
+      sno_port_type_e port_type, int unsigned depth, int unsigned width, int unsigned latency,
+      int unsigned mux, sno_row_perm_t row_perm, bit mirror, int unsigned weight);
+    sno_collar_cfg_t entry;
+    entry.port_type = port_type;
+    entry.depth     = DEPTH_W'(depth);
+    entry.width     = WIDTH_W'(width);
+    entry.latency   = LAT_W'(latency);
+    entry.mux       = MUX_W'(mux);
+    entry.row_perm  = row_perm;
+    entry.mirror    = mirror;
+    entry.weight    = WEIGHT_W'(weight);
+    return entry;
+  endfunction
+
+  function automatic int unsigned collar_rows(sno_collar_cfg_t entry);
+    return int'(entry.depth) >> clog2(int'(entry.mux));
+  endfunction
+
+  function automatic int unsigned collar_index(int unsigned ctrl, int unsigned local_index,
+                                               sno_cfg_t cfg);
+    return ctrl * int'(cfg.collars_per_ctrl) + local_index;
+  endfunction
+
+  // ==========================================================================
+  // Default build: 4 controllers of 16 collars
+  // ==========================================================================
+
+  // Line buffers, reference caches, entropy tables and die-to-die buffers.
+  function automatic sno_collar_cfg_t default_collar(int unsigned ctrl, int unsigned index);
+    case (ctrl)
+      0: begin
+        case (index)
+          0:       return collar_entry(PORT_2P, 1536, 64, 1, 4, perm_swap(0, 1), 1'b1, 6);
+          1:       return collar_entry(PORT_2P, 1920, 80, 2, 8, perm_reverse(4), 1'b0, 6);
+          2:       return collar_entry(PORT_SP, 512, 32, 1, 4, perm_identity(), 1'b0, 3);
+          3:       return collar_entry(PORT_SP, 256, 16, 1, 8, perm_swap(0, 2), 1'b1, 2);
+          4:       return collar_entry(PORT_2P, 960, 96, 2, 16, perm_swap(0, 1), 1'b1, 5);
+          5:       return collar_entry(PORT_DP, 1024, 32, 1, 8, perm_reverse(3), 1'b0, 4);
+          6:       return collar_entry(PORT_SP, 128, 8, 1, 4, perm_identity(), 1'b0, 1);
+          7:       return collar_entry(PORT_2P, 768, 72, 3, 4, perm_swap(1, 2), 1'b1, 5);
+          8:       return collar_entry(PORT_SP, 64, 144, 1, 4, perm_identity(), 1'b0, 2);
+          9:       return collar_entry(PORT_DP, 512, 64, 2, 16, perm_swap(0, 1), 1'b1, 4);
+          10:      return collar_entry(PORT_2P, 640, 40, 1, 8, perm_reverse(2), 1'b0, 3);
+          11:      return collar_entry(PORT_SP, 2048, 24, 2, 16, perm_reverse(4), 1'b1, 3);
+          12:      return collar_entry(PORT_SP, 320, 12, 1, 4, perm_identity(), 1'b0, 1);
+          13:      return collar_entry(PORT_2P, 384, 136, 2, 8, perm_swap(0, 3), 1'b1, 6);
+          14:      return collar_entry(PORT_DP, 256, 48, 3, 4, perm_reverse(6), 1'b0, 3);
+          default: return collar_entry(PORT_SP, 96, 20, 1, 8, perm_swap(0, 1), 1'b1, 1);
+        endcase
+      end
+      1: begin
+        case (index)
+          0:       return collar_entry(PORT_SP, 16384, 64, 2, 16, perm_swap(0, 1), 1'b1, 16);
+          1:       return collar_entry(PORT_DP, 4096, 128, 2, 8, perm_reverse(5), 1'b1, 12);
+          2:       return collar_entry(PORT_DP, 2048, 72, 3, 16, perm_swap(2, 3), 1'b0, 8);
+          3:       return collar_entry(PORT_SP, 1024, 144, 2, 4, perm_reverse(8), 1'b1, 8);
+          4:       return collar_entry(PORT_DP, 512, 96, 1, 8, perm_identity(), 1'b0, 5);
+          5:       return collar_entry(PORT_SP, 8192, 32, 3, 16, perm_reverse(3), 1'b1, 10);
+          6:       return collar_entry(PORT_2P, 256, 64, 1, 4, perm_swap(0, 1), 1'b0, 3);
+          7:       return collar_entry(PORT_DP, 1536, 40, 2, 8, perm_swap(0, 5), 1'b1, 6);
+          8:       return collar_entry(PORT_SP, 128, 112, 1, 16, perm_identity(), 1'b0, 2);
+          9:       return collar_entry(PORT_DP, 192, 24, 3, 4, perm_reverse(4), 1'b1, 2);
+          10:      return collar_entry(PORT_2P, 3072, 16, 2, 8, perm_swap(1, 6), 1'b0, 6);
+          11:      return collar_entry(PORT_SP, 64, 8, 1, 16, perm_identity(), 1'b1, 1);
+          12:      return collar_entry(PORT_DP, 1024, 64, 1, 4, perm_reverse(7), 1'b0, 6);
+          13:      return collar_entry(PORT_SP, 448, 56, 2, 8, perm_swap(0, 2), 1'b1, 3);
+          14:      return collar_entry(PORT_2P, 2560, 88, 3, 16, perm_reverse(5), 1'b0, 8);
+          default: return collar_entry(PORT_SP, 160, 36, 1, 4, perm_identity(), 1'b0, 1);
+        endcase
+      end
+      2: begin
+        case (index)
+          0:       return collar_entry(PORT_SP, 1024, 8, 1, 4, perm_swap(0, 1), 1'b0, 2);
+          1:       return collar_entry(PORT_SP, 512, 10, 1, 8, perm_identity(), 1'b1, 1);
+          2:       return collar_entry(PORT_SP, 256, 18, 2, 4, perm_reverse(3), 1'b0, 1);
+          3:       return collar_entry(PORT_2P, 4096, 144, 3, 16, perm_swap(0, 4), 1'b1, 14);
+          4:       return collar_entry(PORT_SP, 2048, 12, 1, 8, perm_reverse(8), 1'b0, 2);
+          5:       return collar_entry(PORT_SP, 64, 16, 1, 4, perm_identity(), 1'b1, 1);
+          6:       return collar_entry(PORT_DP, 128, 20, 2, 8, perm_swap(0, 3), 1'b0, 2);
+          7:       return collar_entry(PORT_SP, 1536, 14, 2, 16, perm_swap(1, 2), 1'b1, 2);
+          8:       return collar_entry(PORT_SP, 768, 9, 1, 4, perm_reverse(6), 1'b0, 1);
+          9:       return collar_entry(PORT_2P, 384, 30, 1, 8, perm_swap(0, 2), 1'b1, 2);
+          10:      return collar_entry(PORT_SP, 896, 22, 3, 16, perm_identity(), 1'b0, 2);
+          11:      return collar_entry(PORT_SP, 192, 11, 1, 4, perm_swap(0, 1), 1'b1, 1);
+          12:      return collar_entry(PORT_DP, 320, 26, 2, 4, perm_reverse(4), 1'b0, 2);
+          13:      return collar_entry(PORT_SP, 4096, 8, 2, 8, perm_reverse(9), 1'b1, 3);
+          14:      return collar_entry(PORT_SP, 96, 13, 1, 8, perm_identity(), 1'b0, 1);
+          default: return collar_entry(PORT_2P, 1280, 17, 2, 16, perm_swap(0, 1), 1'b1, 2);
+        endcase
+      end
+      default: begin
+        case (index)
+          0:       return collar_entry(PORT_2P, 512, 144, 2, 4, perm_swap(0, 1), 1'b1, 8);
+          1:       return collar_entry(PORT_2P, 512, 144, 2, 4, perm_swap(0, 1), 1'b1, 8);
+          2:       return collar_entry(PORT_2P, 256, 136, 1, 8, perm_reverse(5), 1'b0, 6);
+          3:       return collar_entry(PORT_2P, 256, 136, 1, 8, perm_reverse(5), 1'b0, 6);
+          4:       return collar_entry(PORT_DP, 1024, 72, 3, 16, perm_swap(0, 2), 1'b1, 7);
+          5:       return collar_entry(PORT_DP, 1024, 72, 3, 16, perm_swap(0, 2), 1'b1, 7);
+          6:       return collar_entry(PORT_2P, 128, 128, 1, 4, perm_identity(), 1'b0, 4);
+          7:       return collar_entry(PORT_2P, 128, 128, 1, 4, perm_identity(), 1'b0, 4);
+          8:       return collar_entry(PORT_SP, 2048, 64, 2, 8, perm_reverse(8), 1'b1, 6);
+          9:       return collar_entry(PORT_SP, 640, 104, 1, 16, perm_swap(0, 1), 1'b0, 5);
+          10:      return collar_entry(PORT_DP, 256, 80, 2, 4, perm_reverse(6), 1'b1, 4);
+          11:      return collar_entry(PORT_2P, 96, 144, 3, 8, perm_identity(), 1'b0, 3);
+          12:      return collar_entry(PORT_SP, 1152, 48, 1, 4, perm_swap(2, 4), 1'b1, 4);
+          13:      return collar_entry(PORT_2P, 576, 120, 2, 16, perm_reverse(2), 1'b0, 6);
+          14:      return collar_entry(PORT_DP, 64, 96, 1, 4, perm_identity(), 1'b1, 2);
+          default: return collar_entry(PORT_SP, 3584, 40, 3, 8, perm_swap(0, 3), 1'b0, 5);
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic sno_cfg_t default_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd4;
+    cfg.collars_per_ctrl = 5'd16;
+    cfg.ring_stages      = 2'd1;
+    cfg.spare_rows       = 3'd2;
+    cfg.spare_cols       = 2'd1;
+    cfg.fail_list        = 5'd4;
+    for (int ctrl = 0; ctrl < 4; ctrl++) begin
+      for (int index = 0; index < 16; index++) begin
+        cfg.collar[ctrl*16+index] = default_collar(ctrl, index);
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t SNO_CFG_DEFAULT = default_cfg();
+
+  // ==========================================================================
+  // Configuration rules
+  // ==========================================================================
+
+  typedef enum int unsigned {
+    CFG_OK               = 0,
+    CFG_BAD_CTRL_COUNT   = 1,
+    CFG_BAD_COLLAR_COUNT = 2,
+    CFG_BAD_SPARES       = 3,
+    CFG_BAD_PORT_TYPE    = 4,
+    CFG_BAD_DEPTH        = 5,
+    CFG_BAD_WIDTH        = 6,
+    CFG_BAD_LATENCY      = 7,
+    CFG_BAD_MUX          = 8,
+    CFG_BAD_PERMUTATION  = 9,
+    CFG_BAD_FAIL_LIST    = 10
+  } sno_cfg_check_e;
+
+  function automatic sno_cfg_check_e cfg_check_collar(sno_collar_cfg_t entry);
+    int unsigned rows;
+    int unsigned free_bits;
+    logic [ROW_W-1:0] seen;
+    if (entry.port_type == 2'd3) return CFG_BAD_PORT_TYPE;
+    if (entry.depth < DEPTH_W'(MIN_DEPTH) || entry.depth > DEPTH_W'(MAX_DEPTH))
+      return CFG_BAD_DEPTH;
+    if (entry.width < WIDTH_W'(MIN_WIDTH) || entry.width > WIDTH_W'(MAX_WIDTH))
+      return CFG_BAD_WIDTH;
+    if (entry.latency < 2'd1) return CFG_BAD_LATENCY;
+    if (entry.mux != 5'd4 && entry.mux != 5'd8 && entry.mux != 5'd16) return CFG_BAD_MUX;
+    if ((int'(entry.depth) % int'(entry.mux)) != 0) return CFG_BAD_DEPTH;
+    rows      = collar_rows(entry);
+    free_bits = trailing_zeros(rows);
+    seen      = '0;
+    for (int i = 0; i < ROW_W; i++) begin
+      if (i >= int'(free_bits) && entry.row_perm[i] != PERM_W'(i)) return CFG_BAD_PERMUTATION;
+      if (i < int'(free_bits)) begin
+        if (int'(entry.row_perm[i]) >= int'(free_bits)) return CFG_BAD_PERMUTATION;
+        if (seen[entry.row_perm[i]]) return CFG_BAD_PERMUTATION;
+        seen[entry.row_perm[i]] = 1'b1;
+      end
+    end
+    return CFG_OK;
+  endfunction
+
+  function automatic sno_cfg_check_e cfg_check(sno_cfg_t cfg);
+    sno_cfg_check_e result;
+    if (cfg.num_ctrl < 4'd1 || cfg.num_ctrl > 4'(MAX_CTRL)) return CFG_BAD_CTRL_COUNT;
+    if (cfg.collars_per_ctrl < 5'd1 || cfg.collars_per_ctrl > 5'(MAX_COLLARS_PER_CTRL)) begin
+      return CFG_BAD_COLLAR_COUNT;
+    end
+    if (cfg.spare_rows > 3'(MAX_SPARE_ROWS) || cfg.spare_cols > 2'(MAX_SPARE_COLS)) begin
+      return CFG_BAD_SPARES;
+    end
+    if (int'(cfg.fail_list) > 2 * int'(cfg.spare_rows) * int'(cfg.spare_cols)) begin
+      return CFG_BAD_FAIL_LIST;
+    end
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      result = cfg_check_collar(cfg.collar[i]);
+      if (result != CFG_OK) return result;
+    end
+    return CFG_OK;
+  endfunction
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    ST_OK        = 4'd0,
+    ST_PENDING   = 4'd1,
+    ST_NOT_READY = 4'd2,
+    ST_DECODE    = 4'd3,
+    ST_LOCK      = 4'd4,
+    ST_BUSY      = 4'd5,
+    ST_ILLEGAL   = 4'd6,
+    ST_LINK      = 4'd7,
+    ST_IDLE      = 4'd8
+  } sno_status_e;
+
+  typedef enum logic {
+    SRC_JTAG = 1'b0,
+    SRC_APB  = 1'b1
+  } sno_src_e;
+
+  typedef enum logic [1:0] {
+    OWNER_FREE = 2'd0,
+    OWNER_JTAG = 2'd1,
+    OWNER_APB  = 2'd2
+  } sno_owner_e;
+
+  typedef struct packed {
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] wdata;
+    logic                  write;
+    sno_src_e              source;
+  } sno_acc_req_t;
+
+  typedef struct packed {
+    sno_status_e           status;
+    logic [REG_DATA_W-1:0] rdata;
+  } sno_acc_rsp_t;
+
+  // APB4 slave
+  typedef struct packed {
+    logic                  psel;
+    logic                  penable;
+    logic                  pwrite;
+    logic [REG_ADDR_W-1:0] paddr;
+    logic [REG_DATA_W-1:0] pwdata;
+    logic [3:0]            pstrb;
+    logic [2:0]            pprot;
+  } sno_apb_req_t;
+
+  typedef struct packed {
+    logic                  pready;
+    logic [REG_DATA_W-1:0] prdata;
+    logic                  pslverr;
+  } sno_apb_rsp_t;
+
+  // TAP
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
+  localparam logic [IR_W-1:0] IR_ACCESS = 4'h8;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
+  localparam logic [31:0] IDCODE_VALUE = 32'h1534_E001;
+  localparam int unsigned ACCESS_DR_W = 50;
+
+  // Access word shifted in at Update-DR
+  typedef struct packed {
+    logic                  poll;
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] wdata;
+  } sno_access_in_t;
+
+  // Access word loaded at Capture-DR
+  typedef struct packed {
+    logic [11:0]           zero;
+    logic                  tag;
+    logic                  overrun;
+    sno_status_e           status;
+    logic [REG_DATA_W-1:0] rdata;
+  } sno_access_out_t;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam logic [REG_ADDR_W-1:0] PAGE_SIZE = 16'h1000;
+
+  // Hub page
+  localparam logic [11:0] HUB_ID = 12'h000;
+  localparam logic [11:0] HUB_CONFIG = 12'h004;
+  localparam logic [11:0] HUB_LOCK_STATUS = 12'h010;
+  localparam logic [11:0] HUB_LOCK_CTRL = 12'h014;
+  localparam logic [11:0] HUB_LOCK_EVENT = 12'h018;
+  localparam logic [11:0] HUB_RUN_START = 12'h020;
+  localparam logic [11:0] HUB_RUN_ABORT = 12'h024;
+  localparam logic [11:0] HUB_RUN_STATUS = 12'h028;
+  localparam logic [11:0] HUB_BUDGET = 12'h030;
+  localparam logic [11:0] HUB_QUIESCE_TIMEOUT = 12'h034;
+  localparam logic [11:0] HUB_WATCHDOG = 12'h038;
+  localparam logic [11:0] HUB_WEIGHT_SUM = 12'h03C;
+  localparam logic [11:0] HUB_INT_STATUS = 12'h040;
+  localparam logic [11:0] HUB_INT_ENABLE = 12'h044;
+  localparam logic [11:0] HUB_NET_RETRY = 12'h050;
+  localparam logic [11:0] HUB_NET_LINK = 12'h054;
+  localparam logic [11:0] HUB_NET_DROP = 12'h058;
+  localparam logic [11:0] HUB_FUSE_CTRL = 12'h060;
+  localparam logic [11:0] HUB_FUSE_STATUS = 12'h064;
+  localparam logic [11:0] HUB_FUSE_WARN = 12'h068;
+  localparam logic [11:0] HUB_REPAIR_BASE = 12'h400;
+
+  localparam logic [31:0] HUB_ID_VALUE = 32'h534E_4F01;
+  localparam logic [15:0] BUDGET_RESET = 16'hFFFF;
+  localparam logic [15:0] QUIESCE_TIMEOUT_RESET = 16'd1024;
+
+  // Interrupt status bits
+  localparam int unsigned INT_LINK = 0;
+  localparam int unsigned INT_LOCK_FORCED = 1;
+  localparam int unsigned INT_WATCHDOG = 2;
+  localparam int unsigned INT_FUSE = 3;
+  localparam int unsigned INT_RUN_DONE = 4;
+  localparam int unsigned INT_RUN_ERROR = 5;
+  localparam int unsigned INT_CHAIN = 6;
+  localparam int unsigned INT_W = 7;
+
+  // Controller window
+  localparam logic [11:0] CTRL_STATUS = 12'h000;
+  localparam logic [11:0] CTRL_MASK = 12'h004;
+  localparam logic [11:0] CTRL_SESSION = 12'h008;
+  localparam logic [11:0] CTRL_PAIR_COUNT = 12'h00C;
+  localparam logic [11:0] CTRL_PROG_LEN = 12'h010;
+  localparam logic [11:0] CTRL_PROG_COMMIT = 12'h014;
+  localparam logic [11:0] CTRL_DIAG_STOP = 12'h020;
+  localparam logic [11:0] CTRL_DIAG_CTRL = 12'h024;
+  localparam logic [11:0] CTRL_RESTART_ELEM = 12'h028;
+  localparam logic [11:0] CTRL_RESTART_ADDR = 12'h02C;
+  localparam logic [11:0] CTRL_FIFO_COUNT = 12'h040;
+  localparam logic [11:0] CTRL_FIFO_POP = 12'h044;
+  localparam logic [11:0] CTRL_FIFO_HIGH = 12'h048;
+  localparam logic [11:0] CTRL_FAIL_COUNT = 12'h04C;
+  localparam logic [11:0] CTRL_OVERFLOW_COUNT = 12'h050;
+  localparam logic [11:0] CTRL_POP_COUNT = 12'h054;
+  localparam logic [11:0] CTRL_RESUME_POINT = 12'h058;
+  localparam logic [11:0] CTRL_RESUME_ADDR = 12'h05C;
+  localparam logic [11:0] CTRL_NODE_DROP = 12'h060;
+  localparam logic [11:0] CTRL_NODE_STALE = 12'h064;
+  localparam logic [11:0] CTRL_NODE_REPLAY = 12'h068;
+  localparam logic [11:0] CTRL_PAIR_BASE = 12'h100;
+  localparam logic [11:0] CTRL_PROG_BASE = 12'h180;
+  localparam logic [11:0] CTRL_RESULT_BASE = 12'h200;
+  localparam logic [11:0] CTRL_ALLOC_BASE = 12'h300;
+
+  // ==========================================================================
+  // March program
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    OP_R0 = 2'd0,
+    OP_R1 = 2'd1,
+    OP_W0 = 2'd2,
+    OP_W1 = 2'd3
+  } sno_op_e;
+
+  typedef enum logic [1:0] {
+    DIR_UP     = 2'd0,
+    DIR_DOWN   = 2'd1,
+    DIR_EITHER = 2'd2
+  } sno_dir_e;
+
+  typedef enum logic [1:0] {
+    ELEM_MARCH = 2'd1,
+    ELEM_PAUSE = 2'd2
+  } sno_elem_kind_e;
+
+  typedef struct packed {
+    logic [1:0]            kind;
+    logic [1:0]            dir;
+    logic                  port_interact;
+    logic [REPEAT_W-1:0]   repeat_m1;
+    logic [OPIDX_W-1:0]    ops_m1;
+    logic [3:0]            reserved;
+    sno_op_e [MAX_OPS-1:0] ops;
+  } sno_march_word_t;
+
+  typedef struct packed {
+    logic [1:0]         kind;
+    logic [5:0]         reserved;
+    logic [PAUSE_W-1:0] cycles_m1;
+  } sno_pause_word_t;
+
+  typedef enum logic [2:0] {
+    ALG_USER      = 3'd0,
+    ALG_MATS_PLUS = 3'd1,
+    ALG_MARCH_CM  = 3'd2,
+    ALG_MARCH_SS  = 3'd3
+  } sno_alg_e;
+
+  typedef enum logic [2:0] {
+    BG_SOLID       = 3'd0,
+    BG_CHECKER     = 3'd1,
+    BG_INV_CHECKER = 3'd2,
+    BG_ROW_STRIPE  = 3'd3,
+    BG_COL_STRIPE  = 3'd4,
+    BG_INTRA       = 3'd5
+  } sno_bg_e;
+
+  localparam int unsigned INTRA_MAX = 8;
+
+  typedef struct packed {
+    logic [17:0] reserved_high;
+    logic        main_b;
+    logic        col_fast;
+    logic [3:0]  intra_k;
+    logic        reserved_bg;
+    logic [2:0]  bg;
+    logic        reserved_alg;
+    logic [2:0]  alg;
+  } sno_pair_word_t;
+
+  typedef enum logic [1:0] {
+    PROG_EMPTY     = 2'd0,
+    PROG_COMMITTED = 2'd1,
+    PROG_REJECTED  = 2'd2
+  } sno_prog_state_e;
+
+  typedef enum logic [2:0] {
+    REJECT_NONE       = 3'd0,
+    REJECT_LENGTH     = 3'd1,
+    REJECT_FIRST      = 3'd2,
+    REJECT_READ_VALUE = 3'd3,
+    REJECT_WORD       = 3'd4
+  } sno_reject_e;
+
+  // ==========================================================================
+  // Data descriptor
+  // ==========================================================================
+
+  typedef struct packed {
+    sno_bg_e    bg;
+    logic [3:0] intra_k;
+    logic       row_parity;
+    logic       col_parity;
+    logic       invert;
+    logic       mirror_en;
+  } sno_desc_t;
+
+  // ==========================================================================
+  // Results and errors
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    ERR_NONE            = 4'd0,
+    ERR_ILLEGAL_PROGRAM = 4'd1,
+    ERR_BUDGET          = 4'd2,
+    ERR_QUIESCE_TIMEOUT = 4'd3,
+    ERR_WATCHDOG        = 4'd4,
+    ERR_ABORTED         = 4'd5,
+    ERR_LINK            = 4'd6,
+    ERR_FUSE            = 4'd7,
+    ERR_PROGRAM_VERIFY  = 4'd8,
+    ERR_OTP_FULL        = 4'd9,
+    ERR_CHAIN           = 4'd10,
+    ERR_NOT_APPLICABLE  = 4'd11
+  } sno_err_e;
+
+  typedef enum logic [2:0] {
+    VERDICT_NONE    = 3'd0,
+    VERDICT_PASS    = 3'd1,
+    VERDICT_FAIL    = 3'd2,
+    VERDICT_ABORTED = 3'd3,
+    VERDICT_DENIED  = 3'd4
+  } sno_verdict_e;
+
+  typedef enum logic [1:0] {
+    BIRA_NONE         = 2'd0,
+    BIRA_REPAIRABLE   = 2'd1,
+    BIRA_UNREPAIRABLE = 2'd2,
+    BIRA_OVERFLOWED   = 2'd3
+  } sno_bira_e;
+
+  typedef enum logic [1:0] {
+    SPARE_FREE = 2'd0,
+    SPARE_USED = 2'd1,
+    SPARE_BAD  = 2'd2
+  } sno_spare_e;
+
+  typedef struct packed {
+    sno_spare_e       state;
+    logic [ROW_W-1:0] row;
+  } sno_spare_row_t;
+
+  typedef struct packed {
+    sno_spare_e       state;
+    logic [BIT_W-1:0] io;
+  } sno_spare_col_t;
+
+  typedef struct packed {
+    sno_bira_e                           status;
+    logic                                applied;
+    sno_spare_col_t [MAX_SPARE_COLS-1:0] cols;
+    sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows;
+  } sno_repair_t;
+
+  localparam int unsigned REPAIR_W = $bits(sno_repair_t);
+  localparam int unsigned CHAIN_W = REPAIR_W - 2;
+
+  typedef struct packed {
+    sno_verdict_e verdict;
+    sno_bira_e    bira;
+    sno_err_e     error;
+    logic         pair_na;
+    logic         interact_na;
+    logic         diagnostic;
+    sno_repair_t  repair;
+  } sno_result_t;
+
+  // ==========================================================================
+  // Fail record
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                intermittent;
+    logic                port;
+    sno_bg_e             bg;
+    logic [PAIR_W-1:0]   pair;
+    logic [OPIDX_W-1:0]  op;
+    logic [ELEM_W-1:0]   element;
+    logic [COLLAR_W-1:0] collar;
+    logic [BIT_W-1:0]    bit_count;
+    logic [BIT_W-1:0]    last_bit;
+    logic [BIT_W-1:0]    first_bit;
+    logic [COL_W-1:0]    col;
+    logic [ROW_W-1:0]    row;
+  } sno_fail_rec_t;
+
+  localparam int unsigned FAIL_REC_W = $bits(sno_fail_rec_t);
+
+  // ==========================================================================
+  // Memory-side ports
+  // ==========================================================================
+
+  typedef struct packed {
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
+    logic [DATA_W-1:0] bwe;
+  } sno_mem_port_t;
+
+  typedef struct packed {
+    logic [MAX_SPARE_ROWS-1:0]            row_en;
+    logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] row_addr;
+    logic [MAX_SPARE_COLS-1:0]            col_en;
+    logic [MAX_SPARE_COLS-1:0][BIT_W-1:0] col_io;
+  } sno_red_t;
+
+  typedef struct packed {
+    sno_mem_port_t a;
+    sno_mem_port_t b;
+    sno_red_t      red;
+  } sno_mem_req_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] rdata_a;
+    logic [DATA_W-1:0] rdata_b;
+  } sno_mem_rsp_t;
+
+  typedef struct packed {
+    logic              req;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
+    logic [DATA_W-1:0] bwe;
+  } sno_fn_port_t;
+
+  typedef struct packed {
+    sno_fn_port_t a;
+    sno_fn_port_t b;
+  } sno_fn_req_t;
+
+  typedef struct packed {
+    logic              gnt_a;
+    logic              gnt_b;
+    logic [DATA_W-1:0] rdata_a;
+    logic [DATA_W-1:0] rdata_b;
+  } sno_fn_rsp_t;
+
+  // ==========================================================================
+  // Test bus
+  // ==========================================================================
+
+  typedef struct packed {
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    sno_desc_t         desc;
+  } sno_tbus_op_t;
+
+  typedef struct packed {
+    logic                own;
+    logic [COLLAR_W-1:0] collar;
+    logic                main_b;
+    sno_tbus_op_t        op;
+    sno_tbus_op_t        pair;
+    logic                repair_we;
+    sno_repair_t         repair;
+  } sno_tbus_req_t;
+
+  typedef struct packed {
+    logic              own_gnt;
+    logic              rvalid;
+    logic [DATA_W-1:0] rdata;
+  } sno_tbus_rsp_t;
+
+  // ==========================================================================
+  // Hub to controller sideband
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    SB_START        = 3'd0,
+    SB_ABORT        = 3'd1,
+    SB_GRANT        = 3'd2,
+    SB_DENY         = 3'd3,
+    SB_PAUSE        = 3'd4,
+    SB_RESUME       = 3'd5,
+    SB_ABORT_COLLAR = 3'd6
+  } sno_sb_down_e;
+
+  typedef struct packed {
+    logic                valid;
+    sno_sb_down_e        kind;
+    logic [COLLAR_W-1:0] collar;
+    sno_err_e            reason;
+    sno_repair_t         repair;
+  } sno_sb_down_t;
+
+  typedef enum logic [1:0] {
+    SB_ADMIT  = 2'd0,
+    SB_RESULT = 2'd1,
+    SB_DONE   = 2'd2
+  } sno_sb_up_e;
+
+  typedef struct packed {
+    logic                valid;
+    sno_sb_up_e          kind;
+    logic [COLLAR_W-1:0] collar;
+    sno_result_t         result;
+  } sno_sb_up_t;
+
+  // ==========================================================================
+  // Ring
+  // ==========================================================================
+
+  typedef struct packed {
+    logic              valid;
+    logic              sop;
+    logic              eop;
+    logic [FLIT_W-1:0] data;
+  } sno_flit_t;
+
+  typedef enum logic [2:0] {
+    PKT_READ  = 3'd1,
+    PKT_WRITE = 3'd2,
+    PKT_RESP  = 3'd3
+  } sno_pkt_type_e;
+
+  typedef struct packed {
+    logic [2:0]        ptype;
+    logic [CTRL_W-1:0] node;
+    logic [SEQ_W-1:0]  seq;
+    logic [LEN_W-1:0]  len;
+    logic [2:0]        reserved;
+  } sno_pkt_hdr_t;
+
+  localparam logic [LEN_W-1:0] LEN_READ = 3'd1;
+  localparam logic [LEN_W-1:0] LEN_WRITE = 3'd3;
+  localparam logic [LEN_W-1:0] LEN_RESP = 3'd3;
+
+  function automatic logic [15:0] crc16_flit(logic [15:0] crc, logic [15:0] data);
+    logic [15:0] next;
+    next = crc;
+    for (int i = 15; i >= 0; i--) begin
+      if (next[15] ^ data[i]) next = {next[14:0], 1'b0} ^ CRC_POLY;
+      else next = {next[14:0], 1'b0};
+    end
+    return next;
+  endfunction
+
+  // ==========================================================================
+  // OTP word interface
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                  req;
+    logic                  prog;
+    logic [OTP_ADDR_W-1:0] addr;
+    logic [OTP_DATA_W-1:0] wdata;
+  } sno_otp_req_t;
+
+  typedef struct packed {
+    logic                  ack;
+    logic [OTP_DATA_W-1:0] rdata;
+  } sno_otp_rsp_t;
+
+endpackage
