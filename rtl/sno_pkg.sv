@@ -821,6 +821,44 @@ package sno_pkg;
     return next;
   endfunction
 
+  typedef struct packed {
+    logic [CTRL_W-1:0]     node;
+    logic [11:0]           offset;
+    logic                  write;
+    logic [REG_DATA_W-1:0] wdata;
+  } sno_net_req_t;
+
+  typedef struct packed {
+    logic [11:0]           offset;
+    logic                  write;
+    logic [REG_DATA_W-1:0] wdata;
+  } sno_reg_req_t;
+
+  // A node waits at most this long for its controller's register answer
+  localparam int unsigned REG_RSP_MAX = 8;
+
+  // ==========================================================================
+  // Issued operation
+  // ==========================================================================
+
+  typedef struct packed {
+    logic               valid;
+    logic               we;
+    logic [ADDR_W-1:0]  addr;
+    logic [ROW_W-1:0]   row;
+    logic [COL_W-1:0]   col;
+    sno_desc_t          desc;
+    logic               pair_en;
+    logic [ADDR_W-1:0]  pair_addr;
+    sno_desc_t          pair_desc;
+    logic               main_b;
+    logic [ELEM_W-1:0]  element;
+    logic [OPIDX_W-1:0] op;
+    logic [PAIR_W-1:0]  pair;
+    sno_bg_e            bg;
+    logic               last;
+  } sno_seq_op_t;
+
   // ==========================================================================
   // OTP word interface
   // ==========================================================================
