@@ -1,0 +1,1047 @@
+=====================================
+Sinoite-MBIST Interface Specification
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Sinoite-MBIST tests and repairs the SRAMs of a chip. One hub takes register
+accesses from a JTAG TAP or an APB4 slave, runs the scheduler and holds the
+repair table. It reaches up to 8 controllers over a packet ring and a
+point-to-point sideband per controller. Each controller runs March
+algorithms on the collars of its cluster, one collar at a time, at one
+memory operation per cycle. A collar sits between a memory macro and its
+functional client and multiplexes test and functional traffic.
+
+The block diagram of the reference top (sno_top) is shown below.
+
+::
+
+     tck/tms/tdi ──┐                                  ┌── otp word port
+     apb4 ─────────┤   sno_hub                        │
+                   │   access ─ arbiter ─ hub regs ── fuse ── repair table
+                   │      │                  │                    │
+                   │   net master          sched ── quiesce req/ack per collar
+                   └──────┼──────────────────┼─────────────────────┘
+            ring_hop[0]   │     sideband     │          repair chain
+          ┌───────────────┘    per ctrl      │               │
+          ▼                                  ▼               ▼
+     ┌──────────┐  ring_hop[1]  ┌──────────┐     ┌────────────────────────┐
+     │ sno_ctrl │──────────────►│ sno_ctrl │ ... │ sno_collar x16 per ctrl │
+     │  node    │               │  node    │     │ fn port ─┐              │
+     │  seq/addr│── test bus ──►│          │     │          ├─► macro port │
+     │  cmp     │◄─ read data ──│          │     │ test bus ┘              │
+     └──────────┘               └──────────┘     └────────────────────────┘
+          └──────────── ring_hop[NUM_CTRL] back to the master ──────────┘
+
+Every port, register field and rule that verification needs is given in
+this document. Field encodings and register offsets are also available to
+RTL and testbench as constants of the package sno_pkg, whose names are used
+below.
+
+Configuration
+=============
+
+Every module takes one parameter ``CFG`` of type ``sno_cfg_t``. Its fields
+are listed below.
+
+=================== ============ ===========================================
+Field               Range        Meaning
+=================== ============ ===========================================
+num_ctrl            1 to 8       Controllers on the ring
+collars_per_ctrl    1 to 16      Collars per controller
+ring_stages         0 to 3       Repeater register stages on every link
+spare_rows          0 to 4       Spare rows per memory
+spare_cols          0 to 2       Spare columns (IOs) per memory
+fail_list           0 to 2·R·C   BIRA fail-list entries F
+collar[i]           see below    One entry per collar, global index i
+=================== ============ ===========================================
+
+Collar i belongs to controller ``i / collars_per_ctrl`` with local index
+``i % collars_per_ctrl``. The fields of a collar entry are listed below.
+
+=========== =============== ================================================
+Field       Range           Meaning
+=========== =============== ================================================
+port_type   SP, 2P, DP      Single-port, 1R1W two-port, true dual-port
+depth       64 to 16,384    Words, a multiple of mux
+width       8 to 144        Data bits
+latency     1 to 3          Read latency RL in clk cycles
+mux         4, 8, 16        Column mux factor
+row_perm    12 × 4 bits     Logical row bit i is physical row bit row_perm[i]
+mirror      0, 1            Lower half of the IOs is mirrored
+weight      0 to 255        Power weight
+=========== =============== ================================================
+
+The memory has ``rows = depth / mux`` physical rows, which need not be a
+power of two. Let z be the number of trailing zero bits of rows. The
+permutation may only exchange bits below z, so that every row in range maps
+to a row in range. A configuration that breaks a rule of either table stops
+elaboration with an error (``sno_pkg::cfg_check``).
+
+The default build (``SNO_CFG_DEFAULT``) has 4 controllers of 16 collars,
+2 spare rows, 1 spare column, F = 4 and one repeater stage per link. Its 64
+collars mix all three port types, widths from 8 to 144, read latencies 1 to
+3, all mux factors, mirrored and plain collars, a 1,536-word collar
+(controller 0, collar 0) and a 16,384-word collar at RL 2 (controller 1,
+collar 0).
+
+Ports
+=====
+
+sno_top
+-------
+
+sno_top takes the type parameters ``apb_req_t``, ``apb_rsp_t``,
+``fn_req_t``, ``fn_rsp_t``, ``mem_req_t``, ``mem_rsp_t``, ``otp_req_t`` and
+``otp_rsp_t``, which default to the sno_pkg structs of the same name. N is
+``num_ctrl × collars_per_ctrl``, and vector ports are packed arrays indexed
+by the global collar index. Its ports are listed below.
+
+================= ===== =========== ==========================================
+Port              Dir   Type        Function
+================= ===== =========== ==========================================
+clk_i             in    1           Core clock
+rst_n_i           in    1           Core reset, active low, asynchronous
+tck_i             in    1           JTAG clock
+trst_n_i          in    1           JTAG reset, active low, asynchronous
+tms_i             in    1           JTAG mode select
+tdi_i             in    1           JTAG data in
+tdo_o             out   1           JTAG data out, changes on falling tck
+tdo_en_o          out   1           High in Shift-IR and Shift-DR
+apb_req_i         in    apb_req_t   APB4 request (psel, penable, pwrite,
+                                    paddr, pwdata, pstrb, pprot)
+apb_rsp_o         out   apb_rsp_t   APB4 response (pready, prdata, pslverr)
+otp_req_o         out   otp_req_t   OTP word request
+otp_rsp_i         in    otp_rsp_t   OTP word response
+por_run_i         in    1           Power-on run strap, sampled at reset exit
+irq_o             out   1           Interrupt, level, INT_STATUS & INT_ENABLE
+busy_o            out   1           A run is active
+error_o           out   1           An error bit of INT_STATUS is set
+repair_ready_o    out   1           Repair load finished, memories usable
+fn_req_i          in    fn_req_t    Functional request per collar
+fn_rsp_o          out   fn_rsp_t    Functional grant and read data
+quiesce_req_o     out   N           Quiesce request per collar
+quiesce_ack_i     in    N           Quiesce acknowledge per collar
+mem_req_o         out   mem_req_t   Macro port per collar
+mem_rsp_i         in    mem_rsp_t   Macro read data per collar
+================= ===== =========== ==========================================
+
+The nets of sno_top listed below may be observed by a testbench and the
+ring nets may be forced. They carry no other function.
+
+=========================== ==================================================
+Net                         Meaning
+=========================== ==================================================
+ring_hop[i], i < num_ctrl   Flit entering node i, after its link
+ring_hop[num_ctrl]          Flit entering the master
+sb_down[c], sb_down_ready   Sideband hub to controller c
+sb_up[c], sb_up_ready       Sideband controller c to hub
+tbus_req[c], tbus_rsp[c]    Test bus of controller c
+=========================== ==================================================
+
+sno_hub
+-------
+
+sno_hub has the JTAG, APB, OTP, strap, interrupt and status ports of
+sno_top with the same names, and the ports listed below.
+
+=================== ===== =================== ==================================
+Port                Dir   Type                Function
+=================== ===== =================== ==================================
+ring_o              out   flit_t              Master output to link 0
+ring_i              in    flit_t              Master input from the last link
+sb_down_o           out   sb_down_t[num_ctrl] Sideband messages to controllers
+sb_down_ready_i     in    num_ctrl            Controller accepts
+sb_up_i             in    sb_up_t[num_ctrl]   Sideband messages from controllers
+sb_up_ready_o       out   num_ctrl            Hub accepts
+quiesce_req_o       out   N                   Quiesce request per collar
+quiesce_ack_i       in    N                   Quiesce acknowledge per collar
+chain_o             out   1                   Repair chain serial out
+chain_i             in    1                   Repair chain serial return
+chain_shift_o       out   1                   Chain shift enable
+chain_update_o      out   1                   Chain update strobe
+=================== ===== =================== ==================================
+
+sno_ctrl
+--------
+
+sno_ctrl takes ``CFG`` and its controller index ``IDX``. Its ports are
+listed below.
+
+=================== ===== =============== ======================================
+Port                Dir   Type            Function
+=================== ===== =============== ======================================
+clk_i, rst_n_i      in    1               Core clock and reset
+ring_i              in    flit_t          Ring input
+ring_o              out   flit_t          Ring output
+sb_down_i           in    sb_down_t       Sideband from the hub
+sb_down_ready_o     out   1               Accepts sb_down_i
+sb_up_o             out   sb_up_t         Sideband to the hub
+sb_up_ready_i       in    1               Hub accepts sb_up_o
+tbus_req_o          out   tbus_req_t      Test bus request, broadcast
+tbus_rsp_i          in    tbus_rsp_t      OR of the responses of its collars
+=================== ===== =============== ======================================
+
+sno_collar
+----------
+
+sno_collar takes ``CFG`` and its global index ``GIDX``. Its ports are
+listed below.
+
+=================== ===== =============== ======================================
+Port                Dir   Type            Function
+=================== ===== =============== ======================================
+clk_i, rst_n_i      in    1               Core clock and reset
+fn_req_i            in    fn_req_t        Functional request
+fn_rsp_o            out   fn_rsp_t        Functional grant and read data
+mem_req_o           out   mem_req_t       Macro port
+mem_rsp_i           in    mem_rsp_t       Macro read data
+tbus_req_i          in    tbus_req_t      Test bus from its controller
+tbus_rsp_o          out   tbus_rsp_t      Zero unless this collar answers
+chain_i             in    1               Repair chain in
+chain_o             out   1               Repair chain out
+chain_shift_i       in    1               Shift the chain stage
+chain_update_i      in    1               Copy the chain stage to the update stage
+=================== ===== =============== ======================================
+
+Unit boundaries
+---------------
+
+The units inside hub and controller meet on the interfaces listed below.
+Each uses the sno_pkg struct named.
+
+======================= ======================================================
+Interface               Rule
+======================= ======================================================
+access to hub           core_req (valid, ready, ``sno_acc_req_t``) and core_rsp
+                        (valid, ``sno_acc_rsp_t``). One request at a time.
+                        Every request gets exactly one response.
+hub to net master       req (valid, ready, ``sno_net_req_t``) and rsp (valid,
+                        ``sno_acc_rsp_t``). One request at a time.
+net node to registers   reg_req (valid, ``sno_reg_req_t``) and reg_rsp (valid,
+                        ``sno_acc_rsp_t``) within REG_RSP_MAX (8) cycles.
+sequencer to controller ``sno_seq_op_t`` one per cycle in stage S1
+======================= ======================================================
+
+Macro port
+----------
+
+A macro port (``sno_mem_req_t``) has ports a and b and the redundancy pins.
+A port issues one operation in a cycle when ``en`` is high, a write when
+``we`` is also high, to word ``addr``. Write data bit j is stored only
+where ``bwe[j]`` is high. Read data for an operation in cycle t is on
+``rdata_a`` or ``rdata_b`` in cycle t + RL and is undefined in other cycles.
+Bits at and above the collar's width are zero on the way out and ignored on
+the way in. The use of the ports by type is listed below.
+
+========= =========================== ==========================================
+Type      Port a                      Port b
+========= =========================== ==========================================
+SP        read and write              unused, held at zero
+2P        read port (we always low)   write port (we high whenever en)
+DP        read and write              read and write
+========= =========================== ==========================================
+
+The redundancy pins (``sno_red_t``) carry, for each spare row s,
+``row_en[s]`` and the row address ``row_addr[s]`` it replaces, and for each
+spare column s, ``col_en[s]`` and the IO ``col_io[s]`` it replaces. A row
+address is the row part of the macro address, ``addr >> log2(mux)``. The
+pins are driven from the collar's update stage and change only as section
+9.5 allows.
+
+Clocks and resets
+=================
+
+clk clocks everything except the TAP, which runs on tck. APB is synchronous
+to clk. The reset of each domain is asserted asynchronously and released
+through a two-flop reset synchronizer in its own domain, except that the
+TAP state machine and instruction register are reset directly by trst_n.
+A tester must hold TMS high while it releases trst_n, as IEEE 1149.1
+requires, so the first tck edges after release are never lost.
+
+The effect of a reset of one domain alone is listed below.
+
+================= ==============================================================
+Reset             Effect
+================= ==============================================================
+rst_n low         All core state is reset: locks FREE, ring idle, node caches
+                  invalid, controllers IDLE, FIFOs and counters empty, repair
+                  table cleared, quiesce requests low. PREADY stays low and
+                  Capture-DR reports NOT_READY until the core has left reset.
+                  The TAP keeps its state. A TAP request that is already high
+                  when the core leaves reset is answered NOT_READY and never
+                  executed, even when the reset pulse was shorter than one
+                  tck period.
+trst_n low        TAP state machine in Test-Logic-Reset, IR holds IDCODE,
+                  OVERRUN clear, no access pending, tag 0. The core keeps its
+                  state. An access the core is executing when its request
+                  falls runs to completion and its result is discarded. Locks
+                  owned by JTAG stay owned.
+================= ==============================================================
+
+No port accepts a transfer while the logic behind it is in reset. An
+access in the first cycle after a reset ends is served normally.
+
+Register access
+===============
+
+The register space is 64 KiB of 32-bit registers at byte addresses. The hub
+page is 0x0000 to 0x0FFF and controller n has the window
+``0x1000 × (n + 1)`` to ``0x1000 × (n + 1) + 0x0FFF``. An access outside
+these is answered DECODE. Addresses are word aligned and bits 1:0 are
+ignored.
+
+Status codes
+------------
+
+Every access ends with one status (``sno_status_e``). The codes are listed
+below.
+
+========== ===== ===============================================================
+Status     Code  Meaning
+========== ===== ===============================================================
+OK         0     Done
+PENDING    1     TAP only: an access is in flight
+NOT_READY  2     The core is in reset, or a request met the end of a core reset
+DECODE     3     No register at this address
+LOCK       4     Write, destructive read or run command by a non-owner
+BUSY       5     Configuration write to a running controller, budget write
+                 during a run
+ILLEGAL    6     Reserved encoding, write to a read-only register, value out
+                 of range
+LINK       7     No good response from the ring after the retry limit
+IDLE       8     TAP only: no access has been made since trst_n
+========== ===== ===============================================================
+
+A rejected access changes nothing and returns read data zero.
+
+APB4 slave
+----------
+
+The slave follows AMBA APB4. PREADY is held low in the access phase until
+the access completes, which takes at least one wait state. PSLVERR is high
+with PREADY when the status is not OK. PSTRB must be all ones for a write,
+and a write with any other PSTRB is rejected as ILLEGAL. PPROT is ignored.
+The source of an APB access is APB.
+
+TAP
+---
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. Its
+instructions are listed below. Every other code selects BYPASS.
+
+=========== ====== ======= =====================================================
+Instruction Code   DR bits Data register
+=========== ====== ======= =====================================================
+IDCODE      0x1    32      IDCODE_VALUE (0x1534E001), loaded by Test-Logic-Reset
+ACCESS      0x8    50      Access word
+BYPASS      0xF    1       Bypass
+=========== ====== ======= =====================================================
+
+The ACCESS register is shifted least significant bit first. Its fields as
+shifted in at Update-DR are listed below.
+
+======== ========= ==============================================================
+Bits     Field     Meaning
+======== ========= ==============================================================
+31:0     wdata     Write data
+47:32    addr      Byte address
+48       write     1 for a write
+49       poll      1 launches nothing
+======== ========= ==============================================================
+
+Its fields as loaded at Capture-DR are listed below.
+
+======== ========= ==============================================================
+Bits     Field     Meaning
+======== ========= ==============================================================
+31:0     rdata     Read data of the reported access
+35:32    status    Status of the reported access, PENDING or IDLE
+36       overrun   Sticky, an Update-DR was refused
+37       tag       Tag of the reported access
+49:38    zero      Zero
+======== ========= ==============================================================
+
+The rules of the ACCESS register are the following.
+
+1. Update-DR with poll 0 launches an access when none is pending and the
+   Capture-DR of the same scan did not report PENDING. The access gets the
+   next tag (the tag toggles on every launch).
+2. Update-DR with poll 0 is refused and sets OVERRUN when an access is
+   pending, or when the Capture-DR of the same scan reported PENDING. The
+   second case holds even when the access has finished by Update-DR, so a
+   result is never replaced before it has been captured.
+3. Capture-DR reports PENDING while an access is in flight, and otherwise
+   the status, tag and read data of the last finished access. The result
+   stays until the next launch replaces it.
+4. Capture-DR loads OVERRUN and then clears it, so it is reported exactly
+   once.
+5. Capture-DR reports NOT_READY while the core is in reset. An access
+   launched then ends with NOT_READY and is never executed.
+
+Access arbitration and locks
+----------------------------
+
+The hub executes one access at a time. When TAP and APB both wait, they
+alternate, and an access that is waiting is never passed over twice. Two
+accesses to one register from TAP and APB are therefore executed in the
+order the arbiter picks, and each sees the state the other left.
+
+Each controller has a lock whose owner is FREE, JTAG or APB. The rules are
+listed below.
+
+======================================== =======================================
+Access to controller n or its run        Rule
+======================================== =======================================
+Read of a register other than FIFO_POP   Allowed from any source
+Write, or read of FIFO_POP               Allowed only from the owner, else LOCK
+RUN_START or RUN_ABORT with bit n set    Allowed only when the source owns n,
+                                         else LOCK and nothing starts or stops
+======================================== =======================================
+
+Locks are changed through LOCK_CTRL only. An acquire of a FREE lock takes
+it. An acquire of a lock the source already holds is OK. An acquire of a
+lock held by the other source is LOCK, and then no bit of that write takes
+effect. A release by a non-owner is LOCK. A JTAG write with the force bit
+set first frees every lock in its acquire mask that APB holds, sets the
+controller's bit in LOCK_EVENT and raises INT_LOCK_FORCED, and then
+acquires. The force bit from APB is ILLEGAL.
+
+Register map
+============
+
+Every register is 32 bits. Bits not listed read zero and must be written
+zero. R is read-only, RW read-write, W write-only (reads zero), W1C
+write-one-to-clear.
+
+Hub page
+--------
+
+The hub page is listed below.
+
+====== ================= ====== =========== =====================================
+Offset Name              Access Reset       Fields
+====== ================= ====== =========== =====================================
+0x000  ID                R      0x534E4F01  Identification
+0x004  CONFIG            R      build       3:0 num_ctrl, 8:4 collars_per_ctrl,
+                                            11:9 spare_rows, 13:12 spare_cols,
+                                            15:14 ring_stages
+0x010  LOCK_STATUS       R      0           Owner of controller n in bits
+                                            2n+1:2n (0 FREE, 1 JTAG, 2 APB)
+0x014  LOCK_CTRL         W      0           7:0 acquire mask, 15:8 release mask,
+                                            31 force
+0x018  LOCK_EVENT        W1C    0           7:0 APB lock of n forced by JTAG
+0x020  RUN_START         W      0           7:0 controller mask
+0x024  RUN_ABORT         W      0           7:0 controller mask
+0x028  RUN_STATUS        R      0           7:0 running, 15:8 done, 23:16 error
+0x030  BUDGET            RW     0xFFFF      15:0 power budget
+0x034  QUIESCE_TIMEOUT   RW     1024        15:0 cycles
+0x038  WATCHDOG          RW     0           31:0 cycles per run, 0 off
+0x03C  WEIGHT_SUM        R      0           15:0 weight of granted collars
+0x040  INT_STATUS        W1C    0           Interrupt sources, table below
+0x044  INT_ENABLE        RW     0           Same bits
+0x050  NET_RETRY         R      0           Resent requests
+0x054  NET_LINK          R      0           Accesses ended with LINK
+0x058  NET_DROP          R      0           Flits or packets dropped by the
+                                            master
+0x060  FUSE_CTRL         W      0           0 program, 1 readback
+0x064  FUSE_STATUS       R      0           3:0 error code, 4 busy, 5 loaded
+0x068  FUSE_WARN         R      0           Bad fuse copies seen
+0x400  REPAIR[i]         R      0           Repair table entry i, four words at
+                                            0x400 + 16·i, layout of section
+                                            11.3
+====== ================= ====== =========== =====================================
+
+A write to RUN_START with a controller already running in the mask is
+BUSY and starts nothing. A write to BUDGET while any controller runs is
+BUSY. RUN_STATUS running bit n is set by RUN_START and cleared when
+controller n sends DONE, which also sets done bit n and, when its session
+error is not NONE, error bit n. RUN_START clears the done and error bits of
+the controllers it starts.
+
+The interrupt sources are listed below.
+
+==== ============ ============================================================
+Bit  Name         Set when
+==== ============ ============================================================
+0    LINK         An access ends with LINK
+1    LOCK_FORCED  JTAG forces an APB lock free
+2    WATCHDOG     The run watchdog expires
+3    FUSE         A fuse record is damaged in both copies or the copies differ
+4    RUN_DONE     Every controller of a run has sent DONE
+5    RUN_ERROR    A controller ends its session with an error
+6    CHAIN        The repair chain check fails
+==== ============ ============================================================
+
+error_o is high while any of bits 0, 2, 3, 5 or 6 is set, whatever the
+enables.
+
+Controller window
+-----------------
+
+The window of each controller is listed below. Registers marked C are
+configuration. A write to a C register while the controller is RUNNING is
+BUSY.
+
+====== ================= ====== ======= =========================================
+Offset Name              Access Reset   Fields
+====== ================= ====== ======= =========================================
+0x000  STATUS            R      0       1:0 state (0 IDLE, 1 RUNNING, 2 STOPPED,
+                                        3 DONE), 7:4 collar under test, 11:8
+                                        session error, 13:12 program state
+                                        (0 EMPTY, 1 COMMITTED, 2 REJECTED),
+                                        16:14 reject reason
+0x004  MASK              RW C   0       15:0 collars to test
+0x008  SESSION           RW C   1       0 scramble enable
+0x00C  PAIR_COUNT        RW C   1       4:0 pairs, 1 to 16
+0x010  PROG_LEN          RW C   0       4:0 elements, 0 to 16
+0x014  PROG_COMMIT       W  C   0       Write any value to run the commit checks
+0x020  DIAG_STOP         RW     0       15:0 stop after this many fails, 0 off
+0x024  DIAG_CTRL         RW     0       0 restart enable, 3:1 repeat-read count
+                                        R (0 or 1 off, 2 to 4), 8 resume (W)
+0x028  RESTART_ELEM      RW     0       3:0 element of the restart point
+0x02C  RESTART_ADDR      RW     0       13:0 sweep index of the restart point
+0x040  FIFO_COUNT        R      0       5:0 records in the FIFO
+0x044  FIFO_POP          R      0       Pops a record, returns word 0
+0x048  FIFO_HIGH         R      0       Word 1 of the last popped record
+0x04C  FAIL_COUNT        R      0       Fails since START
+0x050  OVERFLOW_COUNT    R      0       Fails not stored since START
+0x054  POP_COUNT         R      0       Records popped since START
+0x058  RESUME_POINT      R      0       3:0 pair, 7:4 element, 11:8 repeat,
+                                        14:12 operation
+0x05C  RESUME_ADDR       R      0       13:0 sweep index
+0x060  NODE_DROP         R      0       Malformed packets dropped
+0x064  NODE_STALE        R      0       Stale flits dropped during a response
+0x068  NODE_REPLAY       R      0       Requests answered from the cache
+0x100  PAIR[p]           RW C   see     Pair entry p, 0x100 + 4·p
+0x180  PROG[e]           RW C   0       Element word e, 0x180 + 4·e
+0x200  RESULT[k]         R      0       Result of collar k, 0x200 + 4·k
+0x300  ALLOC[k]          R      0       Allocation of collar k, four words at
+                                        0x300 + 16·k, layout of section 11.3
+====== ================= ====== ======= =========================================
+
+PAIR[0] resets to MATS+ on a solid background, row-fast, port A. The other
+pairs reset to zero, which is a user program on a solid background. A write
+to a read-only register is ILLEGAL. DIAG registers may be written while the
+controller is STOPPED.
+
+Pair entries
+------------
+
+The fields of a pair entry are listed below. A write with a reserved value
+or a nonzero reserved bit is ILLEGAL.
+
+====== ========= =============================================================
+Bits   Field     Values
+====== ========= =============================================================
+2:0    alg       0 user program, 1 MATS+, 2 March C-, 3 March SS, 4 to 7
+                 reserved
+6:4    bg        0 solid, 1 checkerboard, 2 inverse checkerboard, 3 row stripe,
+                 4 column stripe, 5 intra-word, 6 and 7 reserved
+11:8   intra_k   Intra-word pattern 0 to 8, 9 to 15 reserved
+12     order     0 row-fast, 1 column-fast
+13     main_b    Main port B (dual-port collars)
+====== ========= =============================================================
+
+Element words
+-------------
+
+Bits 31:30 give the kind (1 March element, 2 pause, 0 and 3 reserved). The
+fields of a March element are listed below.
+
+====== ============= ========================================================
+Bits   Field         Values
+====== ============= ========================================================
+29:28  dir           0 up, 1 down, 2 either, 3 reserved
+27     interact      Port-interaction flag
+26:23  repeat_m1     Passes of the operation list at each address, minus one
+22:20  ops_m1        Operations, minus one
+19:16  reserved      Zero
+15:0   ops           Operation i in bits 2i+1:2i: 0 r0, 1 r1, 2 w0, 3 w1
+====== ============= ========================================================
+
+A pause has bits 29:24 zero and the pause length minus one in bits 23:0. A
+word with a reserved kind, direction or nonzero reserved bit is ILLEGAL
+when written.
+
+PROG_COMMIT checks the program as listed below, in this order, and records
+the first failing rule as the reject reason.
+
+====== ============ =========================================================
+Reason Name         Rule
+====== ============ =========================================================
+1      LENGTH       PROG_LEN is 1 to 16
+2      FIRST        Element 0 is a March element whose operation 0 is a write
+3      READ_VALUE   Every read expects the value the preceding operations
+                    leave in the cell, through every pass of every element
+====== ============ =========================================================
+
+A program that passes is COMMITTED. A write to PROG, PROG_LEN or a
+rejected commit makes it EMPTY or REJECTED again.
+
+Results
+-------
+
+The RESULT register of a collar is listed below. A START clears all
+results.
+
+====== ============ =========================================================
+Bits   Field        Values
+====== ============ =========================================================
+2:0    verdict      0 NONE, 1 PASS, 2 FAIL, 3 ABORTED, 4 DENIED
+4:3    bira         0 NONE, 1 REPAIRABLE, 2 UNREPAIRABLE, 3 OVERFLOWED
+8:5    error        Error code of section 12
+9      pair_na      A pair was not applicable and was skipped
+10     interact_na  Port interaction was not applied on this collar
+11     diagnostic   The session used restart-from-address
+====== ============ =========================================================
+
+Test network
+============
+
+Links and flits
+---------------
+
+The ring runs from the master through node 0 to node num_ctrl−1 and back
+to the master. A link carries a flit (``sno_flit_t``) of 16 data bits with
+valid, start-of-packet (sop) and end-of-packet (eop), through ring_stages
+register stages. A node forwards every flit that is not part of a packet
+for itself with one register stage.
+
+Packets
+-------
+
+A packet is a header flit, len payload flits and a CRC flit. sop marks the
+header and eop the CRC flit, and every flit of a packet is valid in
+consecutive cycles. The header fields are listed below.
+
+====== ========= ==============================================================
+Bits   Field     Values
+====== ========= ==============================================================
+15:13  type      1 READ, 2 WRITE, 3 RESP, others unknown
+12:10  node      Destination node of a request, source node of a response
+9:6    seq       Sequence number
+5:3    len      Payload flits: READ 1, WRITE 3, RESP 3
+2:0    reserved  Zero
+====== ========= ==============================================================
+
+The payloads are listed below.
+
+========= ========================================================================
+Type      Payload flits in order
+========= ========================================================================
+READ      offset (11:0 byte offset in the window, 15:12 zero)
+WRITE     offset, data 15:0, data 31:16
+RESP      status (3:0 ``sno_status_e``, 15:4 zero), data 15:0, data 31:16
+========= ========================================================================
+
+The CRC is CRC-16 CCITT (polynomial 0x1021, initial value 0xFFFF, no final
+XOR, most significant bit first) over the data of the header and payload
+flits. ``sno_pkg::crc16_flit`` gives one flit's update. The CRC flit
+carries the result.
+
+Master
+------
+
+The master sends one request at a time and numbers the requests to each
+node with a 4-bit sequence number that advances by one for every new
+request to that node, whether it ended OK or LINK. It resends the same
+packet with the same sequence number when no matching response has arrived
+RING_TIMEOUT (256) cycles after the last flit was sent, or when the
+matching response had a bad CRC. After RING_RETRY_LIMIT (3) resends without
+a good response, the access ends with LINK, NET_LINK counts it and
+INT_LINK is set. NET_RETRY counts every resend.
+
+The master drops and counts in NET_DROP every packet it receives that is a
+request (which came back around the ring), a malformed packet, and a
+response whose node or sequence number does not match the outstanding
+request. A response with a bad CRC for the outstanding request is dropped,
+counted and answered by an immediate resend.
+
+Node
+----
+
+A node executes a request for itself only when all of these hold: sop on
+the header, type READ or WRITE, len matching the type, reserved bits zero,
+eop exactly on the flit after the payload, no sop inside the packet, and a
+good CRC. Every other packet for itself is dropped and counted in
+NODE_DROP. A request whose node field is num_ctrl or more is dropped and
+counted by the first node that sees it. A valid flit with no packet open
+that lacks sop is dropped and counted.
+
+The node keeps the sequence number of the last request it executed and the
+response it sent, with a valid bit that reset clears. A good request whose
+sequence number equals the cached one while the cache is valid is not
+executed again, and the cached response is sent (NODE_REPLAY counts it).
+Any other good request is executed and its response replaces the cache.
+
+A node sends its response only while its ring input is idle, and forwards
+nothing else during the response. A flit arriving during the response is
+dropped and counted in NODE_STALE.
+
+Because each packet carries a CRC-16 over its data, every error burst of up
+to 16 bits within one packet's data is detected. Corruption of valid, sop or
+eop breaks the framing rules above and is dropped.
+
+Hub to controller sideband
+==========================
+
+Each direction is a registered valid/ready channel. A message moves when
+valid and ready are both high on a rising clk edge. The hub-to-controller
+messages (``sno_sb_down_t``) are listed below.
+
+============= ===================================================================
+Kind          Meaning
+============= ===================================================================
+START         Begin a session over MASK with the pair list
+ABORT         End the session
+GRANT         Collar may be tested, with its repair table entry
+DENY          Collar refused, with reason BUDGET or QUIESCE_TIMEOUT (or
+              ABORTED when an ABORT overtook the admission request)
+PAUSE         The collar's quiesce acknowledge fell, stop issue
+RESUME        The acknowledge returned within QUIESCE_TIMEOUT, continue
+ABORT_COLLAR  The acknowledge did not return, end the collar with the reason
+============= ===================================================================
+
+The controller-to-hub messages (``sno_sb_up_t``) are listed below.
+
+========= =========================================================================
+Kind      Meaning
+========= =========================================================================
+ADMIT     Request admission of a collar
+RESULT    Collar result (``sno_result_t``)
+DONE      Session finished, with the session error in result.error
+========= =========================================================================
+
+The rules are the following.
+
+1. Each ADMIT ends in exactly one GRANT or one DENY, and each GRANT in
+   exactly one RESULT. A controller has at most one admission or grant open.
+2. The hub releases a collar's weight and quiesce request only on its
+   RESULT or on its own DENY, never on ABORT or ABORT_COLLAR.
+3. After ABORT the controller stops issue at the end of the current
+   repeat-read group, lets the operations in flight finish, releases the
+   collar and sends RESULT with verdict ABORTED and error ABORTED. A GRANT
+   that arrives after ABORT is answered at once with such a RESULT without
+   touching the collar. A controller that receives ABORT while idle sends
+   DONE at once.
+4. PAUSE, RESUME and ABORT_COLLAR name a collar. A controller ignores them
+   unless that collar is granted to it and its RESULT has not been sent.
+   The hub sends them only for a granted collar whose RESULT it has not
+   received, so a message that crosses the RESULT is harmless.
+5. PAUSE stops issue as a stop-on-nth-fail does. RESUME continues from the
+   resume point. ABORT_COLLAR ends the collar with verdict ABORTED and the
+   given reason, and the controller goes on with its next collar.
+6. The weight sum equals the total weight of the granted collars at every
+   cycle and never exceeds BUDGET.
+
+Test bus and collar
+===================
+
+Ownership
+---------
+
+A controller tests one collar at a time. It drives ``tbus_req.own`` high
+with ``tbus_req.collar`` naming the local index. That collar stops granting
+functional requests in the same cycle, waits until its functional reads in
+flight have returned, and then raises ``tbus_rsp.own_gnt``. Operations are
+sent only after the controller has seen own_gnt. The collar applies an
+operation to the macro only while it has granted. When own falls, the
+collar drops own_gnt and functional grants resume in the next cycle. Every
+collar that is not named drives ``tbus_rsp`` all zero.
+
+Operation timing
+----------------
+
+An operation on the test bus in cycle t (stage S2) is registered by the
+collar and reaches the macro port in cycle t + 1 (S3). Its read data comes
+back at t + 1 + RL, is registered by the collar and is on ``tbus_rsp.rdata``
+with rvalid in cycle t + 2 + RL (S4+RL). The controller registers it in
+S5+RL and records the fail in S7+RL.
+
+A test write enables every bit below the collar's width. The operation's
+main port is given in section 10.6.
+
+Functional path
+---------------
+
+A functional request is granted in the cycle it is made, when the collar is
+not owned or being drained and the port exists for the collar's type. The
+request passes to the macro through one multiplexer level, and read data
+passes straight from the macro to fn_rsp, RL cycles after the granted
+request. Bit-write enables pass through. Ungranted requests never reach the
+macro.
+
+When a functional and a test request meet on one collar in one cycle, the
+owner decides: while own is high for the collar the functional request is
+not granted, and otherwise the test request is not applied.
+
+Repair register
+---------------
+
+Each collar has a shift stage and an update stage, each CHAIN_W bits wide
+(the spare entries and the applied flag of ``sno_repair_t``). The update
+stage drives the redundancy pins: a spare is enabled when its state is
+USED. The update stage is written in two ways only. chain_update_i copies
+the shift stage while repair_ready_o is low after power-up. A test bus
+``repair_we`` pulse for the owned collar loads ``tbus_req.repair``. The
+chain shifts one bit per cycle from chain_i through the shift stage, least
+significant bit first, to chain_o, while chain_shift_i is high.
+
+March execution
+===============
+
+Session
+-------
+
+A session on a controller tests the collars of MASK in ascending local
+index. For each collar it runs every pair entry 0 to PAIR_COUNT−1 in order.
+A pair whose main port is B is not applicable on a single-port collar. It
+is skipped, and pair_na is set in the collar's result.
+
+Algorithms
+----------
+
+The built-in algorithms are listed below, in the March notation of the
+reference document on March algorithms (section one). ⇑ is up, ⇓ down and
+⇕ either, which runs up.
+
+=========== ==================================================================== =====
+Algorithm   Elements                                                             Cost
+=========== ==================================================================== =====
+MATS+       ⇕(w0); ⇑(r0,w1); ⇓(r1,w0)                                            5n
+March C-    ⇕(w0); ⇑(r0,w1); ⇑(r1,w0); ⇓(r0,w1); ⇓(r1,w0); ⇕(r0)                 10n
+March SS    ⇕(w0); ⇑(r0,r0,w0,r0,w1); ⇑(r1,r1,w1,r1,w0); ⇓(r0,r0,w0,r0,w1);      22n
+            ⇓(r1,r1,w1,r1,w0); ⇕(r0)
+=========== ==================================================================== =====
+
+The reference document lists MATS+ with a trailing read and March SS with
+six operations per element, which would cost 6n and 26n. The built-ins use
+the sequences above, whose costs match 5n and 22n.
+
+A user program runs PROG[0] to PROG[PROG_LEN−1]. A pair with a user
+program on a session whose program is not COMMITTED stops the session
+before any collar is admitted. The session error is ILLEGAL_PROGRAM and
+DONE follows at once.
+
+Operation order
+---------------
+
+For each element, the addresses are visited in sweep order. At each
+address the operation list is run repeat_m1+1 times, each operation in
+turn. A pause element issues nothing for its length and then continues.
+The operations of one collar follow each other on consecutive cycles with
+no idle cycle at an element, direction or pair change. Pauses are the only
+gaps.
+
+Address sweep
+-------------
+
+Let rows be the collar's physical rows and mux its mux factor. The sweep
+index i runs from 0 to depth−1 for up and from depth−1 to 0 for down. The
+physical row r and mux position c of index i are listed below.
+
+============ =================== ==============================
+Order        Row r               Position c
+============ =================== ==============================
+row-fast     i mod rows          i div rows
+column-fast  i div mux           i mod mux
+============ =================== ==============================
+
+With scrambling on, the logical row ``l`` has bit j equal to bit
+``row_perm[j]`` of r, and the macro address is ``l × mux + c``. With
+scrambling off, ``l = r`` and mirroring is off.
+
+Backgrounds
+-----------
+
+The physical column of bit b at position c is ``b × mux + c``, or
+``b × mux + (mux − 1 − c)`` when the collar is mirrored, scrambling is on
+and ``b < width / 2``. With p the parity of the physical column and q the
+parity of r, bit b of the background is listed below.
+
+===================== ===========================
+Background            Bit b
+===================== ===========================
+solid                 0
+checkerboard          q XOR p
+inverse checkerboard  NOT (q XOR p)
+row stripe            q
+column stripe         p
+intra-word k          0 for k = 0, else bit k−1 of b
+===================== ===========================
+
+An operation w0 writes the background and w1 its inverse. r0 expects the
+background and r1 its inverse. Bits at and above the width are zero.
+
+Ports and port interaction
+--------------------------
+
+The port that carries each operation is listed below.
+
+========= ======================= ================================================
+Type      Main operations         Paired write of an interaction element
+========= ======================= ================================================
+SP        port a                  none, interact_na set in the result
+2P        reads a, writes b       port b
+DP        a, or b when main_b     the other port
+========= ======================= ================================================
+
+In an element with the interaction flag, each read on the main port is
+paired in the same cycle with a write on the other port to the previous
+address in sweep order, when that address is a physical neighbor (same
+row, adjacent position, or same position, adjacent row). The write stores
+the value the element left in that cell, so the March state is unchanged.
+The first address of an element, or one whose predecessor is not a
+neighbor, gets no paired write. On a single-port collar the element runs
+its main operations without paired writes.
+
+Comparator and fail records
+===========================
+
+A fail is a read whose data differs from the expected data in any bit
+below the collar's width. Each fail makes one record (``sno_fail_rec_t``).
+The record goes into a 32-entry FIFO. When the FIFO is full, OVERFLOW_COUNT
+counts the fail instead. FAIL_COUNT counts every fail. At every cycle
+FIFO_COUNT + POP_COUNT + OVERFLOW_COUNT = FAIL_COUNT. START clears the
+FIFO and the three counters.
+
+A FIFO_POP read returns word 0 of the oldest record and removes it, and
+FIFO_HIGH then returns word 1. A FIFO_POP read of an empty FIFO returns
+zero, removes nothing and sets FIFO_HIGH to zero. The two words are listed
+below.
+
+====== ====== ================ =============================================
+Word   Bits   Field            Meaning
+====== ====== ================ =============================================
+0      11:0   row              Physical row (logical row with scramble off)
+0      15:12  col              Mux position
+0      23:16  first_bit        Lowest failing bit
+0      31:24  last_bit         Highest failing bit
+1      7:0    bit_count        Failing bits
+1      11:8   collar           Local collar index
+1      15:12  element          Element index
+1      18:16  op               Operation index in the element
+1      22:19  pair             Pair index
+1      25:23  bg               Background code
+1      26     port             1 when the read was on port b
+1      27     intermittent     Repeat reads disagreed
+1      31     valid            1 when the pop removed a record
+====== ====== ================ =============================================
+
+Repair and fuses
+================
+
+Repair table entry
+------------------
+
+The hub's repair table has one entry per collar. REPAIR[i] and ALLOC[k]
+use the four-word layout listed below.
+
+====== ======== ==============================================================
+Word   Bits     Field
+====== ======== ==============================================================
+0      13:0     Spare row 0: 11:0 row, 13:12 state (0 FREE, 1 USED, 2 BAD)
+0      29:16    Spare row 1
+1      13:0     Spare row 2
+1      29:16    Spare row 3
+2      9:0      Spare column 0: 7:0 IO, 9:8 state
+2      25:16    Spare column 1
+3      0        applied
+3      2:1      status (``sno_bira_e``)
+====== ======== ==============================================================
+
+Entries reset to all spares FREE. A non-diagnostic collar result replaces
+the entry of its collar. BIRA names a row by the row address driven to the
+macro, so the entry is the same whether scrambling is on or off. The rules
+below govern how an entry changes.
+
+1. An ABORTED result never changes the repair table. Before an aborted
+   collar is released, the controller writes back into its update stage
+   the entry that came with the grant.
+2. A fail in an applied spare is entered as an ordinary fail at its row and
+   IO, so a crossing spare can cover it. The spare is marked BAD only when
+   the analysis must replace that line.
+3. A result from a session that used restart-from-address is DIAGNOSTIC
+   and never replaces the table entry.
+
+Scheduler
+=========
+
+RUN_START sends START to each controller in the mask. Admission requests
+are queued in arrival order and served oldest first. The head is handled as
+follows.
+
+1. A collar whose weight exceeds BUDGET is denied at once with BUDGET.
+2. Otherwise the head waits until WEIGHT_SUM + weight ≤ BUDGET. The hub then
+   raises the collar's quiesce request and waits for its acknowledge.
+3. When the acknowledge arrives within QUIESCE_TIMEOUT cycles, the weight is
+   added and GRANT is sent with the collar's repair table entry.
+4. Otherwise the quiesce request is withdrawn and DENY is sent with
+   QUIESCE_TIMEOUT.
+
+While a collar is granted, a fall of its acknowledge sends PAUSE and starts
+the timeout. A return within QUIESCE_TIMEOUT sends RESUME. Otherwise
+ABORT_COLLAR is sent with QUIESCE_TIMEOUT. RESULT releases the weight and
+lowers the quiesce request in the cycle after it is accepted.
+
+RUN_ABORT sends ABORT to each running controller in the mask. A queued
+admission request of an aborted controller is denied with ABORTED.
+
+Errors
+======
+
+The error codes (``sno_err_e``) and where each is reported are listed
+below.
+
+==== ================= ========================================================
+Code Name              Reported in
+==== ================= ========================================================
+0    NONE
+1    ILLEGAL_PROGRAM   STATUS session error, RUN_STATUS error, INT_RUN_ERROR
+2    BUDGET            RESULT error with verdict DENIED
+3    QUIESCE_TIMEOUT   RESULT error with verdict DENIED or ABORTED
+4    WATCHDOG          RESULT error, RUN_STATUS error, INT_WATCHDOG
+5    ABORTED           RESULT error with verdict ABORTED
+6    LINK              Access status, NET_LINK, INT_LINK
+7    FUSE              FUSE_STATUS, INT_FUSE
+8    PROGRAM_VERIFY    FUSE_STATUS
+9    OTP_FULL          FUSE_STATUS
+10   CHAIN             FUSE_STATUS, INT_CHAIN
+11   NOT_APPLICABLE    Reserved
+==== ================= ========================================================
+
+A session error is the first error of any collar result in the session,
+or ILLEGAL_PROGRAM.
+
+Ordering
+========
+
+Wherever two requests meet on one address or resource, the outcome is
+listed below.
+
+=============================================== ===================================
+Meeting                                         Outcome
+=============================================== ===================================
+TAP and APB on one register                     Executed one after the other in
+                                                arbiter order, alternating when
+                                                both wait
+Update-DR while an access is pending, or after  Refused, OVERRUN
+a Capture-DR that reported PENDING
+Two fails on one row in back-to-back cycles     Two records in issue order, both
+                                                counted
+Fail while the FIFO is full and a pop arrives   The pop is served first in the
+in the same cycle                               cycle, the fail is stored
+A FIFO_POP request resent on the ring           Executed once, the resend gets the
+                                                cached response
+ABORT crossing a GRANT                          The GRANT is answered by an
+                                                ABORTED RESULT
+ABORT crossing a RESULT                         The RESULT stands, no second result
+PAUSE, RESUME or ABORT_COLLAR crossing a RESULT Ignored by the controller
+Functional and test request on one collar       The owner decides, see section 9.3
+RUN_START and a lock change for one controller  Arbiter order decides, the lock
+                                                check uses the state at execution
+=============================================== ===================================
