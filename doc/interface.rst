@@ -722,9 +722,11 @@ The rules are the following.
    exactly one RESULT. A controller has at most one admission or grant open.
 2. The hub releases a collar's weight and quiesce request only on its
    RESULT or on its own DENY, never on ABORT or ABORT_COLLAR.
-3. After ABORT the controller stops issue at the end of the current
+3. ABORT carries a reason, ABORTED for RUN_ABORT and WATCHDOG for the run
+   watchdog, which becomes the error of every ABORTED result it causes.
+   After ABORT the controller stops issue at the end of the current
    repeat-read group, lets the operations in flight finish, releases the
-   collar and sends RESULT with verdict ABORTED and error ABORTED. A GRANT
+   collar and sends RESULT with verdict ABORTED. A GRANT
    that arrives after ABORT is answered at once with such a RESULT without
    touching the collar. A controller that receives ABORT while idle sends
    DONE at once.

@@ -835,7 +835,7 @@ package sno_pkg;
   } sno_reg_req_t;
 
   // A node waits at most this long for its controller's register answer
-  localparam int unsigned REG_RSP_MAX = 8;
+  localparam int unsigned REG_RSP_MAX = 32;
 
   // ==========================================================================
   // Issued operation
