@@ -222,7 +222,7 @@ access to hub           core_req (valid, ready, ``sno_acc_req_t``) and core_rsp
 hub to net master       req (valid, ready, ``sno_net_req_t``) and rsp (valid,
                         ``sno_acc_rsp_t``). One request at a time.
 net node to registers   reg_req (valid, ``sno_reg_req_t``) and reg_rsp (valid,
-                        ``sno_acc_rsp_t``) within REG_RSP_MAX (8) cycles.
+                        ``sno_acc_rsp_t``) within REG_RSP_MAX (32) cycles.
 sequencer to controller ``sno_seq_op_t`` one per cycle in stage S1
 ======================= ======================================================
 
