@@ -1,0 +1,194 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and mutants
+# ============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD         := build
+JOBS          ?= $(shell nproc)
+TEST_LIST     := dv/tests.list
+TEST_TIMEOUT  ?= 900
+TEST_SIM      ?= default
+WAIVERS       := rtl/lint_waivers.vlt
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+ELAB_BLACKBOX ?=
+
+include tools/flow.mk
+
+# Every rtl/*.f is a shipped build, and its top module has the list's name.
+BUILDS       ?= $(basename $(notdir $(wildcard rtl/*.f)))
+RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools/flow.mk
+
+.PHONY: ci lint elab test model mutants format-check versions clean FORCE
+
+# ============================================================================
+# Continuous integration
+# ============================================================================
+
+# Every check runs even after one fails, so one run reports them all. The
+# tests go last because their summary is the closing line of the run.
+MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
+CI_TARGETS    = lint elab $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) test
+
+ci:
+	@status=0; \
+	for target in $(CI_TARGETS); do \
+	  echo "==== make $$target"; \
+	  $(MAKE) -k --no-print-directory $$target || status=1; \
+	done; \
+	exit $$status
+
+versions:
+	@$(FLOW_VERSIONS); verilator --version; slang --version; python3 --version
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# $(call check,label,command): run into $@.log, print the log on failure
+define check
+	@mkdir -p $(@D)
+	@if $(2) > $@.log 2>&1; then touch $@; echo "$(1): clean"; \
+	else cat $@.log; echo "$(1): FAILED ($@.log)"; exit 1; fi
+endef
+
+lint: $(BUILDS:%=$(BUILD)/lint/%.verilator) $(BUILDS:%=$(BUILD)/lint/%.slang)
+	@[ -n "$(BUILDS)" ] || { echo "lint: no build list (rtl/*.f)"; exit 1; }
+
+$(BUILD)/lint/%.verilator: rtl/%.f $(RTL_INPUTS)
+	$(call check,lint $* Verilator,verilator --lint-only -Wall --top-module $* -f $< $(WAIVERS))
+
+$(BUILD)/lint/%.slang: rtl/%.f $(RTL_INPUTS)
+	$(call check,lint $* slang,slang -q -Werror --error-limit 0 --top $* -f $<)
+
+# ============================================================================
+# Elaboration for synthesis
+# ============================================================================
+
+elab: $(BUILDS:%=$(BUILD)/elab/%.ok)
+	@[ -n "$(BUILDS)" ] || { echo "elab: no build list (rtl/*.f)"; exit 1; }
+
+$(BUILD)/elab/%.ok: rtl/%.f $(RTL_INPUTS)
+	@mkdir -p $(@D)
+	@rc=0; $(call ELAB_RUN,$<,$*) > $@.log 2>&1 || rc=$$?; \
+	if [ $$rc -ne 0 ] || grep -Eq '$(ELAB_FINDING)' $@.log; then \
+	  grep -E '$(ELAB_FINDING)' $@.log || cat $@.log; \
+	  echo "elab $*: FAILED, exit $$rc ($@.log)"; exit 1; \
+	fi; \
+	touch $@; echo "elab $*: clean"
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+# The list is turned into make variables: <name>.list, .top, .seed, .init and
+# .args for each test, TESTS in list order, and XFAIL.
+define TESTS_AWK
+/^[ \t]*(#|$$)/ { next }
+NF < 5 {
+  printf "%s:%d: needs name, file list, top, seed and init\n", FILENAME, FNR > "/dev/stderr"
+  bad = 1; next
+}
+($$1 in seen) || $$4 !~ /^[0-9]+$$/ || system("test -f " $$2) != 0 {
+  printf "%s:%d: duplicate name, bad seed or missing file list\n", FILENAME, FNR > "/dev/stderr"
+  bad = 1; next
+}
+{
+  seen[$$1] = 1
+  args = ""
+  print "TESTS += " $$1
+  print $$1 ".list := " $$2
+  print $$1 ".top := " $$3
+  print $$1 ".seed := " $$4
+  print $$1 ".init := " ($$5 == "x" ? "" : $$5)
+  for (i = 6; i <= NF; i++)
+    if ($$i == "xfail") print "XFAIL += " $$1
+    else args = args " " $$i
+  print $$1 ".args :=" args
+}
+END { exit bad }
+endef
+export TESTS_AWK
+
+$(BUILD)/tests.mk: $(TEST_LIST)
+	@mkdir -p $(@D)
+	@awk "$$TESTS_AWK" $< > $@.tmp || { rm -f $@ $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+-include $(BUILD)/tests.mk
+
+ifeq ($(TEST_SIM),verilator)
+VERILATOR_TEST_FLAGS ?=
+TEST_BUILD    = mkdir -p $(BUILD)/vtest/$(1) && verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) \
+                --top-module $($(1).top) -f $($(1).list) -Mdir $(BUILD)/vtest/$(1) -o sim
+TEST_RUN      = $(BUILD)/vtest/$(1)/sim +verilator+seed+$($(1).seed) \
+                $(if $($(1).init),+verilator+rand+reset+2) $($(1).args)
+else
+TEST_BUILD    = $(call SIM_BUILD,$($(1).list),$($(1).top))
+TEST_RUN      = $(call SIM_RUN,$($(1).list),$($(1).top),$($(1).seed),$($(1).init),$($(1).args))
+endif
+
+# A test passes when it builds, exits 0 within TEST_TIMEOUT and its log has a
+# line starting with PASS and none starting with FAIL. The result file holds
+# the verdict and the seconds taken.
+$(BUILD)/test/%.result: FORCE | $(BUILD)/tests.mk
+	@mkdir -p $(@D)
+	@log=$(@D)/$*.log; start=$$(date +%s); verdict=pass; rc=0; : > $$log; \
+	if [ -z "$($*.top)" ]; then verdict="not in $(TEST_LIST)"; \
+	elif [ -n "$($*.init)" ] && ! grep -rqE '^\s*module\s+$($*.init)\b' rtl dv; then \
+	  verdict="random-init module $($*.init) not found"; \
+	elif ! ( $(call TEST_BUILD,$*) ) >> $$log 2>&1; then verdict="build error"; \
+	else \
+	  timeout -k 10 $(TEST_TIMEOUT) $(call TEST_RUN,$*) >> $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="timeout"; \
+	  elif [ $$rc -ne 0 ]; then verdict="exit $$rc"; \
+	  elif grep -q '^FAIL' $$log; then verdict="FAIL line"; \
+	  elif ! grep -q '^PASS' $$log; then verdict="no PASS line"; fi; \
+	fi; \
+	echo "$$verdict|$$(( $$(date +%s) - start ))" > $@
+
+test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
+	@[ -n "$(strip $(TESTS))" ] || { echo "test: $(TEST_LIST) lists no test"; exit 1; }
+	@passed=0; failed=0; known=0; \
+	for name in $(TESTS); do \
+	  IFS='|' read -r verdict seconds < $(BUILD)/test/$$name.result; \
+	  case " $(XFAIL) " in *" $$name "*) xfail=1 ;; *) xfail=0 ;; esac; \
+	  if [ "$$verdict" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ $$xfail = 1 ]; then note="  listed as xfail, drop the mark"; else note=""; fi; \
+	    printf '  PASS   %-36s %5s s%s\n' $$name $$seconds "$$note"; \
+	  elif [ $$xfail = 1 ]; then \
+	    known=$$((known + 1)); \
+	    printf '  XFAIL  %-36s %5s s  %s\n' $$name $$seconds "$$verdict"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    printf '  FAIL   %-36s %5s s  %s, see $(BUILD)/test/%s.log\n' $$name $$seconds "$$verdict" $$name; \
+	  fi; \
+	done; \
+	if [ $$known -ne 0 ]; then echo "test: $$known known failures (xfail) not counted below"; fi; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# ============================================================================
+# Reference model, mutants and formatting
+# ============================================================================
+
+model:
+	$(MAKE) -C model
+
+mutants: | $(BUILD)/tests.mk
+	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+
+format-check:
+	@status=0; \
+	for file in $(wildcard rtl/*.sv); do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; \
+	[ $$status -eq 0 ] && echo "format-check: clean" || { echo "format-check: FAILED"; exit 1; }
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
