@@ -1,0 +1,51 @@
+# ============================================================================
+# sno_top.sdc : clocks and port delays of sno_top
+# ============================================================================
+
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+
+# ============================================================================
+# Clocks
+# ============================================================================
+
+set core_period 3000
+set jtag_period 20000
+
+create_clock -name clk -period $core_period [get_ports clk_i]
+create_clock -name tck -period $jtag_period [get_ports tck_i]
+
+# The TAP reaches the core only through synchronizers.
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+
+# ============================================================================
+# Core ports
+# ============================================================================
+
+set core_inputs  [get_ports {apb_req_i* otp_rsp_i* por_run_i fn_req_i* quiesce_ack_i* mem_rsp_i*}]
+set core_outputs [get_ports {apb_rsp_o* otp_req_o* irq_o busy_o error_o repair_ready_o \
+                             fn_rsp_o* quiesce_req_o* mem_req_o*}]
+
+set_input_delay  -clock clk -max [expr 0.30 * $core_period] $core_inputs
+set_input_delay  -clock clk -min [expr 0.05 * $core_period] $core_inputs
+set_output_delay -clock clk -max [expr 0.30 * $core_period] $core_outputs
+set_output_delay -clock clk -min [expr 0.05 * $core_period] $core_outputs
+
+# ============================================================================
+# JTAG ports
+# ============================================================================
+
+set jtag_inputs  [get_ports {tms_i tdi_i}]
+set jtag_outputs [get_ports {tdo_o tdo_en_o}]
+
+set_input_delay  -clock tck -max [expr 0.30 * $jtag_period] $jtag_inputs
+set_input_delay  -clock tck -min [expr 0.05 * $jtag_period] $jtag_inputs
+set_output_delay -clock tck -max [expr 0.30 * $jtag_period] $jtag_outputs
+set_output_delay -clock tck -min [expr 0.05 * $jtag_period] $jtag_outputs
+
+# ============================================================================
+# Resets
+# ============================================================================
+
+# rst_n_i and trst_n_i get no input delay, so they are not timed. Both are
+# asserted asynchronously and released through synchronizers, and the reset
+# nets are not buffered before placement.
