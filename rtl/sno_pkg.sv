@@ -636,6 +636,28 @@ package sno_pkg;
     sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows;
   } sno_repair_t;
 
+  // Register view of a repair entry, four words
+  function automatic logic [31:0] repair_word(sno_repair_t entry, logic [1:0] word);
+    logic [31:0] value;
+    value = '0;
+    unique case (word)
+      2'd0:
+      value = {
+        2'b0, entry.rows[1].state, entry.rows[1].row, 2'b0, entry.rows[0].state, entry.rows[0].row
+      };
+      2'd1:
+      value = {
+        2'b0, entry.rows[3].state, entry.rows[3].row, 2'b0, entry.rows[2].state, entry.rows[2].row
+      };
+      2'd2:
+      value = {
+        6'b0, entry.cols[1].state, entry.cols[1].io, 6'b0, entry.cols[0].state, entry.cols[0].io
+      };
+      default: value = {29'b0, entry.status, entry.applied};
+    endcase
+    return value;
+  endfunction
+
   localparam int unsigned REPAIR_W = $bits(sno_repair_t);
   localparam int unsigned CHAIN_W = REPAIR_W - 2;
 
