@@ -5,42 +5,42 @@
 module sno_top
   import sno_pkg::*;
 #(
-  parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
-  parameter type apb_req_t = sno_apb_req_t,
-  parameter type apb_rsp_t = sno_apb_rsp_t,
-  parameter type fn_req_t = sno_fn_req_t,
-  parameter type fn_rsp_t = sno_fn_rsp_t,
-  parameter type mem_req_t = sno_mem_req_t,
-  parameter type mem_rsp_t = sno_mem_rsp_t,
-  parameter type otp_req_t = sno_otp_req_t,
-  parameter type otp_rsp_t = sno_otp_rsp_t,
-  localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl),
-  localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl),
-  localparam int unsigned NUM_COLLARS = NUM_CTRL * COLLARS_PER_CTRL
+    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
+    parameter type apb_req_t = sno_apb_req_t,
+    parameter type apb_rsp_t = sno_apb_rsp_t,
+    parameter type fn_req_t = sno_fn_req_t,
+    parameter type fn_rsp_t = sno_fn_rsp_t,
+    parameter type mem_req_t = sno_mem_req_t,
+    parameter type mem_rsp_t = sno_mem_rsp_t,
+    parameter type otp_req_t = sno_otp_req_t,
+    parameter type otp_rsp_t = sno_otp_rsp_t,
+    localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl),
+    localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl),
+    localparam int unsigned NUM_COLLARS = NUM_CTRL * COLLARS_PER_CTRL
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_n_i,
-  input  logic                              tck_i,
-  input  logic                              trst_n_i,
-  input  logic                              tms_i,
-  input  logic                              tdi_i,
-  output logic                              tdo_o,
-  output logic                              tdo_en_o,
-  input  apb_req_t                          apb_req_i,
-  output apb_rsp_t                          apb_rsp_o,
-  output otp_req_t                          otp_req_o,
-  input  otp_rsp_t                          otp_rsp_i,
-  input  logic                              por_run_i,
-  output logic                              irq_o,
-  output logic                              busy_o,
-  output logic                              error_o,
-  output logic                              repair_ready_o,
-  input  fn_req_t  [NUM_COLLARS-1:0]        fn_req_i,
-  output fn_rsp_t  [NUM_COLLARS-1:0]        fn_rsp_o,
-  output logic     [NUM_COLLARS-1:0]        quiesce_req_o,
-  input  logic     [NUM_COLLARS-1:0]        quiesce_ack_i,
-  output mem_req_t [NUM_COLLARS-1:0]        mem_req_o,
-  input  mem_rsp_t [NUM_COLLARS-1:0]        mem_rsp_i
+    input  logic                       clk_i,
+    input  logic                       rst_n_i,
+    input  logic                       tck_i,
+    input  logic                       trst_n_i,
+    input  logic                       tms_i,
+    input  logic                       tdi_i,
+    output logic                       tdo_o,
+    output logic                       tdo_en_o,
+    input  apb_req_t                   apb_req_i,
+    output apb_rsp_t                   apb_rsp_o,
+    output otp_req_t                   otp_req_o,
+    input  otp_rsp_t                   otp_rsp_i,
+    input  logic                       por_run_i,
+    output logic                       irq_o,
+    output logic                       busy_o,
+    output logic                       error_o,
+    output logic                       repair_ready_o,
+    input  fn_req_t  [NUM_COLLARS-1:0] fn_req_i,
+    output fn_rsp_t  [NUM_COLLARS-1:0] fn_rsp_o,
+    output logic     [NUM_COLLARS-1:0] quiesce_req_o,
+    input  logic     [NUM_COLLARS-1:0] quiesce_ack_i,
+    output mem_req_t [NUM_COLLARS-1:0] mem_req_o,
+    input  mem_rsp_t [NUM_COLLARS-1:0] mem_rsp_i
 );
 
   // ==========================================================================
@@ -58,68 +58,68 @@ module sno_top
   logic rst_n;
 
   sno_rst_sync u_rst_sync (
-    .clk_i  (clk_i),
-    .rst_n_i(rst_n_i),
-    .rst_n_o(rst_n)
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .rst_n_o(rst_n)
   );
 
   // ==========================================================================
   // Nets between blocks
   // ==========================================================================
 
-  sno_flit_t     [NUM_CTRL:0]       ring_out;
-  sno_flit_t     [NUM_CTRL:0]       ring_hop;
-  sno_sb_down_t  [NUM_CTRL-1:0]     sb_down;
-  logic          [NUM_CTRL-1:0]     sb_down_ready;
-  sno_sb_up_t    [NUM_CTRL-1:0]     sb_up;
-  logic          [NUM_CTRL-1:0]     sb_up_ready;
-  sno_tbus_req_t [NUM_CTRL-1:0]     tbus_req;
-  sno_tbus_rsp_t [NUM_CTRL-1:0]     tbus_rsp;
-  sno_tbus_rsp_t [NUM_COLLARS-1:0]  collar_rsp;
-  logic          [NUM_COLLARS:0]    chain;
-  logic                             chain_shift;
-  logic                             chain_update;
+  sno_flit_t     [     NUM_CTRL:0] ring_out;
+  sno_flit_t     [     NUM_CTRL:0] ring_hop;
+  sno_sb_down_t  [   NUM_CTRL-1:0] sb_down;
+  logic          [   NUM_CTRL-1:0] sb_down_ready;
+  sno_sb_up_t    [   NUM_CTRL-1:0] sb_up;
+  logic          [   NUM_CTRL-1:0] sb_up_ready;
+  sno_tbus_req_t [   NUM_CTRL-1:0] tbus_req;
+  sno_tbus_rsp_t [   NUM_CTRL-1:0] tbus_rsp;
+  sno_tbus_rsp_t [NUM_COLLARS-1:0] collar_rsp;
+  logic          [  NUM_COLLARS:0] chain;
+  logic                            chain_shift;
+  logic                            chain_update;
 
   // ==========================================================================
   // Hub
   // ==========================================================================
 
   sno_hub #(
-    .CFG      (CFG),
-    .apb_req_t(apb_req_t),
-    .apb_rsp_t(apb_rsp_t),
-    .otp_req_t(otp_req_t),
-    .otp_rsp_t(otp_rsp_t)
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .otp_req_t(otp_req_t),
+      .otp_rsp_t(otp_rsp_t)
   ) u_hub (
-    .clk_i          (clk_i),
-    .rst_n_i        (rst_n),
-    .tck_i          (tck_i),
-    .trst_n_i       (trst_n_i),
-    .tms_i          (tms_i),
-    .tdi_i          (tdi_i),
-    .tdo_o          (tdo_o),
-    .tdo_en_o       (tdo_en_o),
-    .apb_req_i      (apb_req_i),
-    .apb_rsp_o      (apb_rsp_o),
-    .otp_req_o      (otp_req_o),
-    .otp_rsp_i      (otp_rsp_i),
-    .por_run_i      (por_run_i),
-    .irq_o          (irq_o),
-    .busy_o         (busy_o),
-    .error_o        (error_o),
-    .repair_ready_o (repair_ready_o),
-    .ring_o         (ring_out[0]),
-    .ring_i         (ring_hop[NUM_CTRL]),
-    .sb_down_o      (sb_down),
-    .sb_down_ready_i(sb_down_ready),
-    .sb_up_i        (sb_up),
-    .sb_up_ready_o  (sb_up_ready),
-    .quiesce_req_o  (quiesce_req_o),
-    .quiesce_ack_i  (quiesce_ack_i),
-    .chain_o        (chain[0]),
-    .chain_i        (chain[NUM_COLLARS]),
-    .chain_shift_o  (chain_shift),
-    .chain_update_o (chain_update)
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n),
+      .tck_i          (tck_i),
+      .trst_n_i       (trst_n_i),
+      .tms_i          (tms_i),
+      .tdi_i          (tdi_i),
+      .tdo_o          (tdo_o),
+      .tdo_en_o       (tdo_en_o),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .otp_req_o      (otp_req_o),
+      .otp_rsp_i      (otp_rsp_i),
+      .por_run_i      (por_run_i),
+      .irq_o          (irq_o),
+      .busy_o         (busy_o),
+      .error_o        (error_o),
+      .repair_ready_o (repair_ready_o),
+      .ring_o         (ring_out[0]),
+      .ring_i         (ring_hop[NUM_CTRL]),
+      .sb_down_o      (sb_down),
+      .sb_down_ready_i(sb_down_ready),
+      .sb_up_i        (sb_up),
+      .sb_up_ready_o  (sb_up_ready),
+      .quiesce_req_o  (quiesce_req_o),
+      .quiesce_ack_i  (quiesce_ack_i),
+      .chain_o        (chain[0]),
+      .chain_i        (chain[NUM_COLLARS]),
+      .chain_shift_o  (chain_shift),
+      .chain_update_o (chain_update)
   );
 
   // ==========================================================================
@@ -128,12 +128,12 @@ module sno_top
 
   for (genvar hop = 0; hop <= NUM_CTRL; hop++) begin : g_link
     sno_net_link #(
-      .STAGES(int'(CFG.ring_stages))
+        .STAGES(int'(CFG.ring_stages))
     ) u_link (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n),
-      .in_i   (ring_out[hop]),
-      .out_o  (ring_hop[hop])
+        .clk_i  (clk_i),
+        .rst_n_i(rst_n),
+        .in_i   (ring_out[hop]),
+        .out_o  (ring_hop[hop])
     );
   end
 
@@ -143,19 +143,19 @@ module sno_top
 
   for (genvar ctrl = 0; ctrl < NUM_CTRL; ctrl++) begin : g_ctrl
     sno_ctrl #(
-      .CFG(CFG),
-      .IDX(ctrl)
+        .CFG(CFG),
+        .IDX(ctrl)
     ) u_ctrl (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n),
-      .ring_i         (ring_hop[ctrl]),
-      .ring_o         (ring_out[ctrl+1]),
-      .sb_down_i      (sb_down[ctrl]),
-      .sb_down_ready_o(sb_down_ready[ctrl]),
-      .sb_up_o        (sb_up[ctrl]),
-      .sb_up_ready_i  (sb_up_ready[ctrl]),
-      .tbus_req_o     (tbus_req[ctrl]),
-      .tbus_rsp_i     (tbus_rsp[ctrl])
+        .clk_i          (clk_i),
+        .rst_n_i        (rst_n),
+        .ring_i         (ring_hop[ctrl]),
+        .ring_o         (ring_out[ctrl+1]),
+        .sb_down_i      (sb_down[ctrl]),
+        .sb_down_ready_o(sb_down_ready[ctrl]),
+        .sb_up_o        (sb_up[ctrl]),
+        .sb_up_ready_i  (sb_up_ready[ctrl]),
+        .tbus_req_o     (tbus_req[ctrl]),
+        .tbus_rsp_i     (tbus_rsp[ctrl])
     );
 
     // Read data return, OR of the collars
@@ -173,25 +173,25 @@ module sno_top
 
   for (genvar collar = 0; collar < NUM_COLLARS; collar++) begin : g_collar
     sno_collar #(
-      .CFG      (CFG),
-      .GIDX     (collar),
-      .fn_req_t (fn_req_t),
-      .fn_rsp_t (fn_rsp_t),
-      .mem_req_t(mem_req_t),
-      .mem_rsp_t(mem_rsp_t)
+        .CFG      (CFG),
+        .GIDX     (collar),
+        .fn_req_t (fn_req_t),
+        .fn_rsp_t (fn_rsp_t),
+        .mem_req_t(mem_req_t),
+        .mem_rsp_t(mem_rsp_t)
     ) u_collar (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n),
-      .fn_req_i      (fn_req_i[collar]),
-      .fn_rsp_o      (fn_rsp_o[collar]),
-      .mem_req_o     (mem_req_o[collar]),
-      .mem_rsp_i     (mem_rsp_i[collar]),
-      .tbus_req_i    (tbus_req[collar/COLLARS_PER_CTRL]),
-      .tbus_rsp_o    (collar_rsp[collar]),
-      .chain_i       (chain[collar]),
-      .chain_o       (chain[collar+1]),
-      .chain_shift_i (chain_shift),
-      .chain_update_i(chain_update)
+        .clk_i         (clk_i),
+        .rst_n_i       (rst_n),
+        .fn_req_i      (fn_req_i[collar]),
+        .fn_rsp_o      (fn_rsp_o[collar]),
+        .mem_req_o     (mem_req_o[collar]),
+        .mem_rsp_i     (mem_rsp_i[collar]),
+        .tbus_req_i    (tbus_req[collar/COLLARS_PER_CTRL]),
+        .tbus_rsp_o    (collar_rsp[collar]),
+        .chain_i       (chain[collar]),
+        .chain_o       (chain[collar+1]),
+        .chain_shift_i (chain_shift),
+        .chain_update_i(chain_update)
     );
   end
 

@@ -1,0 +1,328 @@
+// ============================================================================
+// sno_ctrl.sv : March controller with its ring node
+// ============================================================================
+
+module sno_ctrl
+  import sno_pkg::*;
+#(
+    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
+    parameter int unsigned IDX = 0,
+    parameter type flit_t = sno_flit_t,
+    parameter type sb_down_t = sno_sb_down_t,
+    parameter type sb_up_t = sno_sb_up_t,
+    parameter type tbus_req_t = sno_tbus_req_t,
+    parameter type tbus_rsp_t = sno_tbus_rsp_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_n_i,
+    input  flit_t     ring_i,
+    output flit_t     ring_o,
+    input  sb_down_t  sb_down_i,
+    output logic      sb_down_ready_o,
+    output sb_up_t    sb_up_o,
+    input  logic      sb_up_ready_i,
+    output tbus_req_t tbus_req_o,
+    input  tbus_rsp_t tbus_rsp_i
+);
+
+  // ==========================================================================
+  // Ring node
+  // ==========================================================================
+
+  logic                       reg_req_valid;
+  sno_reg_req_t               reg_req;
+  logic                       reg_rsp_valid;
+  sno_acc_rsp_t               reg_rsp;
+  logic         [COUNT_W-1:0] node_drop;
+  logic         [COUNT_W-1:0] node_stale;
+  logic         [COUNT_W-1:0] node_replay;
+
+  sno_net_node #(
+      .CFG   (CFG),
+      .IDX   (IDX),
+      .flit_t(flit_t)
+  ) u_node (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .ring_i         (ring_i),
+      .ring_o         (ring_o),
+      .reg_req_valid_o(reg_req_valid),
+      .reg_req_o      (reg_req),
+      .reg_rsp_valid_i(reg_rsp_valid),
+      .reg_rsp_i      (reg_rsp),
+      .drop_count_o   (node_drop),
+      .stale_count_o  (node_stale),
+      .replay_count_o (node_replay)
+  );
+
+  // ==========================================================================
+  // Register block
+  // ==========================================================================
+
+  logic            [MAX_COLLARS_PER_CTRL-1:0] mask;
+  logic                                       scramble_en;
+  logic            [                     4:0] pair_count;
+  logic            [                     4:0] prog_len;
+  logic                                       prog_we;
+  logic            [              ELEM_W-1:0] prog_index;
+  logic            [          REG_DATA_W-1:0] prog_wdata;
+  logic                                       prog_word_ok;
+  logic            [          REG_DATA_W-1:0] prog_rdata;
+  logic                                       pair_we;
+  logic            [              PAIR_W-1:0] pair_index;
+  logic            [          REG_DATA_W-1:0] pair_wdata;
+  logic                                       pair_word_ok;
+  logic            [          REG_DATA_W-1:0] pair_rdata;
+  logic                                       prog_len_we;
+  logic                                       commit;
+  logic                                       commit_busy;
+  sno_prog_state_e                            prog_state;
+  sno_reject_e                                reject;
+  logic                                       needs_program;
+  logic                                       running;
+  logic                                       finished;
+  sno_err_e                                   session_error;
+  logic                                       result_we;
+  logic            [            COLLAR_W-1:0] result_index;
+  sno_result_t                                result;
+  logic            [          REG_DATA_W-1:0] resume_point;
+  logic            [          REG_DATA_W-1:0] resume_addr;
+  logic                                       pop;
+  logic                                       pop_valid;
+  sno_fail_rec_t                              pop_rec;
+  logic                                       pop_hit;
+  logic            [                     5:0] fifo_count;
+  logic            [             COUNT_W-1:0] fail_count;
+  logic            [             COUNT_W-1:0] overflow_count;
+  logic            [             COUNT_W-1:0] pop_count;
+  logic                                       cmp_clear;
+  logic            [            COLLAR_W-1:0] collar;
+
+  sno_ctrl_regs #(
+      .CFG(CFG),
+      .IDX(IDX)
+  ) u_regs (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .reg_req_valid_i (reg_req_valid),
+      .reg_req_i       (reg_req),
+      .reg_rsp_valid_o (reg_rsp_valid),
+      .reg_rsp_o       (reg_rsp),
+      .mask_o          (mask),
+      .scramble_en_o   (scramble_en),
+      .pair_count_o    (pair_count),
+      .prog_len_o      (prog_len),
+      .prog_we_o       (prog_we),
+      .prog_index_o    (prog_index),
+      .prog_wdata_o    (prog_wdata),
+      .prog_word_ok_i  (prog_word_ok),
+      .prog_rdata_i    (prog_rdata),
+      .pair_we_o       (pair_we),
+      .pair_index_o    (pair_index),
+      .pair_wdata_o    (pair_wdata),
+      .pair_word_ok_i  (pair_word_ok),
+      .pair_rdata_i    (pair_rdata),
+      .prog_len_we_o   (prog_len_we),
+      .commit_o        (commit),
+      .commit_busy_i   (commit_busy),
+      .prog_state_i    (prog_state),
+      .reject_i        (reject),
+      .running_i       (running),
+      .finished_i      (finished),
+      .session_error_i (session_error),
+      .collar_i        (collar),
+      .results_clear_i (cmp_clear),
+      .result_we_i     (result_we),
+      .result_index_i  (result_index),
+      .result_i        (result),
+      .resume_point_i  (resume_point),
+      .resume_addr_i   (resume_addr),
+      .pop_o           (pop),
+      .pop_valid_i     (pop_valid),
+      .pop_rec_i       (pop_rec),
+      .pop_hit_i       (pop_hit),
+      .fifo_count_i    (fifo_count),
+      .fail_count_i    (fail_count),
+      .overflow_count_i(overflow_count),
+      .pop_count_i     (pop_count),
+      .node_drop_i     (node_drop),
+      .node_stale_i    (node_stale),
+      .node_replay_i   (node_replay)
+  );
+
+  // ==========================================================================
+  // Session control
+  // ==========================================================================
+
+  logic        own;
+  logic        repair_we;
+  sno_repair_t repair;
+  logic        collar_start;
+  logic        hold;
+  logic        seq_abort;
+  logic        seq_done;
+  logic        pair_na;
+  logic        interact_na;
+  logic        pipe_busy;
+  logic        cmp_busy;
+  logic        fail_seen;
+
+  sno_ctrl_run #(
+      .CFG      (CFG),
+      .IDX      (IDX),
+      .sb_down_t(sb_down_t),
+      .sb_up_t  (sb_up_t)
+  ) u_run (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .sb_down_i      (sb_down_i),
+      .sb_down_ready_o(sb_down_ready_o),
+      .sb_up_o        (sb_up_o),
+      .sb_up_ready_i  (sb_up_ready_i),
+      .mask_i         (mask),
+      .needs_program_i(needs_program),
+      .prog_state_i   (prog_state),
+      .own_o          (own),
+      .collar_o       (collar),
+      .own_gnt_i      (tbus_rsp_i.own_gnt),
+      .repair_we_o    (repair_we),
+      .repair_o       (repair),
+      .collar_start_o (collar_start),
+      .hold_o         (hold),
+      .seq_abort_o    (seq_abort),
+      .seq_done_i     (seq_done),
+      .pair_na_i      (pair_na),
+      .interact_na_i  (interact_na),
+      .cmp_clear_o    (cmp_clear),
+      .pipe_busy_i    (pipe_busy),
+      .cmp_busy_i     (cmp_busy),
+      .fail_seen_i    (fail_seen),
+      .running_o      (running),
+      .finished_o     (finished),
+      .session_error_o(session_error),
+      .result_we_o    (result_we),
+      .result_index_o (result_index),
+      .result_o       (result)
+  );
+
+  // ==========================================================================
+  // Sequencer and address generator
+  // ==========================================================================
+
+  sno_seq_op_t seq_op;
+
+  sno_seq #(
+      .CFG(CFG),
+      .IDX(IDX)
+  ) u_seq (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .prog_we_i      (prog_we),
+      .prog_index_i   (prog_index),
+      .prog_wdata_i   (prog_wdata),
+      .prog_word_ok_o (prog_word_ok),
+      .prog_rdata_o   (prog_rdata),
+      .pair_we_i      (pair_we),
+      .pair_index_i   (pair_index),
+      .pair_wdata_i   (pair_wdata),
+      .pair_word_ok_o (pair_word_ok),
+      .pair_rdata_o   (pair_rdata),
+      .prog_len_i     (prog_len),
+      .prog_len_we_i  (prog_len_we),
+      .pair_count_i   (pair_count),
+      .commit_i       (commit),
+      .commit_busy_o  (commit_busy),
+      .prog_state_o   (prog_state),
+      .reject_o       (reject),
+      .needs_program_o(needs_program),
+      .collar_start_i (collar_start),
+      .collar_i       (collar),
+      .scramble_en_i  (scramble_en),
+      .hold_i         (hold),
+      .abort_i        (seq_abort),
+      .op_o           (seq_op),
+      .done_o         (seq_done),
+      .busy_o         (),
+      .pair_na_o      (pair_na),
+      .interact_na_o  (interact_na),
+      .resume_point_o (resume_point),
+      .resume_addr_o  (resume_addr)
+  );
+
+  // ==========================================================================
+  // Test bus stage
+  // ==========================================================================
+
+  sno_seq_op_t issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      issue_q <= '0;
+    end else begin
+      issue_q <= seq_op;
+    end
+  end
+
+  assign pipe_busy = seq_op.valid || issue_q.valid;
+
+  always_comb begin
+    tbus_req_o           = '0;
+    tbus_req_o.own       = own;
+    tbus_req_o.collar    = collar;
+    tbus_req_o.main_b    = issue_q.main_b;
+    tbus_req_o.op.en     = issue_q.valid;
+    tbus_req_o.op.we     = issue_q.we;
+    tbus_req_o.op.addr   = issue_q.addr;
+    tbus_req_o.op.desc   = issue_q.desc;
+    tbus_req_o.pair.en   = issue_q.valid && issue_q.pair_en;
+    tbus_req_o.pair.we   = 1'b1;
+    tbus_req_o.pair.addr = issue_q.pair_addr;
+    tbus_req_o.pair.desc = issue_q.pair_desc;
+    tbus_req_o.repair_we = repair_we;
+    tbus_req_o.repair    = repair;
+  end
+
+  // ==========================================================================
+  // Comparator
+  // ==========================================================================
+
+  sno_cmp #(
+      .CFG(CFG),
+      .IDX(IDX)
+  ) u_cmp (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .clear_i         (cmp_clear),
+      .collar_start_i  (collar_start),
+      .collar_i        (collar),
+      .issue_i         (issue_q),
+      .tbus_rsp_i      (tbus_rsp_i),
+      .pop_i           (pop),
+      .pop_valid_o     (pop_valid),
+      .pop_rec_o       (pop_rec),
+      .pop_hit_o       (pop_hit),
+      .fifo_count_o    (fifo_count),
+      .fail_count_o    (fail_count),
+      .overflow_count_o(overflow_count),
+      .pop_count_o     (pop_count),
+      .fail_valid_o    (),
+      .fail_rec_o      (),
+      .busy_o          (cmp_busy),
+      .fail_seen_o     (fail_seen)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Operations only while the collar is owned
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) tbus_req_o.op.en |-> tbus_req_o.own)
+  else $error("sno_ctrl: operation issued without ownership");
+
+  // Scheduler abort handled by the run control
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) seq_op.valid |-> running)
+  else $error("sno_ctrl: sequencer issues outside a session");
+`endif
+
+endmodule

@@ -1,0 +1,385 @@
+// ============================================================================
+// sno_ctrl_regs.sv : controller window register block
+// ============================================================================
+
+module sno_ctrl_regs
+  import sno_pkg::*;
+#(
+    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
+    parameter int unsigned IDX = 0,
+    parameter type reg_req_t = sno_reg_req_t,
+    parameter type reg_rsp_t = sno_acc_rsp_t,
+    localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl)
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_n_i,
+    // Node
+    input  logic                                       reg_req_valid_i,
+    input  reg_req_t                                   reg_req_i,
+    output logic                                       reg_rsp_valid_o,
+    output reg_rsp_t                                   reg_rsp_o,
+    // Session configuration
+    output logic            [MAX_COLLARS_PER_CTRL-1:0] mask_o,
+    output logic                                       scramble_en_o,
+    output logic            [                     4:0] pair_count_o,
+    output logic            [                     4:0] prog_len_o,
+    // Sequencer configuration port
+    output logic                                       prog_we_o,
+    output logic            [              ELEM_W-1:0] prog_index_o,
+    output logic            [          REG_DATA_W-1:0] prog_wdata_o,
+    input  logic                                       prog_word_ok_i,
+    input  logic            [          REG_DATA_W-1:0] prog_rdata_i,
+    output logic                                       pair_we_o,
+    output logic            [              PAIR_W-1:0] pair_index_o,
+    output logic            [          REG_DATA_W-1:0] pair_wdata_o,
+    input  logic                                       pair_word_ok_i,
+    input  logic            [          REG_DATA_W-1:0] pair_rdata_i,
+    output logic                                       prog_len_we_o,
+    output logic                                       commit_o,
+    input  logic                                       commit_busy_i,
+    input  sno_prog_state_e                            prog_state_i,
+    input  sno_reject_e                                reject_i,
+    // Session status
+    input  logic                                       running_i,
+    input  logic                                       finished_i,
+    input  sno_err_e                                   session_error_i,
+    input  logic            [            COLLAR_W-1:0] collar_i,
+    input  logic                                       results_clear_i,
+    input  logic                                       result_we_i,
+    input  logic            [            COLLAR_W-1:0] result_index_i,
+    input  sno_result_t                                result_i,
+    input  logic            [          REG_DATA_W-1:0] resume_point_i,
+    input  logic            [          REG_DATA_W-1:0] resume_addr_i,
+    // Fail FIFO and counters
+    output logic                                       pop_o,
+    input  logic                                       pop_valid_i,
+    input  sno_fail_rec_t                              pop_rec_i,
+    input  logic                                       pop_hit_i,
+    input  logic            [                     5:0] fifo_count_i,
+    input  logic            [             COUNT_W-1:0] fail_count_i,
+    input  logic            [             COUNT_W-1:0] overflow_count_i,
+    input  logic            [             COUNT_W-1:0] pop_count_i,
+    // Node counters
+    input  logic            [             COUNT_W-1:0] node_drop_i,
+    input  logic            [             COUNT_W-1:0] node_stale_i,
+    input  logic            [             COUNT_W-1:0] node_replay_i
+);
+
+  // ==========================================================================
+  // Field layouts
+  // ==========================================================================
+
+  localparam int unsigned RESULT_W = 12;
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_RUNNING = 2'd1;
+  localparam logic [1:0] STATE_DONE = 2'd3;
+
+  typedef enum logic [1:0] {
+    ACC_IDLE,
+    ACC_DECODE,
+    ACC_POP,
+    ACC_COMMIT
+  } acc_state_e;
+
+  function automatic logic [RESULT_W-1:0] pack_result(sno_result_t result);
+    return {
+      result.diagnostic,
+      result.interact_na,
+      result.pair_na,
+      result.error,
+      result.bira,
+      result.verdict
+    };
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  acc_state_e                                           state_q;
+  reg_req_t                                             req_q;
+  logic                                                 rsp_valid_q;
+  reg_rsp_t                                             rsp_q;
+  logic        [MAX_COLLARS_PER_CTRL-1:0]               mask_q;
+  logic                                                 scramble_q;
+  logic        [                     4:0]               pair_count_q;
+  logic        [                     4:0]               prog_len_q;
+  logic        [                    15:0]               diag_stop_q;
+  logic        [                     3:0]               diag_ctrl_q;
+  logic        [              ELEM_W-1:0]               restart_elem_q;
+  logic        [              ADDR_W-1:0]               restart_addr_q;
+  logic        [          REG_DATA_W-1:0]               fifo_high_q;
+  logic        [MAX_COLLARS_PER_CTRL-1:0][RESULT_W-1:0] results_q;
+  sno_repair_t [MAX_COLLARS_PER_CTRL-1:0]               alloc_q;
+  logic                                                 commit_wait_q;
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  logic        [                    11:0]               offset;
+  logic                                                 is_pair;
+  logic                                                 is_prog;
+  logic                                                 is_result;
+  logic                                                 is_alloc;
+  logic        [                     3:0]               table_index;
+  logic        [                     1:0]               alloc_word;
+  logic                                                 config_write;
+
+  assign offset = {req_q.offset[11:2], 2'b00};
+  assign is_pair = (offset >= CTRL_PAIR_BASE) && (offset < CTRL_PAIR_BASE + 12'h040);
+  assign is_prog = (offset >= CTRL_PROG_BASE) && (offset < CTRL_PROG_BASE + 12'h040);
+  assign is_result = (offset >= CTRL_RESULT_BASE) && (offset < CTRL_RESULT_BASE + 12'h040);
+  assign is_alloc = (offset >= CTRL_ALLOC_BASE) && (offset < CTRL_ALLOC_BASE + 12'h100);
+  assign table_index = is_alloc ? offset[7:4] : offset[5:2];
+  assign alloc_word = offset[3:2];
+  assign config_write = req_q.write &&
+                        (is_pair || is_prog || offset == CTRL_MASK || offset == CTRL_SESSION ||
+                         offset == CTRL_PAIR_COUNT || offset == CTRL_PROG_LEN ||
+                         offset == CTRL_PROG_COMMIT);
+
+  assign prog_index_o = table_index;
+  assign pair_index_o = table_index;
+  assign prog_wdata_o = req_q.wdata;
+  assign pair_wdata_o = req_q.wdata;
+
+  // Read view
+  logic [REG_DATA_W-1:0] read_data;
+  logic                  read_hit;
+  logic [           1:0] run_state;
+
+  assign run_state = running_i ? STATE_RUNNING : (finished_i ? STATE_DONE : STATE_IDLE);
+
+  always_comb begin
+    read_hit  = 1'b1;
+    read_data = '0;
+    if (is_pair) begin
+      read_data = pair_rdata_i;
+    end else if (is_prog) begin
+      read_data = prog_rdata_i;
+    end else if (is_result) begin
+      read_data[RESULT_W-1:0] = results_q[table_index];
+    end else if (is_alloc) begin
+      read_data = repair_word(alloc_q[table_index], alloc_word);
+    end else begin
+      unique case (offset)
+        CTRL_STATUS: begin
+          read_data[1:0]   = run_state;
+          read_data[7:4]   = collar_i;
+          read_data[11:8]  = session_error_i;
+          read_data[13:12] = prog_state_i;
+          read_data[16:14] = reject_i;
+        end
+        CTRL_MASK:           read_data[MAX_COLLARS_PER_CTRL-1:0] = mask_q;
+        CTRL_SESSION:        read_data[0] = scramble_q;
+        CTRL_PAIR_COUNT:     read_data[4:0] = pair_count_q;
+        CTRL_PROG_LEN:       read_data[4:0] = prog_len_q;
+        CTRL_PROG_COMMIT:    read_data = '0;
+        CTRL_DIAG_STOP:      read_data[15:0] = diag_stop_q;
+        CTRL_DIAG_CTRL:      read_data[3:0] = diag_ctrl_q;
+        CTRL_RESTART_ELEM:   read_data[ELEM_W-1:0] = restart_elem_q;
+        CTRL_RESTART_ADDR:   read_data[ADDR_W-1:0] = restart_addr_q;
+        CTRL_FIFO_COUNT:     read_data[5:0] = fifo_count_i;
+        CTRL_FIFO_POP:       read_data = '0;
+        CTRL_FIFO_HIGH:      read_data = fifo_high_q;
+        CTRL_FAIL_COUNT:     read_data = fail_count_i;
+        CTRL_OVERFLOW_COUNT: read_data = overflow_count_i;
+        CTRL_POP_COUNT:      read_data = pop_count_i;
+        CTRL_RESUME_POINT:   read_data = resume_point_i;
+        CTRL_RESUME_ADDR:    read_data = resume_addr_i;
+        CTRL_NODE_DROP:      read_data = node_drop_i;
+        CTRL_NODE_STALE:     read_data = node_stale_i;
+        CTRL_NODE_REPLAY:    read_data = node_replay_i;
+        default:             read_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // Write checks
+  logic read_only;
+  logic write_only;
+  logic value_bad;
+  logic diag_unbuilt;
+
+  assign read_only  = is_result || is_alloc || offset == CTRL_STATUS ||
+                      (offset >= CTRL_FIFO_COUNT && offset <= CTRL_NODE_REPLAY);
+  assign write_only = (offset == CTRL_PROG_COMMIT);
+
+  always_comb begin
+    value_bad = 1'b0;
+    unique case (offset)
+      CTRL_MASK: value_bad = (req_q.wdata[31:COLLARS_PER_CTRL] != '0);
+      CTRL_SESSION: value_bad = (req_q.wdata[31:1] != '0);
+      CTRL_PAIR_COUNT:
+      value_bad = (req_q.wdata[31:5] != '0) || (req_q.wdata[4:0] == '0) ||
+                                   (req_q.wdata[4:0] > 5'd16);
+      CTRL_PROG_LEN: value_bad = (req_q.wdata[31:5] != '0) || (req_q.wdata[4:0] > 5'd16);
+      default: value_bad = 1'b0;
+    endcase
+    if (is_prog && !prog_word_ok_i) value_bad = 1'b1;
+    if (is_pair && !pair_word_ok_i) value_bad = 1'b1;
+  end
+
+  // Stop, restart and repeat-read are not in this release, so any value that
+  // would turn them on is refused instead of silently ignored.
+  assign diag_unbuilt = req_q.write &&
+                        ((offset == CTRL_DIAG_STOP && req_q.wdata != '0) ||
+                         (offset == CTRL_DIAG_CTRL && req_q.wdata != '0) ||
+                         (offset == CTRL_RESTART_ELEM && req_q.wdata != '0) ||
+                         (offset == CTRL_RESTART_ADDR && req_q.wdata != '0));
+
+  // ==========================================================================
+  // Access state machine
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q        <= ACC_IDLE;
+      req_q          <= '0;
+      rsp_valid_q    <= 1'b0;
+      rsp_q          <= '0;
+      mask_q         <= '0;
+      scramble_q     <= 1'b1;
+      pair_count_q   <= 5'd1;
+      prog_len_q     <= '0;
+      diag_stop_q    <= '0;
+      diag_ctrl_q    <= '0;
+      restart_elem_q <= '0;
+      restart_addr_q <= '0;
+      fifo_high_q    <= '0;
+      prog_we_o      <= 1'b0;
+      pair_we_o      <= 1'b0;
+      prog_len_we_o  <= 1'b0;
+      commit_o       <= 1'b0;
+      pop_o          <= 1'b0;
+      commit_wait_q  <= 1'b0;
+    end else begin
+      rsp_valid_q   <= 1'b0;
+      prog_we_o     <= 1'b0;
+      pair_we_o     <= 1'b0;
+      prog_len_we_o <= 1'b0;
+      commit_o      <= 1'b0;
+      pop_o         <= 1'b0;
+
+      unique case (state_q)
+        ACC_IDLE: begin
+          if (reg_req_valid_i) begin
+            req_q   <= reg_req_i;
+            state_q <= ACC_DECODE;
+          end
+        end
+
+        ACC_DECODE: begin
+          rsp_q.status <= ST_OK;
+          rsp_q.rdata  <= '0;
+          state_q      <= ACC_IDLE;
+          if (!read_hit) begin
+            rsp_q.status <= ST_DECODE;
+            rsp_valid_q  <= 1'b1;
+          end else if (!req_q.write) begin
+            if (offset == CTRL_FIFO_POP) begin
+              pop_o   <= 1'b1;
+              state_q <= ACC_POP;
+            end else begin
+              rsp_q.rdata <= read_data;
+              rsp_valid_q <= 1'b1;
+            end
+          end else if (read_only) begin
+            rsp_q.status <= ST_ILLEGAL;
+            rsp_valid_q  <= 1'b1;
+          end else if (config_write && running_i) begin
+            rsp_q.status <= ST_BUSY;
+            rsp_valid_q  <= 1'b1;
+          end else if (value_bad || diag_unbuilt) begin
+            rsp_q.status <= ST_ILLEGAL;
+            rsp_valid_q  <= 1'b1;
+          end else begin
+            rsp_valid_q <= 1'b1;
+            if (is_prog) prog_we_o <= 1'b1;
+            if (is_pair) pair_we_o <= 1'b1;
+            unique case (offset)
+              CTRL_MASK:       mask_q <= req_q.wdata[MAX_COLLARS_PER_CTRL-1:0];
+              CTRL_SESSION:    scramble_q <= req_q.wdata[0];
+              CTRL_PAIR_COUNT: pair_count_q <= req_q.wdata[4:0];
+              CTRL_PROG_LEN: begin
+                prog_len_q    <= req_q.wdata[4:0];
+                prog_len_we_o <= 1'b1;
+              end
+              CTRL_PROG_COMMIT: begin
+                commit_o      <= 1'b1;
+                commit_wait_q <= 1'b1;
+                rsp_valid_q   <= 1'b0;
+                state_q       <= ACC_COMMIT;
+              end
+              default:         ;
+            endcase
+          end
+        end
+
+        ACC_POP: begin
+          if (pop_valid_i) begin
+            rsp_q.rdata <= pop_hit_i ? pop_rec_i[REG_DATA_W-1:0] : '0;
+            fifo_high_q <= pop_hit_i ? {1'b1, 3'b0, pop_rec_i[FAIL_REC_W-1:REG_DATA_W]} : '0;
+            rsp_valid_q <= 1'b1;
+            state_q     <= ACC_IDLE;
+          end
+        end
+
+        ACC_COMMIT: begin
+          // Busy rises the cycle after the commit pulse
+          commit_wait_q <= 1'b0;
+          if (!commit_wait_q && !commit_busy_i) begin
+            rsp_valid_q <= 1'b1;
+            state_q     <= ACC_IDLE;
+          end
+        end
+
+        default: state_q <= ACC_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Results and allocations
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      results_q <= '0;
+      alloc_q   <= '0;
+    end else if (results_clear_i) begin
+      results_q <= '0;
+      alloc_q   <= '0;
+    end else if (result_we_i) begin
+      results_q[result_index_i] <= pack_result(result_i);
+      alloc_q[result_index_i]   <= result_i.repair;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign reg_rsp_valid_o = rsp_valid_q;
+  assign reg_rsp_o       = rsp_q;
+  assign mask_o          = mask_q;
+  assign scramble_en_o   = scramble_q;
+  assign pair_count_o    = pair_count_q;
+  assign prog_len_o      = prog_len_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // One request at a time from the node
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) reg_req_valid_i |-> state_q == ACC_IDLE)
+  else $error("sno_ctrl_regs: request while another is open");
+
+  // Every request answered in time
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   reg_req_valid_i |-> ##[1:REG_RSP_MAX] rsp_valid_q)
+  else $error("sno_ctrl_regs: request not answered within the bound");
+`endif
+
+endmodule

@@ -1,0 +1,403 @@
+// ============================================================================
+// sno_ctrl_run.sv : controller session and collar sequencing
+// ============================================================================
+
+module sno_ctrl_run
+  import sno_pkg::*;
+#(
+    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
+    parameter int unsigned IDX = 0,
+    parameter type sb_down_t = sno_sb_down_t,
+    parameter type sb_up_t = sno_sb_up_t,
+    localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl)
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_n_i,
+    // Sideband
+    input  sb_down_t                                   sb_down_i,
+    output logic                                       sb_down_ready_o,
+    output sb_up_t                                     sb_up_o,
+    input  logic                                       sb_up_ready_i,
+    // Session setup
+    input  logic            [MAX_COLLARS_PER_CTRL-1:0] mask_i,
+    input  logic                                       needs_program_i,
+    input  sno_prog_state_e                            prog_state_i,
+    // Collar ownership
+    output logic                                       own_o,
+    output logic            [            COLLAR_W-1:0] collar_o,
+    input  logic                                       own_gnt_i,
+    output logic                                       repair_we_o,
+    output sno_repair_t                                repair_o,
+    // Sequencer
+    output logic                                       collar_start_o,
+    output logic                                       hold_o,
+    output logic                                       seq_abort_o,
+    input  logic                                       seq_done_i,
+    input  logic                                       pair_na_i,
+    input  logic                                       interact_na_i,
+    // Comparator and issue pipeline
+    output logic                                       cmp_clear_o,
+    input  logic                                       pipe_busy_i,
+    input  logic                                       cmp_busy_i,
+    input  logic                                       fail_seen_i,
+    // Status and results
+    output logic                                       running_o,
+    output logic                                       finished_o,
+    output sno_err_e                                   session_error_o,
+    output logic                                       result_we_o,
+    output logic            [            COLLAR_W-1:0] result_index_o,
+    output sno_result_t                                result_o
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    RUN_IDLE,
+    RUN_NEXT,
+    RUN_ADMIT,
+    RUN_WAIT_GRANT,
+    RUN_OWN,
+    RUN_TEST,
+    RUN_DRAIN,
+    RUN_RESTORE,
+    RUN_RESULT,
+    RUN_DONE
+  } run_state_e;
+
+  run_state_e                             state_q;
+  sb_down_t                               down_q;
+  logic                                   finished_q;
+  logic        [MAX_COLLARS_PER_CTRL-1:0] pending_q;
+  logic        [            COLLAR_W-1:0] collar_q;
+  logic                                   own_q;
+  logic                                   abort_q;
+  sno_err_e                               abort_reason_q;
+  logic                                   collar_abort_q;
+  sno_err_e                               collar_reason_q;
+  logic                                   pause_q;
+  logic                                   grant_q;
+  logic                                   deny_q;
+  sno_err_e                               deny_reason_q;
+  sno_repair_t                            entry_q;
+  sno_err_e                               session_error_q;
+  sb_up_t                                 up_q;
+  sno_result_t                            result_q;
+  logic                                   repair_we_q;
+  logic                                   collar_start_q;
+  logic                                   seq_abort_q;
+  logic                                   cmp_clear_q;
+  logic                                   result_we_q;
+
+  // ==========================================================================
+  // Incoming messages
+  // ==========================================================================
+
+  // Every message is absorbed into flags in the cycle after it arrives, so
+  // the input register is always free again.
+  assign sb_down_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      down_q <= '0;
+    end else begin
+      down_q <= sb_down_i;
+    end
+  end
+
+  logic msg_start;
+  logic msg_abort;
+  logic msg_grant;
+  logic msg_deny;
+  logic msg_pause;
+  logic msg_resume;
+  logic msg_collar_abort;
+  logic collar_live;
+  logic names_collar;
+
+  // A collar is live from its grant until its result has been sent
+  assign collar_live = (state_q == RUN_OWN) || (state_q == RUN_TEST) || (state_q == RUN_DRAIN) ||
+                       (state_q == RUN_RESTORE) || (state_q == RUN_RESULT && !up_q.valid);
+  assign names_collar = collar_live && (down_q.collar == collar_q);
+
+  assign msg_start = down_q.valid && (down_q.kind == SB_START);
+  assign msg_abort = down_q.valid && (down_q.kind == SB_ABORT);
+  assign msg_grant = down_q.valid && (down_q.kind == SB_GRANT);
+  assign msg_deny = down_q.valid && (down_q.kind == SB_DENY);
+  assign msg_pause = down_q.valid && (down_q.kind == SB_PAUSE) && names_collar;
+  assign msg_resume = down_q.valid && (down_q.kind == SB_RESUME) && names_collar;
+  assign msg_collar_abort = down_q.valid && (down_q.kind == SB_ABORT_COLLAR) && names_collar;
+
+  // ==========================================================================
+  // Next collar
+  // ==========================================================================
+
+  logic                found;
+  logic [COLLAR_W-1:0] next_collar;
+
+  always_comb begin
+    found       = 1'b0;
+    next_collar = '0;
+    for (int index = int'(COLLARS_PER_CTRL) - 1; index >= 0; index--) begin
+      if (pending_q[index]) begin
+        found       = 1'b1;
+        next_collar = COLLAR_W'(index);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Collar verdict
+  // ==========================================================================
+
+  logic         stopping;
+  sno_err_e     stop_reason;
+  sno_verdict_e verdict;
+
+  assign stopping    = abort_q || collar_abort_q;
+  assign stop_reason = collar_abort_q ? collar_reason_q : abort_reason_q;
+  assign verdict     = stopping ? VERDICT_ABORTED : (fail_seen_i ? VERDICT_FAIL : VERDICT_PASS);
+
+  function automatic sno_err_e first_error(sno_err_e current, sno_err_e candidate);
+    return (current == ERR_NONE) ? candidate : current;
+  endfunction
+
+  // ==========================================================================
+  // Session state machine
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q         <= RUN_IDLE;
+      finished_q      <= 1'b0;
+      pending_q       <= '0;
+      collar_q        <= '0;
+      own_q           <= 1'b0;
+      abort_q         <= 1'b0;
+      abort_reason_q  <= ERR_NONE;
+      collar_abort_q  <= 1'b0;
+      collar_reason_q <= ERR_NONE;
+      pause_q         <= 1'b0;
+      grant_q         <= 1'b0;
+      deny_q          <= 1'b0;
+      deny_reason_q   <= ERR_NONE;
+      entry_q         <= '0;
+      session_error_q <= ERR_NONE;
+      up_q            <= '0;
+      result_q        <= '0;
+      repair_we_q     <= 1'b0;
+      collar_start_q  <= 1'b0;
+      seq_abort_q     <= 1'b0;
+      cmp_clear_q     <= 1'b0;
+      result_we_q     <= 1'b0;
+    end else begin
+      repair_we_q    <= 1'b0;
+      collar_start_q <= 1'b0;
+      seq_abort_q    <= 1'b0;
+      cmp_clear_q    <= 1'b0;
+      result_we_q    <= 1'b0;
+
+      // Outgoing message
+      if (up_q.valid && sb_up_ready_i) up_q.valid <= 1'b0;
+
+      // Message flags
+      if (msg_abort && state_q != RUN_IDLE && state_q != RUN_DONE) begin
+        abort_q        <= 1'b1;
+        abort_reason_q <= down_q.reason;
+      end
+      if (msg_grant) begin
+        grant_q <= 1'b1;
+        entry_q <= down_q.repair;
+      end
+      if (msg_deny) begin
+        deny_q        <= 1'b1;
+        deny_reason_q <= down_q.reason;
+      end
+      if (msg_pause) pause_q <= 1'b1;
+      if (msg_resume || msg_collar_abort) pause_q <= 1'b0;
+      if (msg_collar_abort) begin
+        collar_abort_q  <= 1'b1;
+        collar_reason_q <= down_q.reason;
+      end
+
+      unique case (state_q)
+        RUN_IDLE, RUN_DONE: begin
+          if (msg_start) begin
+            finished_q      <= 1'b0;
+            pending_q       <= mask_i & MAX_COLLARS_PER_CTRL'((1 << COLLARS_PER_CTRL) - 1);
+            abort_q         <= 1'b0;
+            collar_abort_q  <= 1'b0;
+            pause_q         <= 1'b0;
+            grant_q         <= 1'b0;
+            deny_q          <= 1'b0;
+            session_error_q <= ERR_NONE;
+            cmp_clear_q     <= 1'b1;
+            if (needs_program_i && prog_state_i != PROG_COMMITTED) begin
+              session_error_q <= ERR_ILLEGAL_PROGRAM;
+              pending_q       <= '0;
+            end
+            state_q <= RUN_NEXT;
+          end else if (msg_abort) begin
+            // Abort of an idle controller still closes with DONE
+            finished_q      <= 1'b0;
+            pending_q       <= '0;
+            session_error_q <= down_q.reason;
+            state_q         <= RUN_NEXT;
+          end
+        end
+
+        RUN_NEXT: begin
+          if (!up_q.valid) begin
+            if (!found || abort_q || msg_abort) begin
+              up_q.valid        <= 1'b1;
+              up_q.kind         <= SB_DONE;
+              up_q.collar       <= '0;
+              up_q.result       <= '0;
+              up_q.result.error <= session_error_q;
+              state_q           <= RUN_DONE;
+              finished_q        <= 1'b1;
+            end else if (!own_gnt_i) begin
+              collar_q               <= next_collar;
+              pending_q[next_collar] <= 1'b0;
+              collar_abort_q         <= 1'b0;
+              pause_q                <= 1'b0;
+              up_q.valid             <= 1'b1;
+              up_q.kind              <= SB_ADMIT;
+              up_q.collar            <= next_collar;
+              up_q.result            <= '0;
+              state_q                <= RUN_WAIT_GRANT;
+            end
+          end
+        end
+
+        RUN_WAIT_GRANT: begin
+          if (grant_q) begin
+            grant_q <= 1'b0;
+            if (abort_q) begin
+              // Grant overtaken by an abort, answered without the collar
+              result_q         <= '0;
+              result_q.verdict <= VERDICT_ABORTED;
+              result_q.error   <= abort_reason_q;
+              result_q.repair  <= entry_q;
+              state_q          <= RUN_RESULT;
+            end else begin
+              own_q   <= 1'b1;
+              state_q <= RUN_OWN;
+            end
+          end else if (deny_q) begin
+            deny_q           <= 1'b0;
+            result_we_q      <= 1'b1;
+            result_q         <= '0;
+            result_q.verdict <= VERDICT_DENIED;
+            result_q.error   <= deny_reason_q;
+            result_q.repair  <= entry_q;
+            session_error_q  <= first_error(session_error_q, deny_reason_q);
+            state_q          <= RUN_NEXT;
+          end
+        end
+
+        RUN_OWN: begin
+          if (stopping) begin
+            state_q <= RUN_DRAIN;
+          end else if (own_gnt_i) begin
+            collar_start_q <= 1'b1;
+            state_q        <= RUN_TEST;
+          end
+        end
+
+        RUN_TEST: begin
+          if (stopping) begin
+            seq_abort_q <= 1'b1;
+            state_q     <= RUN_DRAIN;
+          end else if (seq_done_i && !collar_start_q) begin
+            state_q <= RUN_DRAIN;
+          end
+        end
+
+        RUN_DRAIN: begin
+          if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q) begin
+            result_q             <= '0;
+            result_q.verdict     <= verdict;
+            result_q.error       <= stopping ? stop_reason : ERR_NONE;
+            result_q.pair_na     <= pair_na_i;
+            result_q.interact_na <= interact_na_i;
+            result_q.repair      <= entry_q;
+            if (stopping) begin
+              // Aborted collars keep the repair they were granted with
+              repair_we_q <= own_q;
+              state_q     <= RUN_RESTORE;
+            end else begin
+              own_q   <= 1'b0;
+              state_q <= RUN_RESULT;
+            end
+          end
+        end
+
+        RUN_RESTORE: begin
+          own_q   <= 1'b0;
+          state_q <= RUN_RESULT;
+        end
+
+        RUN_RESULT: begin
+          if (!up_q.valid) begin
+            up_q.valid      <= 1'b1;
+            up_q.kind       <= SB_RESULT;
+            up_q.collar     <= collar_q;
+            up_q.result     <= result_q;
+            result_we_q     <= 1'b1;
+            session_error_q <= first_error(session_error_q, result_q.error);
+            collar_abort_q  <= 1'b0;
+            pause_q         <= 1'b0;
+            state_q         <= RUN_NEXT;
+          end
+        end
+
+        default: state_q <= RUN_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign sb_up_o         = up_q;
+  assign own_o           = own_q;
+  assign collar_o        = collar_q;
+  assign repair_we_o     = repair_we_q;
+  assign repair_o        = entry_q;
+  assign collar_start_o  = collar_start_q;
+  assign hold_o          = pause_q;
+  assign seq_abort_o     = seq_abort_q;
+  assign cmp_clear_o     = cmp_clear_q;
+  assign running_o       = (state_q != RUN_IDLE) && (state_q != RUN_DONE);
+  assign finished_o      = finished_q;
+  assign session_error_o = session_error_q;
+  assign result_we_o     = result_we_q;
+  assign result_index_o  = collar_q;
+  assign result_o        = result_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Outgoing message held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   up_q.valid && !sb_up_ready_i |=> up_q.valid && $stable(
+      up_q
+  ))
+  else $error("sno_ctrl_run: sideband message changed before it was taken");
+
+  // One grant or denial per admission request
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   (msg_grant || msg_deny) |-> (state_q == RUN_WAIT_GRANT) && !grant_q && !deny_q)
+  else $error("sno_ctrl_run: grant or denial without an open admission request");
+
+  // No test while another collar still answers
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> own_q)
+  else $error("sno_ctrl_run: collar started without ownership");
+`endif
+
+endmodule
