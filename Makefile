@@ -14,6 +14,7 @@ TEST_SIM      ?= default
 WAIVERS       := rtl/lint_waivers.vlt
 MUTANT_TABLE  := dv/mutants/mutants.tsv
 ELAB_BLACKBOX ?=
+RECORD        ?= 0
 
 include tools/flow.mk
 
@@ -179,7 +180,7 @@ model:
 	$(MAKE) -C model
 
 mutants: | $(BUILD)/tests.mk
-	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+	@JOBS=$(JOBS) RECORD=$(RECORD) dv/mutants/run.sh
 
 format-check:
 	@status=0; \
