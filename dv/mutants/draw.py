@@ -141,7 +141,9 @@ def candidates(path):
             continue
         operators = [name for name, pattern, _ in OPERATORS if occurrences(name, pattern, text)]
         if operators:
-            kind = "control" if CONTROL.search(body) else "datapath"
+            # A line that only sets or clears a flag counts as control.
+            expression = set(operators) - {"swap_constant", "invert_condition"}
+            kind = "control" if CONTROL.search(body) or not expression else "datapath"
             yield number, text, kind, operators
 
 
