@@ -18,8 +18,11 @@ RECORD        ?= 0
 
 include tools/flow.mk
 
-# Every rtl/*.f is a shipped build, and its top module has the list's name.
-BUILDS       ?= $(basename $(notdir $(wildcard rtl/*.f)))
+# The shipped builds are sno_top and every other rtl/*.f named after a module,
+# which is its top. Lists without such a module are parts of a build.
+BUILD_TOPS   := $(shell for list in rtl/*.f; do top=$$(basename $$list .f); \
+                  grep -qsE "^\s*module\s+$$top\b" rtl/*.sv && echo $$top; done)
+BUILDS       ?= sno_top $(filter-out sno_top,$(BUILD_TOPS))
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools/flow.mk
 
 .PHONY: ci lint elab test model mutants format-check versions clean FORCE
@@ -56,7 +59,10 @@ define check
 endef
 
 lint: $(BUILDS:%=$(BUILD)/lint/%.verilator) $(BUILDS:%=$(BUILD)/lint/%.slang)
-	@[ -n "$(BUILDS)" ] || { echo "lint: no build list (rtl/*.f)"; exit 1; }
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+rtl/%.f:
+	@echo "build list $@ is missing"; exit 1
 
 $(BUILD)/lint/%.verilator: rtl/%.f $(RTL_INPUTS)
 	$(call check,lint $* Verilator,verilator --lint-only -Wall --top-module $* -f $< $(WAIVERS))
@@ -69,7 +75,7 @@ $(BUILD)/lint/%.slang: rtl/%.f $(RTL_INPUTS)
 # ============================================================================
 
 elab: $(BUILDS:%=$(BUILD)/elab/%.ok)
-	@[ -n "$(BUILDS)" ] || { echo "elab: no build list (rtl/*.f)"; exit 1; }
+	@echo "elab: $(words $(BUILDS)) builds clean"
 
 $(BUILD)/elab/%.ok: rtl/%.f $(RTL_INPUTS)
 	@mkdir -p $(@D)
