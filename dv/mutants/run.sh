@@ -88,7 +88,7 @@ run_one() {
     esac
   fi
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$status" > "$dir/verdict"
-  printf '  %-4s %-10s %-14s %s:%s %s\n' "$id" "$verdict" "$operator" "$file" "$line" "$test"
+  printf '  %-4s %-11s %-16s %s:%s %s\n' "$id" "$verdict" "$operator" "$file" "$line" "$test"
 }
 export -f run_one
 export out
