@@ -1,0 +1,408 @@
+// ============================================================================
+// sno_cmp.sv : read comparator and fail capture
+// ============================================================================
+
+module sno_cmp #(
+    parameter sno_pkg::sno_cfg_t CFG        = sno_pkg::SNO_CFG_DEFAULT,
+    parameter int unsigned       IDX        = 0,
+    parameter type               seq_op_t   = sno_pkg::sno_seq_op_t,
+    parameter type               tbus_rsp_t = sno_pkg::sno_tbus_rsp_t,
+    parameter type               fail_rec_t = sno_pkg::sno_fail_rec_t
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_n_i,
+    input  logic                              clear_i,
+    input  logic                              collar_start_i,
+    input  logic      [sno_pkg::COLLAR_W-1:0] collar_i,
+    // Only the read fields of an operation and its response are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seq_op_t                           issue_i,
+    input  tbus_rsp_t                         tbus_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              pop_i,
+    output logic                              pop_valid_o,
+    output fail_rec_t                         pop_rec_o,
+    output logic                              pop_hit_o,
+    output logic      [                  5:0] fifo_count_o,
+    output logic      [ sno_pkg::COUNT_W-1:0] fail_count_o,
+    output logic      [ sno_pkg::COUNT_W-1:0] overflow_count_o,
+    output logic      [ sno_pkg::COUNT_W-1:0] pop_count_o,
+    output logic                              fail_valid_o,
+    output fail_rec_t                         fail_rec_o,
+    output logic      [  sno_pkg::DATA_W-1:0] fail_syndrome_o,
+    output logic                              busy_o,
+    output logic                              fail_seen_o
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Collar geometry
+  // ==========================================================================
+
+  localparam int unsigned COLLARS = int'(CFG.collars_per_ctrl);
+  localparam int unsigned MAX_LATENCY = (1 << LAT_W) - 1;
+  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUPS = DATA_W / GROUP_W;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
+  localparam int unsigned GROUP_COUNT_W = GROUP_IDX_W + 1;
+
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][LAT_W-1:0] latency_table_t;
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][WIDTH_W-1:0] width_table_t;
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][DATA_W-1:0] mask_table_t;
+
+  function automatic sno_collar_cfg_t geometry(int unsigned index);
+    return CFG.collar[IDX*COLLARS+index];
+  endfunction
+
+  // Local indices outside the build read as RL 1 and width 0.
+  function automatic latency_table_t latency_table();
+    latency_table_t table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      table_value[index] = (index < COLLARS) ? geometry(index).latency : LAT_W'(1);
+    end
+    return table_value;
+  endfunction
+
+  function automatic width_table_t width_table();
+    width_table_t table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      table_value[index] = (index < COLLARS) ? geometry(index).width : '0;
+    end
+    return table_value;
+  endfunction
+
+  function automatic logic [MAX_COLLARS_PER_CTRL-1:0] mirror_table();
+    logic [MAX_COLLARS_PER_CTRL-1:0] table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      table_value[index] = (index < COLLARS) ? geometry(index).mirror : 1'b0;
+    end
+    return table_value;
+  endfunction
+
+  function automatic mask_table_t mask_table();
+    mask_table_t table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
+        table_value[index][bit_index] = (index < COLLARS) && (bit_index < geometry(index).width);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam latency_table_t LATENCY_TABLE = latency_table();
+  localparam width_table_t WIDTH_TABLE = width_table();
+  localparam logic [MAX_COLLARS_PER_CTRL-1:0] MIRROR_TABLE = mirror_table();
+  localparam mask_table_t MASK_TABLE = mask_table();
+
+  // The collar is held for its whole test, so its geometry is registered.
+  logic [  LAT_W-1:0] latency_q;
+  logic [WIDTH_W-1:0] width_q;
+  logic               mirror_q;
+  logic [ DATA_W-1:0] mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      latency_q <= LAT_W'(1);
+      width_q   <= '0;
+      mirror_q  <= 1'b0;
+      mask_q    <= '0;
+    end else begin
+      latency_q <= LATENCY_TABLE[collar_i];
+      width_q   <= WIDTH_TABLE[collar_i];
+      mirror_q  <= MIRROR_TABLE[collar_i];
+      mask_q    <= MASK_TABLE[collar_i];
+    end
+  end
+
+  // ==========================================================================
+  // Expected-data delay line
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [ROW_W-1:0]    row;
+    logic [COL_W-1:0]    col;
+    logic [COLLAR_W-1:0] collar;
+    logic [ELEM_W-1:0]   element;
+    logic [OPIDX_W-1:0]  op;
+    logic [PAIR_W-1:0]   pair;
+    sno_bg_e             bg;
+    logic                port;
+  } rec_info_t;
+
+  typedef struct packed {
+    logic      valid;
+    sno_desc_t desc;
+    rec_info_t info;
+  } read_info_t;
+
+  // Entry k holds the read issued k + 1 cycles ago. A read issued in S2 is
+  // compared in S5+RL, so the tap is entry RL + 2.
+  localparam int unsigned LINE_LEN = MAX_LATENCY + 3;
+
+  read_info_t                issue_info;
+  read_info_t [LINE_LEN-1:0] line_q;
+  read_info_t                tap;
+  logic       [LINE_LEN-1:0] line_live;
+
+  always_comb begin
+    issue_info              = '0;
+    issue_info.valid        = issue_i.valid && !issue_i.we;
+    issue_info.desc         = issue_i.desc;
+    issue_info.info.row     = issue_i.row;
+    issue_info.info.col     = issue_i.col;
+    issue_info.info.collar  = collar_i;
+    issue_info.info.element = issue_i.element;
+    issue_info.info.op      = issue_i.op;
+    issue_info.info.pair    = issue_i.pair;
+    issue_info.info.bg      = issue_i.bg;
+    issue_info.info.port    = issue_i.main_b;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      line_q <= '0;
+    end else begin
+      line_q <= {line_q[LINE_LEN-2:0], issue_info};
+    end
+  end
+
+  always_comb begin
+    tap       = line_q[LINE_LEN-1];
+    line_live = '1;
+    for (int unsigned latency = 1; latency <= MAX_LATENCY; latency++) begin
+      if (latency_q == LAT_W'(latency)) begin
+        tap       = line_q[latency+2];
+        line_live = LINE_LEN'((1 << (latency + 3)) - 1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Return register (S5+RL)
+  // ==========================================================================
+
+  logic              rsp_valid_q;
+  logic [DATA_W-1:0] rsp_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rsp_valid_q <= 1'b0;
+      rsp_data_q  <= '0;
+    end else begin
+      rsp_valid_q <= tbus_rsp_i.rvalid;
+      rsp_data_q  <= tbus_rsp_i.rdata;
+    end
+  end
+
+  // ==========================================================================
+  // Syndrome (S6+RL)
+  // ==========================================================================
+
+  logic      [DATA_W-1:0] expected;
+  logic                   syn_valid_q;
+  logic      [DATA_W-1:0] syn_q;
+  rec_info_t              syn_info_q;
+
+  sno_bg u_bg (
+      .desc_i  (tap.desc),
+      .width_i (width_q),
+      .mirror_i(mirror_q),
+      .data_o  (expected)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      syn_valid_q <= 1'b0;
+      syn_q       <= '0;
+      syn_info_q  <= '0;
+    end else begin
+      syn_valid_q <= tap.valid;
+      syn_q       <= tap.valid ? ((rsp_data_q ^ expected) & mask_q) : '0;
+      syn_info_q  <= tap.info;
+    end
+  end
+
+  // ==========================================================================
+  // Group partials (S7+RL)
+  // ==========================================================================
+
+  logic [GROUPS-1:0]                    group_any;
+  logic [GROUPS-1:0][  GROUP_IDX_W-1:0] group_first;
+  logic [GROUPS-1:0][  GROUP_IDX_W-1:0] group_last;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+
+  always_comb begin
+    group_any   = '0;
+    group_first = '0;
+    group_last  = '0;
+    group_count = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      for (int unsigned bit_index = 0; bit_index < GROUP_W; bit_index++) begin
+        if (syn_q[group*GROUP_W+bit_index]) begin
+          group_count[group] = group_count[group] + GROUP_COUNT_W'(1);
+          group_last[group]  = GROUP_IDX_W'(bit_index);
+        end
+      end
+      for (int bit_index = GROUP_W - 1; bit_index >= 0; bit_index--) begin
+        if (syn_q[group*GROUP_W+bit_index]) begin
+          group_first[group] = GROUP_IDX_W'(bit_index);
+        end
+      end
+      group_any[group] = |syn_q[group*GROUP_W+:GROUP_W];
+    end
+  end
+
+  logic                                      part_valid_q;
+  logic      [GROUPS-1:0]                    part_any_q;
+  logic      [GROUPS-1:0][  GROUP_IDX_W-1:0] part_first_q;
+  logic      [GROUPS-1:0][  GROUP_IDX_W-1:0] part_last_q;
+  logic      [GROUPS-1:0][GROUP_COUNT_W-1:0] part_count_q;
+  logic      [DATA_W-1:0]                    part_syn_q;
+  rec_info_t                                 part_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      part_valid_q <= 1'b0;
+      part_any_q   <= '0;
+      part_first_q <= '0;
+      part_last_q  <= '0;
+      part_count_q <= '0;
+      part_syn_q   <= '0;
+      part_info_q  <= '0;
+    end else begin
+      part_valid_q <= syn_valid_q;
+      part_any_q   <= group_any;
+      part_first_q <= group_first;
+      part_last_q  <= group_last;
+      part_count_q <= group_count;
+      part_syn_q   <= syn_q;
+      part_info_q  <= syn_info_q;
+    end
+  end
+
+  // ==========================================================================
+  // Fail record
+  // ==========================================================================
+
+  logic [BIT_W-1:0] first_bit;
+  logic [BIT_W-1:0] last_bit;
+  logic [BIT_W-1:0] bit_count;
+  logic             fail;
+
+  always_comb begin
+    first_bit = '0;
+    last_bit  = '0;
+    bit_count = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (part_any_q[group]) begin
+        first_bit = BIT_W'(group * GROUP_W) + BIT_W'(part_first_q[group]);
+      end
+    end
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (part_any_q[group]) begin
+        last_bit = BIT_W'(group * GROUP_W) + BIT_W'(part_last_q[group]);
+      end
+      bit_count = bit_count + BIT_W'(part_count_q[group]);
+    end
+  end
+
+  assign fail = part_valid_q && (part_any_q != '0);
+
+  always_comb begin
+    fail_rec_o              = '0;
+    fail_rec_o.row          = part_info_q.row;
+    fail_rec_o.col          = part_info_q.col;
+    fail_rec_o.first_bit    = first_bit;
+    fail_rec_o.last_bit     = last_bit;
+    fail_rec_o.bit_count    = bit_count;
+    fail_rec_o.collar       = part_info_q.collar;
+    fail_rec_o.element      = part_info_q.element;
+    fail_rec_o.op           = part_info_q.op;
+    fail_rec_o.pair         = part_info_q.pair;
+    fail_rec_o.bg           = part_info_q.bg;
+    fail_rec_o.port         = part_info_q.port;
+    fail_rec_o.intermittent = 1'b0;
+  end
+
+  assign fail_valid_o    = fail;
+  assign fail_syndrome_o = part_syn_q;
+
+  // ==========================================================================
+  // FIFO and counters
+  // ==========================================================================
+
+  sno_cmp_fifo #(
+      .rec_t(fail_rec_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .clear_i         (clear_i),
+      .push_i          (fail),
+      .push_rec_i      (fail_rec_o),
+      .pop_i           (pop_i),
+      .pop_valid_o     (pop_valid_o),
+      .pop_rec_o       (pop_rec_o),
+      .pop_hit_o       (pop_hit_o),
+      .fifo_count_o    (fifo_count_o),
+      .fail_count_o    (fail_count_o),
+      .overflow_count_o(overflow_count_o),
+      .pop_count_o     (pop_count_o)
+  );
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  logic fail_seen_q;
+
+  // A fail meeting a collar start belongs to the collar before.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      fail_seen_q <= 1'b0;
+    end else if (collar_start_i) begin
+      fail_seen_q <= 1'b0;
+    end else if (fail) begin
+      fail_seen_q <= 1'b1;
+    end
+  end
+
+  logic [LINE_LEN-1:0] line_valid;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < LINE_LEN; entry++) begin
+      line_valid[entry] = line_q[entry].valid;
+    end
+  end
+
+  assign fail_seen_o = fail_seen_q;
+  assign busy_o      = issue_info.valid || ((line_valid & line_live) != '0) || syn_valid_q ||
+      part_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (IDX < int'(CFG.num_ctrl))
+    else $fatal(1, "sno_cmp: IDX %0d outside the build", IDX);
+    assert (GROUPS * GROUP_W == DATA_W)
+    else $fatal(1, "sno_cmp: DATA_W %0d is not a multiple of %0d", DATA_W, GROUP_W);
+  end
+
+  read_data_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) rsp_valid_q == tap.valid);
+
+  collar_in_build :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    issue_info.valid |-> 32'(collar_i) < COLLARS);
+
+  fail_bits_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    fail |-> first_bit <= last_bit && bit_count != '0 &&
+             bit_count <= BIT_W'(last_bit - first_bit) + BIT_W'(1));
+`endif
+
+endmodule

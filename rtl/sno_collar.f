@@ -1,0 +1,4 @@
+rtl/sno_pkg.sv
+rtl/sno_bg.sv
+rtl/sno_collar_repair.sv
+rtl/sno_collar.sv

@@ -1,0 +1,343 @@
+// ============================================================================
+// sno_collar.sv : per-memory test and functional collar
+// ============================================================================
+
+module sno_collar #(
+    parameter sno_pkg::sno_cfg_t CFG        = sno_pkg::SNO_CFG_DEFAULT,
+    parameter int unsigned       GIDX       = 0,
+    parameter type               fn_req_t   = sno_pkg::sno_fn_req_t,
+    parameter type               fn_rsp_t   = sno_pkg::sno_fn_rsp_t,
+    parameter type               mem_req_t  = sno_pkg::sno_mem_req_t,
+    parameter type               mem_rsp_t  = sno_pkg::sno_mem_rsp_t,
+    parameter type               tbus_req_t = sno_pkg::sno_tbus_req_t,
+    parameter type               tbus_rsp_t = sno_pkg::sno_tbus_rsp_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_n_i,
+    input  fn_req_t   fn_req_i,
+    output fn_rsp_t   fn_rsp_o,
+    output mem_req_t  mem_req_o,
+    input  mem_rsp_t  mem_rsp_i,
+    input  tbus_req_t tbus_req_i,
+    output tbus_rsp_t tbus_rsp_o,
+    input  logic      chain_i,
+    output logic      chain_o,
+    input  logic      chain_shift_i,
+    input  logic      chain_update_i
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+
+  localparam sno_collar_cfg_t GEOM = CFG.collar[GIDX];
+  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
+  localparam int unsigned LATENCY = int'(GEOM.latency);
+  localparam int unsigned WIDTH = int'(GEOM.width);
+  localparam logic IS_SP = GEOM.port_type == PORT_SP;
+  localparam logic IS_2P = GEOM.port_type == PORT_2P;
+  localparam logic IS_DP = GEOM.port_type == PORT_DP;
+  localparam logic [DATA_W-1:0] WIDTH_MASK = {DATA_W{1'b1}} >> (DATA_W - WIDTH);
+
+  // Reads granted this many cycles ago or less still have data to come.
+  localparam logic [LATENCY-1:0] DRAIN_MASK = LATENCY'((1 << (LATENCY - 1)) - 1);
+
+  // Port a of a two-port macro only reads and port b only writes.
+  function automatic logic port_a_takes(logic write);
+    return IS_SP || IS_DP || (IS_2P && !write);
+  endfunction
+
+  function automatic logic port_b_takes(logic write);
+    return IS_DP || (IS_2P && write);
+  endfunction
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+
+  logic               own_here;
+  logic               own_gnt_q;
+  logic [LATENCY-1:0] fn_reads_q;
+  logic               drained;
+  logic               fn_blocked;
+
+  assign own_here   = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(LOCAL));
+  assign drained    = (fn_reads_q & DRAIN_MASK) == '0;
+  assign fn_blocked = own_here || own_gnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      own_gnt_q <= 1'b0;
+    end else begin
+      own_gnt_q <= own_here && drained;
+    end
+  end
+
+  // ==========================================================================
+  // Functional path
+  // ==========================================================================
+
+  logic          fn_gnt_a;
+  logic          fn_gnt_b;
+  logic          fn_read;
+  sno_mem_port_t fn_port_a;
+  sno_mem_port_t fn_port_b;
+
+  assign fn_gnt_a = fn_req_i.a.req && !fn_blocked && port_a_takes(fn_req_i.a.we);
+  assign fn_gnt_b = fn_req_i.b.req && !fn_blocked && port_b_takes(fn_req_i.b.we);
+  assign fn_read  = (fn_gnt_a && !fn_req_i.a.we) || (fn_gnt_b && !fn_req_i.b.we);
+
+  always_comb begin
+    fn_port_a = '0;
+    if (fn_gnt_a) begin
+      fn_port_a.en    = 1'b1;
+      fn_port_a.we    = fn_req_i.a.we;
+      fn_port_a.addr  = fn_req_i.a.addr;
+      fn_port_a.wdata = fn_req_i.a.wdata & WIDTH_MASK;
+      fn_port_a.bwe   = fn_req_i.a.bwe & WIDTH_MASK;
+    end
+    fn_port_b = '0;
+    if (fn_gnt_b) begin
+      fn_port_b.en    = 1'b1;
+      fn_port_b.we    = fn_req_i.b.we;
+      fn_port_b.addr  = fn_req_i.b.addr;
+      fn_port_b.wdata = fn_req_i.b.wdata & WIDTH_MASK;
+      fn_port_b.bwe   = fn_req_i.b.bwe & WIDTH_MASK;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      fn_reads_q <= '0;
+    end else begin
+      fn_reads_q <= LATENCY'({fn_reads_q, fn_read});
+    end
+  end
+
+  always_comb begin
+    fn_rsp_o         = '0;
+    fn_rsp_o.gnt_a   = fn_gnt_a;
+    fn_rsp_o.gnt_b   = fn_gnt_b;
+    fn_rsp_o.rdata_a = mem_rsp_i.rdata_a & WIDTH_MASK;
+    if (IS_DP) begin
+      fn_rsp_o.rdata_b = mem_rsp_i.rdata_b & WIDTH_MASK;
+    end
+  end
+
+  // ==========================================================================
+  // Test request register (S3)
+  // ==========================================================================
+
+  sno_tbus_op_t op_q;
+  sno_tbus_op_t pair_q;
+  logic         main_b_q;
+  logic         capture;
+
+  assign capture = own_here && own_gnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      op_q     <= '0;
+      pair_q   <= '0;
+      main_b_q <= 1'b0;
+    end else if (capture) begin
+      op_q     <= tbus_req_i.op;
+      pair_q   <= tbus_req_i.pair;
+      main_b_q <= tbus_req_i.main_b;
+    end else begin
+      op_q.en   <= 1'b0;
+      pair_q.en <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Data expansion
+  // ==========================================================================
+
+  logic [DATA_W-1:0] op_data;
+  logic [DATA_W-1:0] pair_data;
+
+  sno_bg u_bg_op (
+      .desc_i  (op_q.desc),
+      .width_i (WIDTH_W'(WIDTH)),
+      .mirror_i(GEOM.mirror),
+      .data_o  (op_data)
+  );
+
+  sno_bg u_bg_pair (
+      .desc_i  (pair_q.desc),
+      .width_i (WIDTH_W'(WIDTH)),
+      .mirror_i(GEOM.mirror),
+      .data_o  (pair_data)
+  );
+
+  // ==========================================================================
+  // Port mapping
+  // ==========================================================================
+
+  // A test write enables every bit below the width.
+  function automatic sno_mem_port_t test_port(logic enable, logic write, logic [ADDR_W-1:0] addr,
+                                              logic [DATA_W-1:0] data);
+    sno_mem_port_t port;
+    port = '0;
+    if (enable) begin
+      port.en   = 1'b1;
+      port.we   = write;
+      port.addr = addr;
+      if (write) begin
+        port.wdata = data & WIDTH_MASK;
+        port.bwe   = WIDTH_MASK;
+      end
+    end
+    return port;
+  endfunction
+
+  sno_mem_port_t test_port_a;
+  sno_mem_port_t test_port_b;
+  logic          test_read;
+  logic          test_read_b;
+
+  always_comb begin
+    test_port_a = '0;
+    test_port_b = '0;
+    if (IS_SP) begin
+      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data);
+    end else if (IS_2P) begin
+      test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, op_data);
+      if (op_q.en && op_q.we) begin
+        test_port_b = test_port(1'b1, 1'b1, op_q.addr, op_data);
+      end else begin
+        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_data);
+      end
+    end else if (main_b_q) begin
+      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data);
+      test_port_b = test_port(op_q.en, op_q.we, op_q.addr, op_data);
+    end else begin
+      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data);
+      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data);
+    end
+  end
+
+  assign test_read   = op_q.en && !op_q.we;
+  assign test_read_b = IS_DP && main_b_q;
+
+  // ==========================================================================
+  // Macro port
+  // ==========================================================================
+
+  sno_red_t red;
+
+  always_comb begin
+    mem_req_o     = '0;
+    mem_req_o.a   = own_gnt_q ? test_port_a : fn_port_a;
+    mem_req_o.b   = own_gnt_q ? test_port_b : fn_port_b;
+    mem_req_o.red = red;
+  end
+
+  // ==========================================================================
+  // Read data register (S4+RL)
+  // ==========================================================================
+
+  logic [LATENCY-1:0] read_pipe_q;
+  logic [LATENCY-1:0] read_b_pipe_q;
+  logic               rvalid_q;
+  logic [ DATA_W-1:0] rdata_q;
+  logic               read_back;
+  logic [ DATA_W-1:0] read_data;
+
+  assign read_back = read_pipe_q[LATENCY-1];
+  assign read_data = read_b_pipe_q[LATENCY-1] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      read_pipe_q   <= '0;
+      read_b_pipe_q <= '0;
+      rvalid_q      <= 1'b0;
+      rdata_q       <= '0;
+    end else begin
+      read_pipe_q   <= LATENCY'({read_pipe_q, test_read});
+      read_b_pipe_q <= LATENCY'({read_b_pipe_q, test_read_b});
+      rvalid_q      <= read_back;
+      rdata_q       <= read_back ? (read_data & WIDTH_MASK) : '0;
+    end
+  end
+
+  always_comb begin
+    tbus_rsp_o         = '0;
+    tbus_rsp_o.own_gnt = own_gnt_q;
+    tbus_rsp_o.rvalid  = rvalid_q;
+    tbus_rsp_o.rdata   = rdata_q;
+  end
+
+  // ==========================================================================
+  // Repair register
+  // ==========================================================================
+
+  sno_collar_repair #(
+      .CFG(CFG)
+  ) u_repair (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .chain_i       (chain_i),
+      .chain_o       (chain_o),
+      .chain_shift_i (chain_shift_i),
+      .chain_update_i(chain_update_i),
+      .load_i        (own_here && tbus_req_i.repair_we),
+      .repair_i      (tbus_req_i.repair[CHAIN_W-1:0]),
+      .red_o         (red)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic reads_in_flight;
+
+  assign reads_in_flight = test_read || (read_pipe_q != '0) || rvalid_q;
+
+  initial begin
+    assert (GIDX < int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl))
+    else $fatal(1, "sno_collar: GIDX %0d outside the build", GIDX);
+  end
+
+  test_op_needs_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) (op_q.en || pair_q.en) |-> own_gnt_q);
+
+  no_functional_while_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    (fn_rsp_o.gnt_a || fn_rsp_o.gnt_b) |-> !own_here && !own_gnt_q);
+
+  grant_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q |-> drained);
+
+  ungranted_stays_off :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !own_gnt_q |-> (mem_req_o.a.en == fn_rsp_o.gnt_a) && (mem_req_o.b.en == fn_rsp_o.gnt_b));
+
+  if (IS_2P) begin : g_assert_2p
+    port_a_never_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) !mem_req_o.a.we);
+
+    port_b_always_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) mem_req_o.b.we == mem_req_o.b.en);
+  end
+
+  if (IS_SP) begin : g_assert_sp
+    port_b_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) mem_req_o.b == '0);
+  end
+
+  width_zero_out :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    ((mem_req_o.a.wdata | mem_req_o.a.bwe | mem_req_o.b.wdata | mem_req_o.b.bwe |
+      tbus_rsp_o.rdata | fn_rsp_o.rdata_a | fn_rsp_o.rdata_b) & ~WIDTH_MASK) == '0);
+
+  quiet_when_not_named :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !own_here && !own_gnt_q && !reads_in_flight |-> tbus_rsp_o == '0);
+`endif
+
+endmodule
