@@ -1,0 +1,204 @@
+// ============================================================================
+// sno_access_cdc_tck.sv : TAP side of the access handshake
+// ============================================================================
+
+module sno_access_cdc_tck #(
+    parameter type acc_req_t    = sno_pkg::sno_acc_req_t,
+    parameter type acc_rsp_t    = sno_pkg::sno_acc_rsp_t,
+    parameter type access_in_t  = sno_pkg::sno_access_in_t,
+    parameter type access_out_t = sno_pkg::sno_access_out_t
+) (
+    input  logic        tck_i,
+    input  logic        rst_n_i,
+    input  logic        capture_i,
+    output access_out_t capture_word_o,
+    input  logic        update_i,
+    input  access_in_t  update_word_i,
+    output logic        req_o,
+    output logic        req_tag_o,
+    output acc_req_t    req_word_o,
+    input  logic        ack_i,
+    input  logic        ack_tag_i,
+    input  acc_rsp_t    ack_rsp_i,
+    input  logic        core_ready_i
+);
+
+  import sno_pkg::*;
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_ARM,
+    PHASE_REQ
+  } phase_e;
+
+  phase_e                       phase_q;
+  logic                         req_q;
+  logic                         tag_q;
+  acc_req_t                     word_q;
+  acc_rsp_t                     result_q;
+  logic                         launched_q;
+  logic                         overrun_q;
+  logic                         reported_pending_q;
+
+  logic                         ack_sync;
+  logic                         core_ready_sync;
+  logic                         pending;
+  logic                         ack_match;
+  logic                         launch;
+  logic                         refuse;
+  sno_status_e                  capture_status;
+  logic        [REG_DATA_W-1:0] capture_rdata;
+
+  // ==========================================================================
+  // Synchronizers
+  // ==========================================================================
+
+  sno_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_ack_sync (
+      .clk_i  (tck_i),
+      .rst_n_i(rst_n_i),
+      .d_i    (ack_i),
+      .q_o    (ack_sync)
+  );
+
+  sno_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_core_ready_sync (
+      .clk_i  (tck_i),
+      .rst_n_i(rst_n_i),
+      .d_i    (core_ready_i),
+      .q_o    (core_ready_sync)
+  );
+
+  // ==========================================================================
+  // Capture-DR word
+  // ==========================================================================
+
+  assign pending = (phase_q != PHASE_IDLE);
+
+  always_comb begin
+    capture_rdata = '0;
+    if (!core_ready_sync) begin
+      capture_status = ST_NOT_READY;
+    end else if (pending) begin
+      capture_status = ST_PENDING;
+    end else if (!launched_q) begin
+      capture_status = ST_IDLE;
+    end else begin
+      capture_status = sno_status_e'(result_q.status);
+      capture_rdata  = result_q.rdata;
+    end
+  end
+
+  always_comb begin
+    capture_word_o         = '0;
+    capture_word_o.tag     = tag_q;
+    capture_word_o.overrun = overrun_q;
+    capture_word_o.status  = capture_status;
+    capture_word_o.rdata   = capture_rdata;
+  end
+
+  // ==========================================================================
+  // Launch and refusal at Update-DR
+  // ==========================================================================
+
+  // A scan whose capture saw PENDING may not launch, even when the access
+  // has finished since, because its result has not been read yet.
+  assign refuse = update_i && !update_word_i.poll && (pending || reported_pending_q);
+  assign launch = update_i && !update_word_i.poll && !pending && !reported_pending_q;
+  assign ack_match = ack_sync && (ack_tag_i == tag_q);
+
+  always_ff @(posedge tck_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      overrun_q          <= 1'b0;
+      reported_pending_q <= 1'b0;
+    end else if (capture_i) begin
+      overrun_q          <= 1'b0;
+      reported_pending_q <= (capture_status == ST_PENDING);
+    end else if (refuse) begin
+      overrun_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Four-phase handshake
+  // ==========================================================================
+
+  always_ff @(posedge tck_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      phase_q    <= PHASE_IDLE;
+      req_q      <= 1'b0;
+      tag_q      <= 1'b0;
+      word_q     <= '0;
+      result_q   <= '0;
+      launched_q <= 1'b0;
+    end else begin
+      unique case (phase_q)
+        PHASE_IDLE: begin
+          if (launch) begin
+            tag_q         <= !tag_q;
+            launched_q    <= 1'b1;
+            word_q.addr   <= update_word_i.addr;
+            word_q.wdata  <= update_word_i.wdata;
+            word_q.write  <= update_word_i.write;
+            word_q.source <= SRC_JTAG;
+            // The core is in reset: the access ends here and never runs.
+            if (!core_ready_sync) begin
+              result_q.status <= ST_NOT_READY;
+              result_q.rdata  <= '0;
+            end else begin
+              phase_q <= PHASE_ARM;
+            end
+          end
+        end
+        PHASE_ARM: begin
+          if (!ack_sync) begin
+            req_q   <= 1'b1;
+            phase_q <= PHASE_REQ;
+          end
+        end
+        PHASE_REQ: begin
+          if (ack_match) begin
+            result_q <= ack_rsp_i;
+            req_q    <= 1'b0;
+            phase_q  <= PHASE_IDLE;
+          end else if (ack_sync) begin
+            // An acknowledge for another tag. Drop the request, wait for the
+            // acknowledge to fall, and ask again.
+            req_q   <= 1'b0;
+            phase_q <= PHASE_ARM;
+          end
+        end
+        default: phase_q <= PHASE_IDLE;
+      endcase
+    end
+  end
+
+  assign req_o      = req_q;
+  assign req_tag_o  = tag_q;
+  assign req_word_o = word_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  req_word_stable_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i) req_q |=> !req_q || ($stable(
+      word_q
+  ) && $stable(
+      tag_q
+  )))
+  else $error("request word changed while the request is high");
+
+  req_after_ack_low_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i) $rose(req_q) |-> !$past(ack_sync))
+  else $error("request raised while the acknowledge is high");
+
+  one_action_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i) !(capture_i && update_i))
+  else $error("capture and update in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,29 @@
+// ============================================================================
+// sno_sync.sv : two-flop synchronizer
+// ============================================================================
+
+module sno_sync #(
+    parameter logic RESET_VALUE = 1'b0
+) (
+    input  logic clk_i,
+    input  logic rst_n_i,
+    input  logic d_i,
+    output logic q_o
+);
+
+  logic meta_q;
+  logic sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      meta_q <= RESET_VALUE;
+      sync_q <= RESET_VALUE;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+endmodule
