@@ -1,0 +1,389 @@
+// ============================================================================
+// sno_hub.sv : hub with access, router, scheduler and repair table
+// ============================================================================
+
+module sno_hub #(
+    parameter sno_pkg::sno_cfg_t CFG = sno_pkg::SNO_CFG_DEFAULT,
+    parameter type apb_req_t = sno_pkg::sno_apb_req_t,
+    parameter type apb_rsp_t = sno_pkg::sno_apb_rsp_t,
+    parameter type otp_req_t = sno_pkg::sno_otp_req_t,
+    parameter type otp_rsp_t = sno_pkg::sno_otp_rsp_t,
+    parameter type flit_t = sno_pkg::sno_flit_t,
+    parameter type sb_down_t = sno_pkg::sno_sb_down_t,
+    parameter type sb_up_t = sno_pkg::sno_sb_up_t,
+    localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl),
+    localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_n_i,
+    input  logic                       tck_i,
+    input  logic                       trst_n_i,
+    input  logic                       tms_i,
+    input  logic                       tdi_i,
+    output logic                       tdo_o,
+    output logic                       tdo_en_o,
+    input  apb_req_t                   apb_req_i,
+    output apb_rsp_t                   apb_rsp_o,
+    output otp_req_t                   otp_req_o,
+    input  otp_rsp_t                   otp_rsp_i,
+    input  logic                       por_run_i,
+    output logic                       irq_o,
+    output logic                       busy_o,
+    output logic                       error_o,
+    output logic                       repair_ready_o,
+    output flit_t                      ring_o,
+    input  flit_t                      ring_i,
+    output sb_down_t [   NUM_CTRL-1:0] sb_down_o,
+    input  logic     [   NUM_CTRL-1:0] sb_down_ready_i,
+    input  sb_up_t   [   NUM_CTRL-1:0] sb_up_i,
+    output logic     [   NUM_CTRL-1:0] sb_up_ready_o,
+    output logic     [NUM_COLLARS-1:0] quiesce_req_o,
+    input  logic     [NUM_COLLARS-1:0] quiesce_ack_i,
+    output logic                       chain_o,
+    input  logic                       chain_i,
+    output logic                       chain_shift_o,
+    output logic                       chain_update_o
+);
+
+  import sno_pkg::*;
+
+  localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? clog2(NUM_COLLARS) : 1;
+  localparam int unsigned PAGE_W = REG_ADDR_W - 12;
+
+  typedef enum logic [1:0] {
+    ROUTE_IDLE = 2'd0,
+    ROUTE_REGS = 2'd1,
+    ROUTE_NET  = 2'd2,
+    ROUTE_NONE = 2'd3
+  } route_e;
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  logic                        core_req_valid;
+  sno_acc_req_t                core_req;
+  logic                        core_req_ready;
+  logic                        core_rsp_valid;
+  sno_acc_rsp_t                core_rsp;
+  sno_owner_e   [MAX_CTRL-1:0] lock_owner;
+  logic         [MAX_CTRL-1:0] lock_forced;
+
+  sno_access #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .acc_req_t(sno_acc_req_t),
+      .acc_rsp_t(sno_acc_rsp_t)
+  ) u_access (
+      .tck_i           (tck_i),
+      .trst_n_i        (trst_n_i),
+      .tms_i           (tms_i),
+      .tdi_i           (tdi_i),
+      .tdo_o           (tdo_o),
+      .tdo_en_o        (tdo_en_o),
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .core_req_valid_o(core_req_valid),
+      .core_req_o      (core_req),
+      .core_req_ready_i(core_req_ready),
+      .core_rsp_valid_i(core_rsp_valid),
+      .core_rsp_i      (core_rsp),
+      .owner_o         (lock_owner),
+      .lock_forced_o   (lock_forced)
+  );
+
+  // Lock state is checked inside the access unit
+  logic unused_owner;
+  assign unused_owner = ^lock_owner;
+
+  // ==========================================================================
+  // Request router
+  // ==========================================================================
+
+  route_e                    route_q;
+  logic                      regs_valid;
+  logic                      regs_rsp_valid;
+  sno_acc_rsp_t              regs_rsp;
+  logic                      net_valid_q;
+  sno_net_req_t              net_req_q;
+  logic                      net_ready;
+  logic                      net_rsp_valid;
+  sno_acc_rsp_t              net_rsp;
+  logic                      none_rsp_q;
+  logic         [PAGE_W-1:0] page;
+  logic                      accept;
+
+  assign page           = core_req.addr[REG_ADDR_W-1:12];
+  assign core_req_ready = (route_q == ROUTE_IDLE);
+  assign accept         = core_req_valid && core_req_ready;
+  assign regs_valid     = accept && (page == '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      route_q     <= ROUTE_IDLE;
+      net_valid_q <= 1'b0;
+      net_req_q   <= '0;
+      none_rsp_q  <= 1'b0;
+    end else begin
+      none_rsp_q <= 1'b0;
+      if (net_valid_q && net_ready) net_valid_q <= 1'b0;
+
+      unique case (route_q)
+        ROUTE_IDLE: begin
+          if (accept) begin
+            if (page == '0) begin
+              route_q <= ROUTE_REGS;
+            end else if (int'(page) <= NUM_CTRL) begin
+              route_q          <= ROUTE_NET;
+              net_valid_q      <= 1'b1;
+              net_req_q.node   <= CTRL_W'(page - 1'b1);
+              net_req_q.offset <= {core_req.addr[11:2], 2'b00};
+              net_req_q.write  <= core_req.write;
+              net_req_q.wdata  <= core_req.wdata;
+            end else begin
+              route_q    <= ROUTE_NONE;
+              none_rsp_q <= 1'b1;
+            end
+          end
+        end
+
+        ROUTE_REGS: if (regs_rsp_valid) route_q <= ROUTE_IDLE;
+
+        ROUTE_NET: if (net_rsp_valid) route_q <= ROUTE_IDLE;
+
+        default: route_q <= ROUTE_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    core_rsp_valid = 1'b0;
+    core_rsp       = '0;
+    unique case (route_q)
+      ROUTE_REGS: begin
+        core_rsp_valid = regs_rsp_valid;
+        core_rsp       = regs_rsp;
+      end
+      ROUTE_NET: begin
+        core_rsp_valid = net_rsp_valid;
+        core_rsp       = net_rsp;
+      end
+      ROUTE_NONE: begin
+        core_rsp_valid = none_rsp_q;
+        core_rsp       = '{status: ST_DECODE, rdata: '0};
+      end
+      default: ;
+    endcase
+  end
+
+  // ==========================================================================
+  // Test network master
+  // ==========================================================================
+
+  logic [COUNT_W-1:0] net_retry_count;
+  logic [COUNT_W-1:0] net_link_count;
+  logic [COUNT_W-1:0] net_drop_count;
+  logic               net_link_error;
+
+  sno_net_master #(
+      .CFG      (CFG),
+      .flit_t   (flit_t),
+      .net_req_t(sno_net_req_t),
+      .net_rsp_t(sno_acc_rsp_t)
+  ) u_net_master (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .req_valid_i  (net_valid_q),
+      .req_i        (net_req_q),
+      .req_ready_o  (net_ready),
+      .rsp_valid_o  (net_rsp_valid),
+      .rsp_o        (net_rsp),
+      .ring_o       (ring_o),
+      .ring_i       (ring_i),
+      .retry_count_o(net_retry_count),
+      .link_count_o (net_link_count),
+      .drop_count_o (net_drop_count),
+      .link_error_o (net_link_error)
+  );
+
+  // ==========================================================================
+  // Hub registers
+  // ==========================================================================
+
+  logic                       run_start;
+  logic        [NUM_CTRL-1:0] run_start_mask;
+  logic                       run_abort;
+  logic        [NUM_CTRL-1:0] run_abort_mask;
+  logic        [BUDGET_W-1:0] budget;
+  logic        [        15:0] quiesce_timeout;
+  logic        [        31:0] watchdog;
+  logic        [NUM_CTRL-1:0] running;
+  logic        [NUM_CTRL-1:0] run_done;
+  logic        [NUM_CTRL-1:0] run_error;
+  logic        [BUDGET_W-1:0] weight_sum;
+  logic                       watchdog_event;
+  logic                       run_done_event;
+  logic                       run_error_event;
+  logic                       regs_table_req;
+  logic        [TABLE_AW-1:0] regs_table_raddr;
+  logic                       regs_table_gnt;
+  logic                       regs_table_rvalid;
+  sno_repair_t                regs_table_rdata;
+
+  sno_hub_regs #(
+      .CFG      (CFG),
+      .acc_req_t(sno_acc_req_t),
+      .acc_rsp_t(sno_acc_rsp_t)
+  ) u_regs (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .req_valid_i      (regs_valid),
+      .req_i            (core_req),
+      .rsp_valid_o      (regs_rsp_valid),
+      .rsp_o            (regs_rsp),
+      .run_start_o      (run_start),
+      .run_start_mask_o (run_start_mask),
+      .run_abort_o      (run_abort),
+      .run_abort_mask_o (run_abort_mask),
+      .budget_o         (budget),
+      .quiesce_timeout_o(quiesce_timeout),
+      .watchdog_o       (watchdog),
+      .running_i        (running),
+      .done_i           (run_done),
+      .error_i          (run_error),
+      .weight_sum_i     (weight_sum),
+      .watchdog_event_i (watchdog_event),
+      .run_done_event_i (run_done_event),
+      .run_error_event_i(run_error_event),
+      .retry_count_i    (net_retry_count),
+      .link_count_i     (net_link_count),
+      .drop_count_i     (net_drop_count),
+      .link_error_i     (net_link_error),
+      .lock_forced_i    (lock_forced),
+      .table_req_o      (regs_table_req),
+      .table_raddr_o    (regs_table_raddr),
+      .table_gnt_i      (regs_table_gnt),
+      .table_rvalid_i   (regs_table_rvalid),
+      .table_rdata_i    (regs_table_rdata),
+      .irq_o            (irq_o),
+      .error_o          (error_o),
+      .repair_ready_o   (repair_ready_o)
+  );
+
+  // ==========================================================================
+  // Scheduler
+  // ==========================================================================
+
+  logic                       sched_table_re;
+  logic        [TABLE_AW-1:0] sched_table_raddr;
+  sno_repair_t                sched_table_rdata;
+  logic                       table_we;
+  logic        [TABLE_AW-1:0] table_waddr;
+  sno_repair_t                table_wdata;
+
+  sno_sched #(
+      .CFG      (CFG),
+      .sb_down_t(sb_down_t),
+      .sb_up_t  (sb_up_t)
+  ) u_sched (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .run_start_i      (run_start),
+      .run_start_mask_i (run_start_mask),
+      .run_abort_i      (run_abort),
+      .run_abort_mask_i (run_abort_mask),
+      .budget_i         (budget),
+      .quiesce_timeout_i(quiesce_timeout),
+      .watchdog_i       (watchdog),
+      .por_run_i        (por_run_i),
+      .repair_ready_i   (repair_ready_o),
+      .running_o        (running),
+      .done_o           (run_done),
+      .error_o          (run_error),
+      .weight_sum_o     (weight_sum),
+      .watchdog_event_o (watchdog_event),
+      .run_done_event_o (run_done_event),
+      .run_error_event_o(run_error_event),
+      .sb_down_o        (sb_down_o),
+      .sb_down_ready_i  (sb_down_ready_i),
+      .sb_up_i          (sb_up_i),
+      .sb_up_ready_o    (sb_up_ready_o),
+      .quiesce_req_o    (quiesce_req_o),
+      .quiesce_ack_i    (quiesce_ack_i),
+      .table_re_o       (sched_table_re),
+      .table_raddr_o    (sched_table_raddr),
+      .table_rdata_i    (sched_table_rdata),
+      .table_we_o       (table_we),
+      .table_waddr_o    (table_waddr),
+      .table_wdata_o    (table_wdata)
+  );
+
+  assign busy_o = (running != '0);
+
+  // ==========================================================================
+  // Repair table
+  // ==========================================================================
+
+  sno_repair_table #(
+      .CFG(CFG)
+  ) u_table (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .sched_re_i   (sched_table_re),
+      .sched_raddr_i(sched_table_raddr),
+      .sched_rdata_o(sched_table_rdata),
+      .regs_req_i   (regs_table_req),
+      .regs_raddr_i (regs_table_raddr),
+      .regs_gnt_o   (regs_table_gnt),
+      .regs_rvalid_o(regs_table_rvalid),
+      .regs_rdata_o (regs_table_rdata),
+      .we_i         (table_we),
+      .waddr_i      (table_waddr),
+      .wdata_i      (table_wdata)
+  );
+
+  // ==========================================================================
+  // Fuse port and repair chain
+  // ==========================================================================
+
+  // The fuse unit is not part of this build. The OTP port and the chain stay
+  // idle, and the collars keep their reset repair.
+  assign otp_req_o      = '0;
+  assign chain_o        = 1'b0;
+  assign chain_shift_o  = 1'b0;
+  assign chain_update_o = 1'b0;
+
+  logic unused_fuse;
+  assign unused_fuse = ^{otp_rsp_i, chain_i};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_response :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      core_rsp_valid |=> (route_q == ROUTE_IDLE))
+  else $error("router still busy after its response");
+
+  a_regs_response_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      regs_rsp_valid |-> (route_q == ROUTE_REGS))
+  else $error("register response without a routed request");
+
+  a_net_response_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) net_rsp_valid |-> (route_q == ROUTE_NET))
+  else $error("network response without a routed request");
+
+  a_net_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      net_valid_q && !net_ready |=> net_valid_q && $stable(
+      net_req_q
+  ))
+  else $error("network request changed before it was taken");
+`endif
+
+endmodule

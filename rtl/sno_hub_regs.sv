@@ -1,0 +1,418 @@
+// ============================================================================
+// sno_hub_regs.sv : hub page registers
+// ============================================================================
+
+module sno_hub_regs #(
+    parameter sno_pkg::sno_cfg_t CFG = sno_pkg::SNO_CFG_DEFAULT,
+    parameter type acc_req_t = sno_pkg::sno_acc_req_t,
+    parameter type acc_rsp_t = sno_pkg::sno_acc_rsp_t,
+    localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl),
+    localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl),
+    localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? sno_pkg::clog2(NUM_COLLARS) : 1,
+    localparam int unsigned TIMEOUT_W = 16,
+    localparam int unsigned WATCHDOG_W = 32
+) (
+    input logic clk_i,
+    input logic rst_n_i,
+
+    // Register access
+    input  logic     req_valid_i,
+    input  acc_req_t req_i,
+    output logic     rsp_valid_o,
+    output acc_rsp_t rsp_o,
+
+    // Scheduler
+    output logic                         run_start_o,
+    output logic [         NUM_CTRL-1:0] run_start_mask_o,
+    output logic                         run_abort_o,
+    output logic [         NUM_CTRL-1:0] run_abort_mask_o,
+    output logic [sno_pkg::BUDGET_W-1:0] budget_o,
+    output logic [        TIMEOUT_W-1:0] quiesce_timeout_o,
+    output logic [       WATCHDOG_W-1:0] watchdog_o,
+    input  logic [         NUM_CTRL-1:0] running_i,
+    input  logic [         NUM_CTRL-1:0] done_i,
+    input  logic [         NUM_CTRL-1:0] error_i,
+    input  logic [sno_pkg::BUDGET_W-1:0] weight_sum_i,
+    input  logic                         watchdog_event_i,
+    input  logic                         run_done_event_i,
+    input  logic                         run_error_event_i,
+
+    // Network and locks
+    input logic [ sno_pkg::COUNT_W-1:0] retry_count_i,
+    input logic [ sno_pkg::COUNT_W-1:0] link_count_i,
+    input logic [ sno_pkg::COUNT_W-1:0] drop_count_i,
+    input logic                         link_error_i,
+    input logic [sno_pkg::MAX_CTRL-1:0] lock_forced_i,
+
+    // Repair table
+    output logic                                table_req_o,
+    output logic                 [TABLE_AW-1:0] table_raddr_o,
+    input  logic                                table_gnt_i,
+    input  logic                                table_rvalid_i,
+    input  sno_pkg::sno_repair_t                table_rdata_i,
+
+    // Status
+    output logic irq_o,
+    output logic error_o,
+    output logic repair_ready_o
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int unsigned WORD_SEL_W = 2;
+  localparam logic [REG_DATA_W-1:0] CONFIG_VALUE = REG_DATA_W'({
+    CFG.ring_stages, CFG.spare_cols, CFG.spare_rows, CFG.collars_per_ctrl, CFG.num_ctrl
+  });
+  localparam logic [INT_W-1:0] INT_ERROR_MASK =
+      INT_W'((1 << INT_LINK) | (1 << INT_WATCHDOG) | (1 << INT_FUSE) | (1 << INT_RUN_ERROR)
+             | (1 << INT_CHAIN));
+  localparam logic [MAX_CTRL-1:0] CTRL_PRESENT = MAX_CTRL'((1 << NUM_CTRL) - 1);
+
+  // The fuse load is not built, so repair_ready_o rises a fixed time after
+  // reset with every collar's update stage at its reset value.
+  localparam int unsigned READY_DELAY = 4;
+  localparam int unsigned READY_W = 3;
+
+  typedef enum logic [1:0] {
+    REGS_IDLE   = 2'd0,
+    REGS_TABLE  = 2'd1,
+    REGS_RETURN = 2'd2
+  } regs_state_e;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  regs_state_e                  state_q;
+  logic                         rsp_valid_q;
+  acc_rsp_t                     rsp_q;
+  logic        [  TABLE_AW-1:0] table_index_q;
+  logic        [WORD_SEL_W-1:0] table_word_q;
+
+  logic        [  BUDGET_W-1:0] budget_q;
+  logic        [ TIMEOUT_W-1:0] quiesce_timeout_q;
+  logic        [WATCHDOG_W-1:0] watchdog_q;
+  logic        [     INT_W-1:0] int_status_q;
+  logic        [     INT_W-1:0] int_enable_q;
+  logic                         start_q;
+  logic        [  NUM_CTRL-1:0] start_mask_q;
+  logic                         abort_q;
+  logic        [  NUM_CTRL-1:0] abort_mask_q;
+  logic        [   READY_W-1:0] ready_count_q;
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  logic        [          11:0] offset;
+  logic                         write;
+  logic        [REG_DATA_W-1:0] wdata;
+  logic                         is_repair;
+  logic        [           7:0] repair_row;
+  logic                         repair_in_range;
+  logic        [  MAX_CTRL-1:0] wmask;
+  sno_status_e                  status;
+  logic        [REG_DATA_W-1:0] rdata;
+  logic                         take_table;
+  logic do_start, do_abort, do_budget, do_timeout, do_watchdog;
+  logic do_int_clear, do_int_enable;
+
+  // The page is decoded by the router and the source by the lock checks
+  logic unused_request;
+  assign unused_request  = ^{req_i.addr[REG_ADDR_W-1:12], req_i.addr[1:0], req_i.source};
+
+  assign offset          = {req_i.addr[11:2], 2'b00};
+  assign write           = req_i.write;
+  assign wdata           = req_i.wdata;
+  assign wmask           = wdata[MAX_CTRL-1:0];
+  assign is_repair       = (offset >= HUB_REPAIR_BASE);
+  assign repair_row      = 8'(offset[11:4] - HUB_REPAIR_BASE[11:4]);
+  assign repair_in_range = (int'(repair_row) < NUM_COLLARS);
+
+  always_comb begin
+    status        = ST_OK;
+    rdata         = '0;
+    take_table    = 1'b0;
+    do_start      = 1'b0;
+    do_abort      = 1'b0;
+    do_budget     = 1'b0;
+    do_timeout    = 1'b0;
+    do_watchdog   = 1'b0;
+    do_int_clear  = 1'b0;
+    do_int_enable = 1'b0;
+
+    if (is_repair) begin
+      if (!repair_in_range) status = ST_DECODE;
+      else if (write) status = ST_ILLEGAL;
+      else take_table = 1'b1;
+    end else begin
+      unique case (offset)
+        HUB_ID: begin
+          rdata = HUB_ID_VALUE;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_CONFIG: begin
+          rdata = CONFIG_VALUE;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_RUN_START: begin
+          if (write) begin
+            if ((wmask & ~CTRL_PRESENT) != '0) status = ST_ILLEGAL;
+            else if ((NUM_CTRL'(wmask) & running_i) != '0) status = ST_BUSY;
+            else do_start = 1'b1;
+          end
+        end
+
+        HUB_RUN_ABORT: begin
+          if (write) begin
+            if ((wmask & ~CTRL_PRESENT) != '0) status = ST_ILLEGAL;
+            else do_abort = 1'b1;
+          end
+        end
+
+        HUB_RUN_STATUS: begin
+          rdata[7:0]   = 8'(running_i);
+          rdata[15:8]  = 8'(done_i);
+          rdata[23:16] = 8'(error_i);
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_BUDGET: begin
+          rdata = REG_DATA_W'(budget_q);
+          if (write) begin
+            if (running_i != '0) status = ST_BUSY;
+            else do_budget = 1'b1;
+          end
+        end
+
+        HUB_QUIESCE_TIMEOUT: begin
+          rdata      = REG_DATA_W'(quiesce_timeout_q);
+          do_timeout = write;
+        end
+
+        HUB_WATCHDOG: begin
+          rdata       = watchdog_q;
+          do_watchdog = write;
+        end
+
+        HUB_WEIGHT_SUM: begin
+          rdata = REG_DATA_W'(weight_sum_i);
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_INT_STATUS: begin
+          rdata        = REG_DATA_W'(int_status_q);
+          do_int_clear = write;
+        end
+
+        HUB_INT_ENABLE: begin
+          rdata         = REG_DATA_W'(int_enable_q);
+          do_int_enable = write;
+        end
+
+        HUB_NET_RETRY: begin
+          rdata = retry_count_i;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_NET_LINK: begin
+          rdata = link_count_i;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_NET_DROP: begin
+          rdata = drop_count_i;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        // Programming and readback need the fuse unit, which this build
+        // lacks, so a FUSE_CTRL write is refused and the status reads zero.
+        HUB_FUSE_CTRL: begin
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_FUSE_STATUS, HUB_FUSE_WARN: begin
+          if (write) status = ST_ILLEGAL;
+        end
+
+        default: status = ST_DECODE;
+      endcase
+    end
+
+    if (status != ST_OK) rdata = '0;
+  end
+
+  // ==========================================================================
+  // Access sequencing
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q       <= REGS_IDLE;
+      rsp_valid_q   <= 1'b0;
+      rsp_q         <= '0;
+      table_index_q <= '0;
+      table_word_q  <= '0;
+    end else begin
+      rsp_valid_q <= 1'b0;
+      unique case (state_q)
+        REGS_IDLE: begin
+          if (req_valid_i) begin
+            if (take_table) begin
+              state_q       <= REGS_TABLE;
+              table_index_q <= TABLE_AW'(repair_row);
+              table_word_q  <= offset[WORD_SEL_W+1:2];
+            end else begin
+              rsp_valid_q  <= 1'b1;
+              rsp_q.status <= status;
+              rsp_q.rdata  <= rdata;
+            end
+          end
+        end
+
+        REGS_TABLE: begin
+          if (table_gnt_i) state_q <= REGS_RETURN;
+        end
+
+        REGS_RETURN: begin
+          if (table_rvalid_i) begin
+            state_q      <= REGS_IDLE;
+            rsp_valid_q  <= 1'b1;
+            rsp_q.status <= ST_OK;
+            rsp_q.rdata  <= repair_word(table_rdata_i, table_word_q);
+          end
+        end
+
+        default: state_q <= REGS_IDLE;
+      endcase
+    end
+  end
+
+  function automatic logic [REG_DATA_W-1:0] repair_word(sno_repair_t entry,
+                                                        logic [WORD_SEL_W-1:0] word);
+    logic [REG_DATA_W-1:0] value;
+    value = '0;
+    unique case (word)
+      2'd0: begin
+        value[13:0]  = entry.rows[0];
+        value[29:16] = entry.rows[1];
+      end
+      2'd1: begin
+        value[13:0]  = entry.rows[2];
+        value[29:16] = entry.rows[3];
+      end
+      2'd2: begin
+        value[9:0]   = entry.cols[0];
+        value[25:16] = entry.cols[1];
+      end
+      default: begin
+        value[0]   = entry.applied;
+        value[2:1] = entry.status;
+      end
+    endcase
+    return value;
+  endfunction
+
+  assign table_req_o   = (state_q == REGS_TABLE);
+  assign table_raddr_o = table_index_q;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic [INT_W-1:0] int_set;
+
+  always_comb begin
+    int_set                  = '0;
+    int_set[INT_LINK]        = link_error_i;
+    int_set[INT_LOCK_FORCED] = |lock_forced_i;
+    int_set[INT_WATCHDOG]    = watchdog_event_i;
+    int_set[INT_RUN_DONE]    = run_done_event_i;
+    int_set[INT_RUN_ERROR]   = run_error_event_i;
+  end
+
+  // A source that fires in the cycle of a W1C write stays set
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      budget_q          <= BUDGET_RESET;
+      quiesce_timeout_q <= QUIESCE_TIMEOUT_RESET;
+      watchdog_q        <= '0;
+      int_status_q      <= '0;
+      int_enable_q      <= '0;
+      start_q           <= 1'b0;
+      start_mask_q      <= '0;
+      abort_q           <= 1'b0;
+      abort_mask_q      <= '0;
+    end else begin
+      start_q <= 1'b0;
+      abort_q <= 1'b0;
+      if (req_valid_i && (state_q == REGS_IDLE)) begin
+        if (do_start) begin
+          start_q      <= 1'b1;
+          start_mask_q <= NUM_CTRL'(wmask);
+        end
+        if (do_abort) begin
+          abort_q      <= 1'b1;
+          abort_mask_q <= NUM_CTRL'(wmask);
+        end
+        if (do_budget) budget_q <= wdata[BUDGET_W-1:0];
+        if (do_timeout) quiesce_timeout_q <= wdata[TIMEOUT_W-1:0];
+        if (do_watchdog) watchdog_q <= wdata;
+        if (do_int_enable) int_enable_q <= wdata[INT_W-1:0];
+      end
+
+      int_status_q <= (int_status_q
+                       & ~((req_valid_i && (state_q == REGS_IDLE) && do_int_clear)
+                           ? wdata[INT_W-1:0] : '0))
+                      | int_set;
+    end
+  end
+
+  // ==========================================================================
+  // Repair ready
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ready_count_q  <= '0;
+      repair_ready_o <= 1'b0;
+    end else if (!repair_ready_o) begin
+      ready_count_q <= ready_count_q + 1'b1;
+      if (ready_count_q == READY_W'(READY_DELAY - 1)) repair_ready_o <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign rsp_valid_o       = rsp_valid_q;
+  assign rsp_o             = rsp_q;
+  assign run_start_o       = start_q;
+  assign run_start_mask_o  = start_mask_q;
+  assign run_abort_o       = abort_q;
+  assign run_abort_mask_o  = abort_mask_q;
+  assign budget_o          = budget_q;
+  assign quiesce_timeout_o = quiesce_timeout_q;
+  assign watchdog_o        = watchdog_q;
+  assign irq_o             = |(int_status_q & int_enable_q);
+  assign error_o           = |(int_status_q & INT_ERROR_MASK);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      req_valid_i |-> (state_q == REGS_IDLE) && !rsp_valid_q)
+  else $error("hub register access while another is open");
+`endif
+
+endmodule

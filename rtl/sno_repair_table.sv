@@ -1,0 +1,114 @@
+// ============================================================================
+// sno_repair_table.sv : repair table of every collar
+// ============================================================================
+
+module sno_repair_table #(
+    parameter sno_pkg::sno_cfg_t CFG = sno_pkg::SNO_CFG_DEFAULT,
+    localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl),
+    localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? sno_pkg::clog2(NUM_COLLARS) : 1
+) (
+    input logic clk_i,
+    input logic rst_n_i,
+
+    // Scheduler read, always served, data the next cycle
+    input  logic                                sched_re_i,
+    input  logic                 [TABLE_AW-1:0] sched_raddr_i,
+    output sno_pkg::sno_repair_t                sched_rdata_o,
+
+    // Register read, served when the scheduler does not read
+    input  logic                                regs_req_i,
+    input  logic                 [TABLE_AW-1:0] regs_raddr_i,
+    output logic                                regs_gnt_o,
+    output logic                                regs_rvalid_o,
+    output sno_pkg::sno_repair_t                regs_rdata_o,
+
+    // Write
+    input logic                                we_i,
+    input logic                 [TABLE_AW-1:0] waddr_i,
+    input sno_pkg::sno_repair_t                wdata_i
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  // The RAM holds no reset, so an entry reads as all spares FREE until its
+  // first write after reset.
+  logic        [NUM_COLLARS-1:0] written_q;
+  logic                          re;
+  logic        [   TABLE_AW-1:0] raddr;
+  logic        [   REPAIR_W-1:0] ram_rdata;
+  logic                          read_written_q;
+  logic                          bypass_q;
+  sno_repair_t                   bypass_data_q;
+  logic                          regs_rvalid_q;
+  sno_repair_t                   rdata;
+
+  assign re    = sched_re_i || regs_req_i;
+  assign raddr = sched_re_i ? sched_raddr_i : regs_raddr_i;
+
+  sno_ram_1r1w #(
+      .DEPTH(NUM_COLLARS),
+      .WIDTH(REPAIR_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i),
+      .re_i   (re),
+      .raddr_i(raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Read control
+  // ==========================================================================
+
+  // The RAM returns the old word for a read of the word written in the same
+  // cycle, so that case takes the write data instead.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      written_q      <= '0;
+      read_written_q <= 1'b0;
+      bypass_q       <= 1'b0;
+      bypass_data_q  <= '0;
+      regs_rvalid_q  <= 1'b0;
+    end else begin
+      if (we_i) written_q[waddr_i] <= 1'b1;
+      if (re) begin
+        read_written_q <= written_q[raddr];
+        bypass_q       <= we_i && (waddr_i == raddr);
+        bypass_data_q  <= wdata_i;
+      end
+      regs_rvalid_q <= regs_gnt_o;
+    end
+  end
+
+  always_comb begin
+    if (bypass_q) rdata = bypass_data_q;
+    else if (read_written_q) rdata = sno_repair_t'(ram_rdata);
+    else rdata = '0;
+  end
+
+  assign sched_rdata_o = rdata;
+  assign regs_rdata_o  = rdata;
+  assign regs_gnt_o    = regs_req_i && !sched_re_i;
+  assign regs_rvalid_o = regs_rvalid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_raddr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) re |-> (int'(raddr) < NUM_COLLARS))
+  else $error("repair table read of entry %0d", raddr);
+
+  a_waddr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) we_i |-> (int'(waddr_i) < NUM_COLLARS))
+  else $error("repair table write of entry %0d", waddr_i);
+`endif
+
+endmodule
