@@ -1,0 +1,6 @@
+rtl/sno_pkg.sv
+rtl/sno_bg.sv
+rtl/sno_seq_builtin.sv
+rtl/sno_seq_prog.sv
+rtl/sno_addr.sv
+rtl/sno_seq.sv

@@ -1,0 +1,508 @@
+// ============================================================================
+// sno_seq.sv : microcoded March sequencer
+// ============================================================================
+
+module sno_seq #(
+    parameter sno_pkg::sno_cfg_t CFG  = sno_pkg::SNO_CFG_DEFAULT,
+    parameter int unsigned       IDX  = 0,
+    parameter type               op_t = sno_pkg::sno_seq_op_t
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_n_i,
+    // Program words
+    input  logic                                             prog_we_i,
+    input  logic                     [                  3:0] prog_index_i,
+    input  logic                     [                 31:0] prog_wdata_i,
+    output logic                                             prog_word_ok_o,
+    output logic                     [                 31:0] prog_rdata_o,
+    // Pair entries
+    input  logic                                             pair_we_i,
+    input  logic                     [                  3:0] pair_index_i,
+    input  logic                     [                 31:0] pair_wdata_i,
+    output logic                                             pair_word_ok_o,
+    output logic                     [                 31:0] pair_rdata_o,
+    // Length, count and commit
+    input  logic                     [                  4:0] prog_len_i,
+    input  logic                                             prog_len_we_i,
+    input  logic                     [                  4:0] pair_count_i,
+    input  logic                                             commit_i,
+    output logic                                             commit_busy_o,
+    output sno_pkg::sno_prog_state_e                         prog_state_o,
+    output sno_pkg::sno_reject_e                             reject_o,
+    output logic                                             needs_program_o,
+    // Run control
+    input  logic                                             collar_start_i,
+    input  logic                     [sno_pkg::COLLAR_W-1:0] collar_i,
+    input  logic                                             scramble_en_i,
+    input  logic                                             hold_i,
+    input  logic                                             abort_i,
+    // Issued operation, stage S1
+    output op_t                                              op_o,
+    output logic                     [  sno_pkg::ADDR_W-1:0] op_sweep_o,
+    output logic                                             done_o,
+    output logic                                             busy_o,
+    output logic                                             pair_na_o,
+    output logic                                             interact_na_o,
+    // Resume point, the first operation not issued
+    output logic                     [  sno_pkg::PAIR_W-1:0] resume_pair_o,
+    output logic                     [  sno_pkg::ELEM_W-1:0] resume_element_o,
+    output logic                     [sno_pkg::REPEAT_W-1:0] resume_repeat_o,
+    output logic                     [ sno_pkg::OPIDX_W-1:0] resume_op_o,
+    output logic                     [  sno_pkg::ADDR_W-1:0] resume_sweep_o
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Program store and pair list
+  // ==========================================================================
+
+  logic           [MAX_ELEMENTS-1:0][31:0] prog;
+  sno_pair_word_t [   MAX_PAIRS-1:0]       pairs;
+  logic           [MAX_ELEMENTS-1:0]       prog_left;
+  logic           [      ELEM_W-1:0]       prog_last;
+
+  sno_seq_prog u_prog (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .prog_we_i      (prog_we_i),
+      .prog_index_i   (prog_index_i),
+      .prog_wdata_i   (prog_wdata_i),
+      .prog_word_ok_o (prog_word_ok_o),
+      .prog_rdata_o   (prog_rdata_o),
+      .pair_we_i      (pair_we_i),
+      .pair_index_i   (pair_index_i),
+      .pair_wdata_i   (pair_wdata_i),
+      .pair_word_ok_o (pair_word_ok_o),
+      .pair_rdata_o   (pair_rdata_o),
+      .prog_len_i     (prog_len_i),
+      .prog_len_we_i  (prog_len_we_i),
+      .pair_count_i   (pair_count_i),
+      .commit_i       (commit_i),
+      .commit_busy_o  (commit_busy_o),
+      .prog_state_o   (prog_state_o),
+      .reject_o       (reject_o),
+      .needs_program_o(needs_program_o),
+      .prog_o         (prog),
+      .pairs_o        (pairs),
+      .prog_left_o    (prog_left),
+      .prog_last_o    (prog_last)
+  );
+
+  // ==========================================================================
+  // Sequencer state
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_LOAD,
+    SEQ_RUN,
+    SEQ_PAUSE,
+    SEQ_DONE
+  } state_e;
+
+  typedef struct packed {
+    sno_dir_e              dir;
+    logic                  port_interact;
+    logic [REPEAT_W-1:0]   repeat_m1;
+    logic [OPIDX_W-1:0]    ops_m1;
+    sno_op_e [MAX_OPS-1:0] ops;
+  } element_t;
+
+  typedef struct packed {
+    sno_alg_e   alg;
+    sno_bg_e    bg;
+    logic [3:0] intra_k;
+    logic       col_fast;
+    logic       main_b;
+  } entry_t;
+
+  state_e                         state_q;
+  logic           [   PAIR_W-1:0] pair_q;
+  logic           [   ELEM_W-1:0] element_q;
+  logic           [ REPEAT_W-1:0] repeat_q;
+  logic           [  OPIDX_W-1:0] op_index_q;
+  element_t                       word_q;
+  entry_t                         entry_q;
+  logic           [   ELEM_W-1:0] last_element_q;
+  logic           [  PAUSE_W-1:0] pause_q;
+  logic           [MAX_PAIRS-1:0] applicable_q;
+  logic           [   PAIR_W-1:0] next_pair_q;
+  logic                           next_valid_q;
+  entry_t                         next_entry_q;
+  sno_port_type_e                 port_type_q;
+  logic                           scramble_q;
+  logic                           pair_na_q;
+  logic                           interact_na_q;
+  logic                           done_q;
+  op_t                            op_q;
+  logic           [   ADDR_W-1:0] op_sweep_q;
+
+  // ==========================================================================
+  // Applicable pairs
+  // ==========================================================================
+
+  sno_port_type_e                 collar_port_type;
+  logic           [MAX_PAIRS-1:0] start_applicable;
+  logic                           start_pair_na;
+
+  always_comb begin
+    start_pair_na = 1'b0;
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
+      start_applicable[p] = (PAIR_W + 1)'(p) < pair_count_i;
+      if (start_applicable[p] && pairs[p].main_b && collar_port_type == PORT_SP) begin
+        start_applicable[p] = 1'b0;
+        start_pair_na       = 1'b1;
+      end
+    end
+  end
+
+  // Lowest applicable pair after a given one, or the first one at start
+  function automatic logic [PAIR_W:0] lowest_pair(logic [MAX_PAIRS-1:0] candidates);
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
+      if (candidates[p]) return {1'b1, PAIR_W'(p)};
+    end
+    return '0;
+  endfunction
+
+  logic [MAX_PAIRS-1:0] later_applicable;
+  logic [   PAIR_W:0] start_pick;
+  logic [   PAIR_W:0] later_pick;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
+      later_applicable[p] = applicable_q[p] && PAIR_W'(p) > pair_q;
+    end
+  end
+
+  assign start_pick = lowest_pair(start_applicable);
+  assign later_pick = lowest_pair(later_applicable);
+
+  function automatic entry_t entry_of(logic [2:0] alg, logic [2:0] bg, logic [3:0] intra_k,
+                                      logic col_fast, logic main_b);
+    entry_t entry;
+    entry.alg      = sno_alg_e'(alg);
+    entry.bg       = sno_bg_e'(bg);
+    entry.intra_k  = intra_k;
+    entry.col_fast = col_fast;
+    entry.main_b   = main_b;
+    return entry;
+  endfunction
+
+  // Reserved bits of a stored pair are zero, because illegal writes are refused.
+  sno_pair_word_t start_word;
+  sno_pair_word_t later_word;
+  entry_t         start_entry;
+  entry_t         later_entry;
+  logic           unused_reserved;
+
+  assign start_word = pairs[start_pick[PAIR_W-1:0]];
+  assign later_word = pairs[later_pick[PAIR_W-1:0]];
+  assign start_entry = entry_of(
+      start_word.alg, start_word.bg, start_word.intra_k, start_word.col_fast, start_word.main_b
+  );
+  assign later_entry = entry_of(
+      later_word.alg, later_word.bg, later_word.intra_k, later_word.col_fast, later_word.main_b
+  );
+  assign unused_reserved = ^{
+          start_word.reserved_high,
+          start_word.reserved_bg,
+          start_word.reserved_alg,
+          later_word.reserved_high,
+          later_word.reserved_bg,
+          later_word.reserved_alg
+      };
+
+  // ==========================================================================
+  // Element lookahead
+  // ==========================================================================
+
+  // Next element of the running pair
+  logic            [ELEM_W-1:0] following_index;
+  sno_march_word_t              following_builtin;
+  logic            [ELEM_W-1:0] unused_following_last;
+  sno_march_word_t              following_word;
+
+  assign following_index = element_q + ELEM_W'(1);
+
+  sno_seq_builtin u_following (
+      .alg_i    (entry_q.alg),
+      .element_i(following_index),
+      .word_o   (following_builtin),
+      .last_o   (unused_following_last)
+  );
+
+  assign following_word = entry_q.alg == ALG_USER ? sno_march_word_t'(prog[following_index]) :
+      following_builtin;
+
+  // First element of the next pair
+  sno_march_word_t              first_builtin;
+  logic            [ELEM_W-1:0] first_builtin_last;
+  sno_march_word_t              first_word;
+  logic            [ELEM_W-1:0] first_last;
+
+  sno_seq_builtin u_first (
+      .alg_i    (next_entry_q.alg),
+      .element_i('0),
+      .word_o   (first_builtin),
+      .last_o   (first_builtin_last)
+  );
+
+  assign first_word = next_entry_q.alg == ALG_USER ? sno_march_word_t'(prog[0]) : first_builtin;
+  assign first_last = next_entry_q.alg == ALG_USER ? prog_last : first_builtin_last;
+
+  // ==========================================================================
+  // Address generator
+  // ==========================================================================
+
+  logic              addr_start;
+  logic              addr_start_down;
+  logic              addr_step;
+  logic              addr_last;
+  logic              running_down;
+  logic [ADDR_W-1:0] addr;
+  logic [ ROW_W-1:0] row;
+  logic [ COL_W-1:0] col;
+  logic [ADDR_W-1:0] sweep;
+  logic              prev_valid;
+  logic [ADDR_W-1:0] prev_addr;
+  logic              prev_row_parity;
+  logic              prev_col_parity;
+
+  assign running_down = word_q.dir == DIR_DOWN;
+
+  sno_addr #(
+      .CFG(CFG),
+      .IDX(IDX)
+  ) u_addr (
+      .clk_i             (clk_i),
+      .rst_n_i           (rst_n_i),
+      .load_i            (collar_start_i),
+      .collar_i          (collar_i),
+      .scramble_en_i     (scramble_en_i),
+      .collar_port_type_o(collar_port_type),
+      .start_i           (addr_start),
+      .start_down_i      (addr_start_down),
+      .step_i            (addr_step),
+      .down_i            (running_down),
+      .col_fast_i        (entry_q.col_fast),
+      .last_o            (addr_last),
+      .addr_o            (addr),
+      .row_o             (row),
+      .col_o             (col),
+      .sweep_o           (sweep),
+      .prev_valid_o      (prev_valid),
+      .prev_addr_o       (prev_addr),
+      .prev_row_parity_o (prev_row_parity),
+      .prev_col_parity_o (prev_col_parity)
+  );
+
+  // ==========================================================================
+  // Operation position
+  // ==========================================================================
+
+  sno_op_e current_op;
+  logic    issue;
+  logic    last_op;
+  logic    last_repeat;
+  logic    element_end;
+  logic    pair_end;
+  logic    final_op;
+  logic    pause_end;
+
+  assign current_op  = word_q.ops[op_index_q];
+  assign issue       = state_q == SEQ_RUN && !hold_i;
+  assign last_op     = op_index_q == word_q.ops_m1;
+  assign last_repeat = repeat_q == word_q.repeat_m1;
+  assign element_end = last_op && last_repeat && addr_last;
+  assign pair_end    = element_end && element_q == last_element_q;
+  assign final_op    = pair_end && !next_valid_q;
+  assign pause_end   = state_q == SEQ_PAUSE && !hold_i && pause_q == '0;
+
+  // Element to enter: the first of the next pair, or the following one
+  logic            enter_pair;
+  logic            enter_element;
+  sno_march_word_t enter_word;
+
+  assign enter_pair = (state_q == SEQ_LOAD && next_valid_q) || (issue && pair_end && next_valid_q);
+  assign enter_element = (issue && element_end && !pair_end) || pause_end;
+  assign enter_word = enter_pair ? first_word : following_word;
+
+  element_t enter_element_fields;
+
+  assign enter_element_fields = '{
+          dir: sno_dir_e'(enter_word.dir),
+          port_interact: enter_word.port_interact,
+          repeat_m1: enter_word.repeat_m1,
+          ops_m1: enter_word.ops_m1,
+          ops: enter_word.ops
+      };
+
+  assign addr_start = (enter_pair || enter_element) && enter_word.kind == ELEM_MARCH;
+  assign addr_start_down = enter_word.dir == DIR_DOWN;
+  assign addr_step = issue && last_op && last_repeat && !addr_last;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q        <= SEQ_IDLE;
+      pair_q         <= '0;
+      element_q      <= '0;
+      repeat_q       <= '0;
+      op_index_q     <= '0;
+      word_q         <= '0;
+      entry_q        <= '0;
+      last_element_q <= '0;
+      pause_q        <= '0;
+    end else if (abort_i) begin
+      state_q <= SEQ_IDLE;
+    end else if (collar_start_i) begin
+      state_q <= SEQ_LOAD;
+    end else begin
+      if (state_q == SEQ_LOAD && !next_valid_q) state_q <= SEQ_DONE;
+
+      if (issue && !element_end) begin
+        op_index_q <= last_op ? '0 : op_index_q + OPIDX_W'(1);
+        if (last_op) repeat_q <= last_repeat ? '0 : repeat_q + REPEAT_W'(1);
+      end
+
+      if (state_q == SEQ_PAUSE && !hold_i && pause_q != '0) pause_q <= pause_q - PAUSE_W'(1);
+
+      if (issue && final_op) state_q <= SEQ_DONE;
+
+      if (enter_pair) begin
+        pair_q         <= next_pair_q;
+        entry_q        <= next_entry_q;
+        last_element_q <= first_last;
+      end
+
+      if (enter_pair || enter_element) begin
+        element_q  <= enter_pair ? '0 : following_index;
+        repeat_q   <= '0;
+        op_index_q <= '0;
+        if (enter_word.kind == ELEM_MARCH) begin
+          state_q <= SEQ_RUN;
+          word_q  <= enter_element_fields;
+        end else begin
+          state_q <= SEQ_PAUSE;
+          pause_q <= PAUSE_W'(enter_word);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pair lookahead and flags
+  // ==========================================================================
+
+  // The next pair is looked up one cycle after the pair changes, which is in
+  // time because every pair starts with a March element of at least MIN_DEPTH
+  // operations.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      applicable_q  <= '0;
+      next_pair_q   <= '0;
+      next_valid_q  <= 1'b0;
+      next_entry_q  <= '0;
+      port_type_q   <= PORT_SP;
+      scramble_q    <= 1'b0;
+      pair_na_q     <= 1'b0;
+      interact_na_q <= 1'b0;
+    end else if (collar_start_i && !abort_i) begin
+      applicable_q  <= start_applicable;
+      next_pair_q   <= start_pick[PAIR_W-1:0];
+      next_valid_q  <= start_pick[PAIR_W];
+      next_entry_q  <= start_entry;
+      port_type_q   <= collar_port_type;
+      scramble_q    <= scramble_en_i;
+      pair_na_q     <= start_pair_na;
+      interact_na_q <= 1'b0;
+    end else begin
+      if (state_q == SEQ_RUN || state_q == SEQ_PAUSE) begin
+        next_pair_q  <= later_pick[PAIR_W-1:0];
+        next_valid_q <= later_pick[PAIR_W];
+        next_entry_q <= later_entry;
+      end
+      if (issue && word_q.port_interact && port_type_q == PORT_SP) interact_na_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Issued operation
+  // ==========================================================================
+
+  op_t issue_op;
+
+  always_comb begin
+    issue_op = '0;
+    issue_op.valid = 1'b1;
+    issue_op.we = current_op[1];
+    issue_op.addr = addr;
+    issue_op.row = row;
+    issue_op.col = col;
+    issue_op.desc.bg = entry_q.bg;
+    issue_op.desc.intra_k = entry_q.intra_k;
+    issue_op.desc.row_parity = row[0];
+    issue_op.desc.col_parity = col[0];
+    issue_op.desc.invert = current_op[0];
+    issue_op.desc.mirror_en = scramble_q;
+    issue_op.pair_en             = word_q.port_interact && !current_op[1] && prev_valid &&
+        port_type_q != PORT_SP;
+    issue_op.pair_addr = prev_addr;
+    issue_op.pair_desc = issue_op.desc;
+    issue_op.pair_desc.row_parity = prev_row_parity;
+    issue_op.pair_desc.col_parity = prev_col_parity;
+    issue_op.pair_desc.invert = prog_left[element_q];
+    issue_op.main_b = entry_q.main_b;
+    issue_op.element = element_q;
+    issue_op.op = op_index_q;
+    issue_op.pair = pair_q;
+    issue_op.bg = entry_q.bg;
+    issue_op.last = final_op;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      op_q       <= '0;
+      op_sweep_q <= '0;
+      done_q     <= 1'b0;
+    end else begin
+      op_q       <= issue && !abort_i && !collar_start_i ? issue_op : '0;
+      op_sweep_q <= issue ? sweep : '0;
+      done_q     <= state_q == SEQ_DONE && !abort_i && !collar_start_i;
+    end
+  end
+
+  assign op_o             = op_q;
+  assign op_sweep_o       = op_sweep_q;
+  assign done_o           = done_q;
+  assign busy_o           = state_q != SEQ_IDLE && !done_q;
+  assign pair_na_o        = pair_na_q;
+  assign interact_na_o    = interact_na_q;
+  assign resume_pair_o    = pair_q;
+  assign resume_element_o = element_q;
+  assign resume_repeat_o  = repeat_q;
+  assign resume_op_o      = op_index_q;
+  assign resume_sweep_o   = sweep;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_issue_every_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      state_q == SEQ_RUN && !hold_i && !abort_i && !collar_start_i |=> op_o.valid);
+  a_done_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.last && !abort_i && !collar_start_i |=> done_o);
+  a_no_op_when_done :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) done_o |-> !op_o.valid);
+  a_first_op_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      collar_start_i && !abort_i ##1 (!abort_i && !collar_start_i && !hold_i) [* 2] |=>
+      op_o.valid || done_o || state_q == SEQ_DONE);
+  a_pair_write_is_read :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.pair_en |-> !op_o.we);
+`endif
+
+endmodule

@@ -1,0 +1,104 @@
+// ============================================================================
+// sno_seq_builtin.sv : element tables of the built-in algorithms
+// ============================================================================
+
+module sno_seq_builtin (
+    input  sno_pkg::sno_alg_e                              alg_i,
+    input  logic                     [sno_pkg::ELEM_W-1:0] element_i,
+    output sno_pkg::sno_march_word_t                       word_o,
+    output logic                     [sno_pkg::ELEM_W-1:0] last_o
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Element constructors
+  // ==========================================================================
+
+  function automatic sno_march_word_t march1(sno_dir_e dir, sno_op_e op0);
+    sno_march_word_t word;
+    word        = '0;
+    word.kind   = ELEM_MARCH;
+    word.dir    = dir;
+    word.ops_m1 = OPIDX_W'(0);
+    word.ops[0] = op0;
+    return word;
+  endfunction
+
+  function automatic sno_march_word_t march2(sno_dir_e dir, sno_op_e op0, sno_op_e op1);
+    sno_march_word_t word;
+    word        = march1(dir, op0);
+    word.ops_m1 = OPIDX_W'(1);
+    word.ops[1] = op1;
+    return word;
+  endfunction
+
+  function automatic sno_march_word_t march5(sno_dir_e dir, sno_op_e op0, sno_op_e op1,
+                                             sno_op_e op2, sno_op_e op3, sno_op_e op4);
+    sno_march_word_t word;
+    word        = march2(dir, op0, op1);
+    word.ops_m1 = OPIDX_W'(4);
+    word.ops[2] = op2;
+    word.ops[3] = op3;
+    word.ops[4] = op4;
+    return word;
+  endfunction
+
+  // ==========================================================================
+  // Tables
+  // ==========================================================================
+
+  localparam int unsigned MATS_PLUS_LEN = 3;
+  localparam int unsigned MARCH_CM_LEN = 6;
+  localparam int unsigned MARCH_SS_LEN = 6;
+
+  localparam sno_march_word_t [MATS_PLUS_LEN-1:0] MATS_PLUS = '{
+      march2(DIR_DOWN, OP_R1, OP_W0),
+      march2(DIR_UP, OP_R0, OP_W1),
+      march1(DIR_EITHER, OP_W0)
+  };
+
+  localparam sno_march_word_t [MARCH_CM_LEN-1:0] MARCH_CM = '{
+      march1(DIR_EITHER, OP_R0),
+      march2(DIR_DOWN, OP_R1, OP_W0),
+      march2(DIR_DOWN, OP_R0, OP_W1),
+      march2(DIR_UP, OP_R1, OP_W0),
+      march2(DIR_UP, OP_R0, OP_W1),
+      march1(DIR_EITHER, OP_W0)
+  };
+
+  localparam sno_march_word_t [MARCH_SS_LEN-1:0] MARCH_SS = '{
+      march1(DIR_EITHER, OP_R0),
+      march5(DIR_DOWN, OP_R1, OP_R1, OP_W1, OP_R1, OP_W0),
+      march5(DIR_DOWN, OP_R0, OP_R0, OP_W0, OP_R0, OP_W1),
+      march5(DIR_UP, OP_R1, OP_R1, OP_W1, OP_R1, OP_W0),
+      march5(DIR_UP, OP_R0, OP_R0, OP_W0, OP_R0, OP_W1),
+      march1(DIR_EITHER, OP_W0)
+  };
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  // Elements past the end of a table read as zero, which is not a March word.
+  always_comb begin
+    word_o = '0;
+    last_o = '0;
+    case (alg_i)
+      ALG_MATS_PLUS: begin
+        last_o = ELEM_W'(MATS_PLUS_LEN - 1);
+        if (element_i < ELEM_W'(MATS_PLUS_LEN)) word_o = MATS_PLUS[element_i];
+      end
+      ALG_MARCH_CM: begin
+        last_o = ELEM_W'(MARCH_CM_LEN - 1);
+        if (element_i < ELEM_W'(MARCH_CM_LEN)) word_o = MARCH_CM[element_i];
+      end
+      ALG_MARCH_SS: begin
+        last_o = ELEM_W'(MARCH_SS_LEN - 1);
+        if (element_i < ELEM_W'(MARCH_SS_LEN)) word_o = MARCH_SS[element_i];
+      end
+      default: ;
+    endcase
+  end
+
+endmodule

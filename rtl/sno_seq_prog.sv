@@ -1,0 +1,268 @@
+// ============================================================================
+// sno_seq_prog.sv : program store, pair list and commit checker
+// ============================================================================
+
+module sno_seq_prog (
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_n_i,
+    // Program words
+    input  logic                                                       prog_we_i,
+    input  logic                     [                      3:0]       prog_index_i,
+    input  logic                     [                     31:0]       prog_wdata_i,
+    output logic                                                       prog_word_ok_o,
+    output logic                     [                     31:0]       prog_rdata_o,
+    // Pair entries
+    input  logic                                                       pair_we_i,
+    input  logic                     [                      3:0]       pair_index_i,
+    input  logic                     [                     31:0]       pair_wdata_i,
+    output logic                                                       pair_word_ok_o,
+    output logic                     [                     31:0]       pair_rdata_o,
+    // Length, count and commit
+    input  logic                     [                      4:0]       prog_len_i,
+    input  logic                                                       prog_len_we_i,
+    input  logic                     [                      4:0]       pair_count_i,
+    input  logic                                                       commit_i,
+    output logic                                                       commit_busy_o,
+    output sno_pkg::sno_prog_state_e                                   prog_state_o,
+    output sno_pkg::sno_reject_e                                       reject_o,
+    output logic                                                       needs_program_o,
+    // Stored state for the sequencer
+    output logic                     [sno_pkg::MAX_ELEMENTS-1:0][31:0] prog_o,
+    output sno_pkg::sno_pair_word_t  [   sno_pkg::MAX_PAIRS-1:0]       pairs_o,
+    output logic                     [sno_pkg::MAX_ELEMENTS-1:0]       prog_left_o,
+    output logic                     [      sno_pkg::ELEM_W-1:0]       prog_last_o
+);
+
+  import sno_pkg::*;
+
+  localparam logic [31:0] PAIR_RESET = 32'(ALG_MATS_PLUS);
+
+  // ==========================================================================
+  // Word legality
+  // ==========================================================================
+
+  sno_march_word_t wdata_march;
+  sno_pause_word_t wdata_pause;
+  sno_pair_word_t  wdata_pair;
+
+  assign wdata_march = sno_march_word_t'(prog_wdata_i);
+  assign wdata_pause = sno_pause_word_t'(prog_wdata_i);
+  assign wdata_pair  = sno_pair_word_t'(pair_wdata_i);
+
+  always_comb begin
+    case (wdata_march.kind)
+      ELEM_MARCH: prog_word_ok_o = wdata_march.dir != 2'd3 && wdata_march.reserved == '0;
+      ELEM_PAUSE: prog_word_ok_o = wdata_pause.reserved == '0;
+      default:    prog_word_ok_o = 1'b0;
+    endcase
+  end
+
+  assign pair_word_ok_o = wdata_pair.reserved_high == '0 && !wdata_pair.reserved_bg &&
+      !wdata_pair.reserved_alg && wdata_pair.alg <= ALG_MARCH_SS && wdata_pair.bg <= BG_INTRA &&
+      wdata_pair.intra_k <= 4'(INTRA_MAX);
+
+  // Only the reserved bits are tested here.
+  logic unused_wdata_fields;
+
+  assign unused_wdata_fields = ^{
+          wdata_march.port_interact,
+          wdata_march.repeat_m1,
+          wdata_march.ops_m1,
+          wdata_march.ops,
+          wdata_pause.kind,
+          wdata_pause.cycles_m1,
+          wdata_pair.main_b,
+          wdata_pair.col_fast
+      };
+
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  logic [MAX_ELEMENTS-1:0][31:0] prog_q;
+  logic [   MAX_PAIRS-1:0][31:0] pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      prog_q <= '0;
+    end else if (prog_we_i && prog_word_ok_o) begin
+      prog_q[prog_index_i] <= prog_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pair_q    <= '0;
+      pair_q[0] <= PAIR_RESET;
+    end else if (pair_we_i && pair_word_ok_o) begin
+      pair_q[pair_index_i] <= pair_wdata_i;
+    end
+  end
+
+  assign prog_rdata_o = prog_q[prog_index_i];
+  assign pair_rdata_o = pair_q[pair_index_i];
+  assign prog_o       = prog_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) pairs_o[p] = sno_pair_word_t'(pair_q[p]);
+  end
+
+  // Pairs in use
+  always_comb begin
+    needs_program_o = 1'b0;
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
+      if ((PAIR_W + 1)'(p) < pair_count_i && pairs_o[p].alg == ALG_USER) needs_program_o = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Commit checker
+  // ==========================================================================
+
+  // One pass of an operation list from a known cell value
+  function automatic logic pass_value(logic [OPIDX_W-1:0] ops_m1, sno_op_e [MAX_OPS-1:0] ops,
+                                      logic value_in);
+    logic value;
+    value = value_in;
+    for (int unsigned i = 0; i < MAX_OPS; i++) begin
+      if (OPIDX_W'(i) <= ops_m1 && ops[i][1]) value = ops[i][0];
+    end
+    return value;
+  endfunction
+
+  function automatic logic pass_read_bad(logic [OPIDX_W-1:0] ops_m1, sno_op_e [MAX_OPS-1:0] ops,
+                                         logic value_in);
+    logic value;
+    logic bad;
+    value = value_in;
+    bad   = 1'b0;
+    for (int unsigned i = 0; i < MAX_OPS; i++) begin
+      if (OPIDX_W'(i) <= ops_m1) begin
+        if (ops[i][1]) value = ops[i][0];
+        else if (ops[i][0] != value) bad = 1'b1;
+      end
+    end
+    return bad;
+  endfunction
+
+  typedef enum logic {
+    CHECK_IDLE,
+    CHECK_RUN
+  } check_state_e;
+
+  check_state_e                       check_state_q;
+  logic            [      ELEM_W-1:0] check_index_q;
+  logic                               check_value_q;
+  logic                               read_bad_q;
+  logic                               word_bad_q;
+  logic            [MAX_ELEMENTS-1:0] left_q;
+  logic            [      ELEM_W-1:0] last_march_q;
+  sno_prog_state_e                    state_q;
+  sno_reject_e                        reject_q;
+
+  logic                               program_changed;
+  logic                               length_bad;
+  logic                               first_bad;
+  logic                               check_last;
+  sno_march_word_t                    check_word;
+  logic                               unused_check_fields;
+  logic                               first_value;
+  logic                               element_march;
+  logic                               element_pause;
+  logic                               element_read_bad;
+  logic                               element_value;
+
+  assign program_changed = (prog_we_i && prog_word_ok_o) || prog_len_we_i;
+  assign length_bad = prog_len_i == '0 || prog_len_i > 5'(MAX_ELEMENTS);
+  assign first_bad = check_word.kind != ELEM_MARCH || !check_word.ops[0][1];
+  assign unused_check_fields = ^{check_word.dir, check_word.port_interact, check_word.reserved};
+  assign check_word = sno_march_word_t'(prog_q[check_index_q]);
+  assign check_last = {1'b0, check_index_q} == prog_len_i - 5'd1;
+  assign element_march = check_word.kind == ELEM_MARCH;
+  assign element_pause = check_word.kind == ELEM_PAUSE;
+
+  // A second pass starts from the value the first one left, and any further
+  // pass repeats the second.
+  assign first_value = pass_value(check_word.ops_m1, check_word.ops, check_value_q);
+  assign element_read_bad = element_march && (pass_read_bad(
+      check_word.ops_m1, check_word.ops, check_value_q
+  ) || (check_word.repeat_m1 != '0 && pass_read_bad(
+      check_word.ops_m1, check_word.ops, first_value
+  )));
+  assign element_value = element_march ? first_value : check_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      check_state_q <= CHECK_IDLE;
+      check_index_q <= '0;
+      check_value_q <= 1'b0;
+      read_bad_q    <= 1'b0;
+      word_bad_q    <= 1'b0;
+      left_q        <= '0;
+      last_march_q  <= '0;
+      state_q       <= PROG_EMPTY;
+      reject_q      <= REJECT_NONE;
+    end else if (program_changed) begin
+      check_state_q <= CHECK_IDLE;
+      state_q       <= PROG_EMPTY;
+      reject_q      <= REJECT_NONE;
+    end else if (check_state_q == CHECK_IDLE) begin
+      if (commit_i) begin
+        check_state_q <= CHECK_RUN;
+        check_index_q <= '0;
+        check_value_q <= 1'b0;
+        read_bad_q    <= 1'b0;
+        word_bad_q    <= 1'b0;
+      end
+    end else begin
+      check_index_q <= check_index_q + ELEM_W'(1);
+      check_value_q <= element_value;
+      read_bad_q    <= read_bad_q || element_read_bad;
+      word_bad_q    <= word_bad_q || !(element_march || element_pause);
+      left_q[check_index_q] <= element_value;
+      if (element_march) last_march_q <= check_index_q;
+
+      if (check_index_q == '0 && (length_bad || first_bad)) begin
+        check_state_q <= CHECK_IDLE;
+        state_q       <= PROG_REJECTED;
+        reject_q      <= length_bad ? REJECT_LENGTH : REJECT_FIRST;
+      end else if (check_last) begin
+        check_state_q <= CHECK_IDLE;
+        if (read_bad_q || element_read_bad) begin
+          state_q  <= PROG_REJECTED;
+          reject_q <= REJECT_READ_VALUE;
+        end else if (word_bad_q || !(element_march || element_pause)) begin
+          state_q  <= PROG_REJECTED;
+          reject_q <= REJECT_WORD;
+        end else begin
+          state_q  <= PROG_COMMITTED;
+          reject_q <= REJECT_NONE;
+        end
+      end
+    end
+  end
+
+  assign commit_busy_o = commit_i || check_state_q == CHECK_RUN;
+  assign prog_state_o  = state_q;
+  assign reject_o      = reject_q;
+  assign prog_left_o   = left_q;
+  assign prog_last_o   = last_march_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_check_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      check_state_q == CHECK_RUN |-> check_index_q < ELEM_W'(MAX_ELEMENTS - 1) || check_last);
+  a_commit_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      commit_i && !program_changed |-> ##[1:MAX_ELEMENTS] !commit_busy_o);
+  a_committed_program_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      state_q == PROG_COMMITTED |-> !length_bad);
+`endif
+
+endmodule
