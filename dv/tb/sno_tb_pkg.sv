@@ -1,0 +1,29 @@
+// ============================================================================
+// sno_tb_pkg.sv : testbench classes and shared testbench state
+// ============================================================================
+
+package sno_tb_pkg;
+  import sno_pkg::*;
+
+  `include "tb_macro_model.svh"
+  `include "tb_march_model.svh"
+  `include "tb_reg_access.svh"
+  `include "tb_scoreboard.svh"
+
+  // ==========================================================================
+  // Client controls, written by the tests
+  // ==========================================================================
+
+  bit          client_traffic   [MAX_COLLARS];
+  int unsigned client_ack_delay [MAX_COLLARS];
+  bit          client_never_ack [MAX_COLLARS];
+  bit          client_drop_ack  [MAX_COLLARS];
+  int unsigned client_drop_back [MAX_COLLARS];
+  int unsigned client_grants    [MAX_COLLARS];
+  int unsigned client_reads     [MAX_COLLARS];
+
+  // Read data outside the valid cycle
+  word_t       junk_word;
+  bit          junk_enable = 1'b1;
+
+endpackage

@@ -1,0 +1,136 @@
+// ============================================================================
+// tb_macro.sv : macro model on one collar's macro port
+// ============================================================================
+
+module tb_macro
+  import sno_pkg::*;
+  import sno_tb_pkg::*;
+#(
+    parameter sno_cfg_t    CFG  = SNO_CFG_DEFAULT,
+    parameter int unsigned GIDX = 0
+) (
+    input  logic         clk,
+    input  logic         repair_ready,
+    input  logic         owned,
+    input  sno_mem_req_t req,
+    output sno_mem_rsp_t rsp,
+    input  sno_fn_req_t  fn_req,
+    input  sno_fn_rsp_t  fn_rsp
+);
+
+  localparam sno_collar_cfg_t COLLAR = CFG.collar[GIDX];
+  localparam int unsigned LATENCY = int'(COLLAR.latency);
+  localparam int unsigned WIDTH = int'(COLLAR.width);
+  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
+  localparam int unsigned CTRL = GIDX / int'(CFG.collars_per_ctrl);
+
+  word_t       pipe_a    [4];
+  word_t       pipe_b    [4];
+  bit          valid_a   [4];
+  bit          valid_b   [4];
+  bit          owned_q;
+  sno_red_t    red_q;
+  word_t       upper;
+
+  initial begin
+    rsp     = '0;
+    owned_q = 1'b0;
+    red_q   = '0;
+    upper   = '0;
+    for (int b = WIDTH; b < DATA_W; b++) upper[b] = 1'b1;
+    foreach (valid_a[i]) begin
+      valid_a[i] = 1'b0;
+      valid_b[i] = 1'b0;
+    end
+  end
+
+  function automatic string port_name(bit port_b);
+    return $sformatf("collar %0d.%0d port %s", CTRL, LOCAL, port_b ? "b" : "a");
+  endfunction
+
+  // Functional request and macro port must agree where the grant is given
+  function automatic void check_functional(bit port_b, sno_fn_port_t fn, sno_mem_port_t port);
+    word_t mask;
+    mask = ~upper;
+    if (!port.en || port.we !== fn.we || port.addr !== fn.addr ||
+        (fn.we && (((port.wdata ^ fn.wdata) & fn.bwe & mask) != '0 ||
+                   ((port.bwe ^ fn.bwe) & mask) != '0))) begin
+      tb_fail($sformatf("%s: granted functional request not passed to the macro", port_name(port_b)));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    bit          fn_a;
+    bit          fn_b;
+    word_t       data_a;
+    word_t       data_b;
+    macro_model  mem;
+
+    fn_a = fn_req.a.req && fn_rsp.gnt_a;
+    fn_b = fn_req.b.req && fn_rsp.gnt_b;
+    mem  = (sb != null) ? sb.collars[GIDX].mem : null;
+
+    // Port checks
+    if (fn_a) check_functional(1'b0, fn_req.a, req.a);
+    if (fn_b) check_functional(1'b1, fn_req.b, req.b);
+    if ((fn_a || fn_b) && owned_q) tb_fail($sformatf("%s: functional grant while owned by test",
+                                                      port_name(fn_b)));
+    if (req.a.en && !fn_a && !owned_q) begin
+      tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b0)));
+    end
+    if (req.b.en && !fn_b && !owned_q) begin
+      tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b1)));
+    end
+    if ((req.a.en && ((req.a.wdata | req.a.bwe) & upper) != '0) ||
+        (req.b.en && ((req.b.wdata | req.b.bwe) & upper) != '0)) begin
+      tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", CTRL, LOCAL));
+    end
+    if (COLLAR.port_type == PORT_SP && req.b != '0) begin
+      tb_fail($sformatf("collar %0d.%0d: port b of a single-port macro not held at zero", CTRL, LOCAL));
+    end
+    if (COLLAR.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
+      tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", CTRL, LOCAL));
+    end
+    if (repair_ready && req.red != red_q && !owned_q && !owned) begin
+      tb_fail($sformatf("collar %0d.%0d: redundancy pins changed outside test ownership", CTRL, LOCAL));
+    end
+    red_q   = req.red;
+    owned_q = owned;
+
+    if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX))) sb.observe(GIDX, req, fn_a, fn_b);
+
+    // Array
+    for (int i = 0; i < 3; i++) begin
+      pipe_a[i]  = pipe_a[i+1];
+      pipe_b[i]  = pipe_b[i+1];
+      valid_a[i] = valid_a[i+1];
+      valid_b[i] = valid_b[i+1];
+    end
+    valid_a[3] = 1'b0;
+    valid_b[3] = 1'b0;
+    if (mem != null) begin
+      mem.red = req.red;
+      if (req.a.en && !req.a.we) begin
+        pipe_a[LATENCY-1]  = mem.read(int'(req.a.addr));
+        valid_a[LATENCY-1] = 1'b1;
+      end
+      if (req.b.en && !req.b.we) begin
+        pipe_b[LATENCY-1]  = mem.read(int'(req.b.addr));
+        valid_b[LATENCY-1] = 1'b1;
+      end
+      if (req.a.en && req.a.we) mem.write(int'(req.a.addr), req.a.wdata, req.a.bwe);
+      if (req.b.en && req.b.we) mem.write(int'(req.b.addr), req.b.wdata, req.b.bwe);
+    end
+
+    // Bits above the width and data outside the valid cycle are junk
+    data_a = valid_a[0] ? (pipe_a[0] | (junk_word & upper)) : junk_word;
+    data_b = valid_b[0] ? (pipe_b[0] | (junk_word & upper)) : ~junk_word;
+    if (!junk_enable) begin
+      data_a = valid_a[0] ? pipe_a[0] : '0;
+      data_b = valid_b[0] ? pipe_b[0] : '0;
+    end
+    rsp.rdata_a <= data_a;
+    rsp.rdata_b <= data_b;
+  end
+
+endmodule

@@ -1,0 +1,351 @@
+// ============================================================================
+// tb_scoreboard.svh : macro port, fail record and result checks
+// ============================================================================
+
+// ============================================================================
+// Repair check
+// ============================================================================
+
+typedef struct {
+  int unsigned row;
+  int unsigned io;
+} cell_t;
+
+// Exhaustive allocator over the failing cells of one collar
+function automatic bit repairable(cell_t cells[$], int unsigned spare_rows, int unsigned spare_cols);
+  int unsigned ios[$];
+  int unsigned rows[$];
+  int unsigned chosen;
+  bit          found;
+  foreach (cells[i]) begin
+    found = 1'b0;
+    foreach (ios[j]) if (ios[j] == cells[i].io) found = 1'b1;
+    if (!found) ios.push_back(cells[i].io);
+  end
+  if (ios.size() > 16) return spare_cols >= ios.size() ? 1'b1 : 1'b0;
+  for (int pick = 0; pick < (1 << ios.size()); pick++) begin
+    chosen = $countones(pick);
+    if (chosen > spare_cols) continue;
+    rows.delete();
+    foreach (cells[i]) begin
+      found = 1'b0;
+      foreach (ios[j]) if (ios[j] == cells[i].io && ((pick >> j) & 1)) found = 1'b1;
+      if (found) continue;
+      foreach (rows[k]) if (rows[k] == cells[i].row) found = 1'b1;
+      if (!found) rows.push_back(cells[i].row);
+    end
+    if (rows.size() <= spare_rows) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// ============================================================================
+// Per-collar tracking
+// ============================================================================
+
+class collar_track;
+  int unsigned   gidx;
+  int unsigned   ctrl;
+  int unsigned   local_index;
+  macro_geometry geo;
+  macro_model    mem;
+  macro_model    model_mem;
+  march_gen      gen;
+  session_cfg    session;
+
+  bit            expected;
+  bit            granted;
+  bit            stopped;
+  bit            result_seen;
+  bit            denied;
+  sno_result_t   result;
+  sno_err_e      deny_reason;
+
+  longint        grant_cycle;
+  longint        result_cycle;
+  longint        first_op_cycle;
+  longint        last_op_cycle;
+  int unsigned   ops_seen;
+  int unsigned   ops_expected;
+  int unsigned   idle_cycles;
+  int unsigned   pause_cycles;
+  int unsigned   passes;
+  int unsigned   mismatches;
+  bit            in_pass;
+  sno_red_t      pass_red;
+  fail_rec_t     fails   [$];
+  cell_t         cells   [$];
+
+  function new(int unsigned gidx, sno_collar_cfg_t cfg, int unsigned collars_per_ctrl);
+    this.gidx   = gidx;
+    ctrl        = gidx / collars_per_ctrl;
+    local_index = gidx % collars_per_ctrl;
+    geo         = new(cfg);
+    model_mem   = new(geo);
+  endfunction
+endclass
+
+// ============================================================================
+// Scoreboard
+// ============================================================================
+
+class scoreboard;
+  sno_cfg_t    cfg;
+  int unsigned num_collars;
+  collar_track collars  [];
+  session_cfg  sessions [MAX_CTRL];
+  fail_rec_t   ctrl_fails[MAX_CTRL][$];
+  longint      cycle;
+  int unsigned mismatch_limit = 8;
+  bit          verbose;
+
+  function new(sno_cfg_t cfg);
+    this.cfg    = cfg;
+    num_collars = int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl);
+    collars     = new[num_collars];
+    foreach (collars[i]) collars[i] = new(i, cfg.collar[i], int'(cfg.collars_per_ctrl));
+  endfunction
+
+  function int unsigned gidx_of(int unsigned ctrl, int unsigned local_index);
+    return ctrl * int'(cfg.collars_per_ctrl) + local_index;
+  endfunction
+
+  function bit watching(int unsigned gidx);
+    return collars[gidx].granted || collars[gidx].expected;
+  endfunction
+
+  // Called before RUN_START: every collar of the mask is expected in order
+  function void expect_session(session_cfg session);
+    sessions[session.ctrl] = session;
+    ctrl_fails[session.ctrl].delete();
+    for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) begin
+      collar_track track;
+      track             = collars[gidx_of(session.ctrl, k)];
+      track.expected    = session.mask[k];
+      track.session     = session;
+      track.granted     = 1'b0;
+      track.result_seen = 1'b0;
+      track.denied      = 1'b0;
+      track.stopped     = 1'b0;
+      track.passes      = 0;
+      track.ops_seen    = 0;
+      track.mismatches  = 0;
+      track.fails.delete();
+      track.cells.delete();
+    end
+  endfunction
+
+  // ==========================================================================
+  // Sideband events
+  // ==========================================================================
+
+  function void on_grant(int unsigned ctrl, int unsigned local_index);
+    collar_track track;
+    track = collars[gidx_of(ctrl, local_index)];
+    if (!track.expected) begin
+      tb_fail($sformatf("GRANT of collar %0d.%0d, which is not in the expected mask", ctrl,
+                        local_index));
+      return;
+    end
+    if (track.granted) tb_fail($sformatf("second GRANT of collar %0d.%0d", ctrl, local_index));
+    track.granted        = 1'b1;
+    track.grant_cycle    = cycle;
+    track.ops_seen       = 0;
+    track.idle_cycles    = 0;
+    track.pause_cycles   = 0;
+    track.in_pass        = 1'b0;
+    track.passes         = 0;
+    track.model_mem.copy_from(track.mem);
+    track.gen            = new(track.geo, track.session, local_index);
+    track.ops_expected   = ops_per_collar(track);
+    track.pass_red       = track.mem.red;
+  endfunction
+
+  function int unsigned ops_per_collar(collar_track track);
+    int unsigned total;
+    word_list_t  elements;
+    total = 0;
+    foreach (track.session.pairs[p]) begin
+      if (track.session.pairs[p].main_b && track.geo.port_type == PORT_SP) continue;
+      if (track.session.pairs[p].alg == ALG_USER) elements = track.session.user_program;
+      else elements = builtin_elements(track.session.pairs[p].alg);
+      total += ops_per_word(elements) * track.geo.depth;
+    end
+    return total;
+  endfunction
+
+  function void on_deny(int unsigned ctrl, int unsigned local_index, sno_err_e reason);
+    collar_track track;
+    track             = collars[gidx_of(ctrl, local_index)];
+    track.denied      = 1'b1;
+    track.deny_reason = reason;
+    track.expected    = 1'b0;
+  endfunction
+
+  function void on_result(int unsigned ctrl, int unsigned local_index, sno_result_t result);
+    collar_track track;
+    track = collars[gidx_of(ctrl, local_index)];
+    if (!track.granted) begin
+      tb_fail($sformatf("RESULT of collar %0d.%0d without a GRANT", ctrl, local_index));
+      return;
+    end
+    track.granted      = 1'b0;
+    track.expected     = 1'b0;
+    track.result_seen  = 1'b1;
+    track.result       = result;
+    track.result_cycle = cycle;
+    if (result.verdict == VERDICT_ABORTED) return;
+    if (!track.gen.done && track.mismatches == 0) begin
+      tb_fail($sformatf("collar %0d.%0d: RESULT after %0d of %0d operations", ctrl, local_index,
+                        track.ops_seen, track.ops_expected));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Macro port
+  // ==========================================================================
+
+  function void mismatch(collar_track track, string message);
+    track.mismatches++;
+    if (track.mismatches <= mismatch_limit) begin
+      tb_fail($sformatf("collar %0d.%0d op %0d: %s", track.ctrl, track.local_index,
+                        track.ops_seen, message));
+    end
+  endfunction
+
+  function void check_port(collar_track track, string name, sno_mem_port_t port, bit we,
+                           int unsigned addr, word_t data);
+    word_t mask;
+    mask = track.geo.width_mask;
+    if (port.we !== we || int'(port.addr) != int'(addr)) begin
+      mismatch(track, $sformatf("port %s %s %0d, expected %s %0d", name, port.we ? "write" : "read",
+                                port.addr, we ? "write" : "read", addr));
+      return;
+    end
+    if (we && ((port.wdata & mask) !== (data & mask))) begin
+      mismatch(track, $sformatf("port %s write data %h at %0d, expected %h", name, port.wdata & mask,
+                                addr, data & mask));
+    end
+    if (we && ((port.bwe & mask) !== mask)) begin
+      mismatch(track, $sformatf("port %s test write with bit enables %h", name, port.bwe & mask));
+    end
+  endfunction
+
+  // Called at every clk edge for a watched collar, with the functional
+  // grants of the cycle so that test operations can be told apart
+  function void observe(int unsigned gidx, sno_mem_req_t req, bit fn_a, bit fn_b);
+    collar_track track;
+    exp_op_t     op;
+    bit          test_a;
+    bit          test_b;
+    word_t       data;
+    word_t       diff;
+    fail_rec_t   rec;
+    cell_t       failing;
+    track  = collars[gidx];
+    test_a = req.a.en && !fn_a;
+    test_b = req.b.en && !fn_b;
+
+    if (!test_a && !test_b) begin
+      if (track.granted && track.in_pass) track.idle_cycles++;
+      return;
+    end
+    if (!track.granted) begin
+      tb_fail($sformatf("collar %0d.%0d: test operation on the macro port without a GRANT",
+                        track.ctrl, track.local_index));
+      return;
+    end
+    if (track.mismatches >= mismatch_limit) return;
+
+    // Next expected operation, or a verify pass after a repair
+    if (track.gen.done) begin
+      if (req.red != track.pass_red) begin
+        track.gen.restart();
+        track.pass_red = req.red;
+        track.passes++;
+      end else begin
+        mismatch(track, "operation after the last expected one, with no change of repair");
+        return;
+      end
+    end
+    void'(track.gen.next(op));
+    track.model_mem.red = req.red;
+    if (!track.in_pass) begin
+      track.in_pass        = 1'b1;
+      track.first_op_cycle = cycle;
+      track.idle_cycles    = 0;
+      track.pause_cycles   = 0;
+    end
+    track.pause_cycles += op.gap_before;
+    track.ops_seen++;
+    track.last_op_cycle = cycle;
+
+    if (op.port_b) begin
+      if (!test_b) mismatch(track, "expected operation on port b, seen on port a");
+      else check_port(track, "b", req.b, op.we, op.addr, op.data);
+      if (test_a) mismatch(track, "unexpected operation on port a");
+    end else begin
+      if (!test_a) mismatch(track, "expected operation on port a, seen on port b");
+      else check_port(track, "a", req.a, op.we, op.addr, op.data);
+      if (test_b) mismatch(track, "unexpected operation on port b");
+    end
+
+    // Model memory
+    if (op.we) begin
+      track.model_mem.write(op.addr, op.data, track.geo.width_mask);
+    end else begin
+      data = track.model_mem.read(op.addr);
+      diff = (data ^ op.data) & track.geo.width_mask;
+      if (diff != '0) begin
+        rec.row          = op.row;
+        rec.position     = op.position;
+        rec.first_bit    = 0;
+        rec.last_bit     = 0;
+        rec.bit_count    = $countones(diff);
+        for (int b = int'(track.geo.width) - 1; b >= 0; b--) if (diff[b]) rec.first_bit = b;
+        for (int b = 0; b < int'(track.geo.width); b++) if (diff[b]) rec.last_bit = b;
+        rec.collar       = track.local_index;
+        rec.element      = op.element;
+        rec.op_index     = op.op_index;
+        rec.pair         = op.pair;
+        rec.bg           = op.bg;
+        rec.port_b       = op.port_b;
+        rec.intermittent = 1'b0;
+        track.fails.push_back(rec);
+        ctrl_fails[track.ctrl].push_back(rec);
+        for (int b = 0; b < int'(track.geo.width); b++) begin
+          if (diff[b]) begin
+            failing.row = op.addr >> track.geo.mux_bits;
+            failing.io  = b;
+            track.cells.push_back(failing);
+          end
+        end
+      end
+    end
+
+    if (track.gen.done) begin
+      track.in_pass = 1'b0;
+      if (track.idle_cycles != track.pause_cycles) begin
+        tb_fail($sformatf("collar %0d.%0d pass %0d: %0d idle cycles between first and last operation, %0d from pauses",
+                          track.ctrl, track.local_index, track.passes, track.idle_cycles,
+                          track.pause_cycles));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Summaries
+  // ==========================================================================
+
+  function int unsigned fail_total(int unsigned ctrl);
+    return ctrl_fails[ctrl].size();
+  endfunction
+
+  // Fails of the first pass of a collar, which the FIFO records
+  function bit collar_repairable(int unsigned gidx);
+    return repairable(collars[gidx].cells, int'(cfg.spare_rows), int'(cfg.spare_cols));
+  endfunction
+endclass
+
+// Handle shared by the testbench modules
+scoreboard sb;

@@ -1,0 +1,461 @@
+// ============================================================================
+// tb_tests.svh : top-level tests, selected by +test=NAME
+// ============================================================================
+
+// ============================================================================
+// Environment
+// ============================================================================
+
+jtag_driver  jtag_port;
+apb_driver   apb_port;
+reg_layer    jtag_regs;
+reg_layer    apb_regs;
+string       test_name;
+longint      watchdog_cycles;
+
+task automatic wait_cycles(int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+function automatic logic [15:0] hub(logic [11:0] offset);
+  return {4'h0, offset};
+endfunction
+
+function automatic logic [15:0] ctrl_reg(int unsigned ctrl, logic [11:0] offset);
+  return reg_layer::ctrl_addr(ctrl, offset);
+endfunction
+
+task automatic reset_all();
+  rst_n       = 1'b0;
+  por_run     = 1'b0;
+  jtag.trst_n = 1'b0;
+  jtag.tms    = 1'b1;
+  jtag.tdi    = 1'b0;
+  apb.req     = '0;
+  wait_cycles(20);
+  @(negedge clk);
+  rst_n = 1'b1;
+  jtag_port.reset();
+  wait_repair_ready();
+endtask
+
+task automatic wait_repair_ready();
+  int unsigned waited;
+  waited = 0;
+  while (repair_ready !== 1'b1 && waited < 200000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (repair_ready !== 1'b1) tb_fail("repair_ready_o not raised after reset");
+endtask
+
+// ============================================================================
+// Sessions
+// ============================================================================
+
+task automatic configure(reg_layer regs, session_cfg session);
+  int unsigned ctrl;
+  logic [31:0] data;
+  ctrl = session.ctrl;
+  regs.write(ctrl_reg(ctrl, CTRL_MASK), 32'(session.mask));
+  regs.write(ctrl_reg(ctrl, CTRL_SESSION), 32'(session.scramble));
+  regs.write(ctrl_reg(ctrl, CTRL_PAIR_COUNT), session.pairs.size());
+  foreach (session.pairs[p]) begin
+    regs.write(ctrl_reg(ctrl, CTRL_PAIR_BASE + 12'(4 * p)), pair_word(session.pairs[p]));
+  end
+  if (session.user_program.size() != 0) begin
+    foreach (session.user_program[e]) regs.write(ctrl_reg(ctrl, CTRL_PROG_BASE + 12'(4 * e)), session.user_program[e]);
+    regs.write(ctrl_reg(ctrl, CTRL_PROG_LEN), session.user_program.size());
+    regs.write(ctrl_reg(ctrl, CTRL_PROG_COMMIT), 32'h1);
+    regs.read(ctrl_reg(ctrl, CTRL_STATUS), data);
+    tb_check(data[13:12] == PROG_COMMITTED, $sformatf("controller %0d program state %0d after commit",
+                                                      ctrl, data[13:12]));
+  end
+endtask
+
+task automatic wait_done(reg_layer regs, logic [7:0] mask, longint max_cycles,
+                         int unsigned poll_gap = 2000);
+  logic [31:0] data;
+  longint      start;
+  start = cycle;
+  forever begin
+    regs.read(hub(HUB_RUN_STATUS), data);
+    if ((data[15:8] & mask) == mask && (data[7:0] & mask) == 8'h0) break;
+    if (cycle - start > max_cycles) begin
+      tb_fail($sformatf("run of mask %h not done after %0d cycles, RUN_STATUS %h", mask, max_cycles,
+                        data));
+      break;
+    end
+    wait_cycles(poll_gap);
+  end
+endtask
+
+task automatic run_sessions(reg_layer regs, session_cfg sessions[$], longint max_cycles);
+  logic [7:0] mask;
+  mask = '0;
+  foreach (sessions[i]) begin
+    configure(regs, sessions[i]);
+    sb.expect_session(sessions[i]);
+    mask[sessions[i].ctrl] = 1'b1;
+  end
+  regs.write(hub(HUB_RUN_START), 32'(mask));
+  wait_done(regs, mask, max_cycles);
+endtask
+
+function automatic bit pair_na_expected(session_cfg session, int unsigned gidx);
+  foreach (session.pairs[p]) begin
+    if (session.pairs[p].main_b && CFG.collar[gidx].port_type == PORT_SP) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Result register and sideband result of every collar of the mask
+task automatic check_results(reg_layer regs, session_cfg session);
+  logic [31:0] data;
+  int unsigned gidx;
+  collar_track track;
+  sno_result_t result;
+  for (int k = 0; k < PER_CTRL; k++) begin
+    if (!session.mask[k]) continue;
+    gidx  = sb.gidx_of(session.ctrl, k);
+    track = sb.collars[gidx];
+    regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
+    if (!track.result_seen) begin
+      tb_fail($sformatf("collar %0d.%0d: no RESULT on the sideband", session.ctrl, k));
+      continue;
+    end
+    result = track.result;
+    tb_check(data[11:0] == {result.diagnostic, result.interact_na, result.pair_na, result.error,
+                            result.bira, result.verdict},
+             $sformatf("collar %0d.%0d: RESULT register %h differs from the sideband result",
+                       session.ctrl, k, data));
+    check_verdict(track, sno_verdict_e'(data[2:0]), sno_bira_e'(data[4:3]), sno_err_e'(data[8:5]));
+    tb_check(data[9] == pair_na_expected(session, gidx),
+             $sformatf("collar %0d.%0d: pair_na %0d", session.ctrl, k, data[9]));
+    tb_check(data[11:10] == 2'b00, $sformatf("collar %0d.%0d: interact_na or diagnostic set",
+                                             session.ctrl, k));
+    if (track.fails.size() != 0) check_alloc(regs, track);
+  end
+endtask
+
+task automatic check_verdict(collar_track track, sno_verdict_e verdict, sno_bira_e bira,
+                             sno_err_e error);
+  string    name;
+  bit       fixable;
+  name    = $sformatf("collar %0d.%0d", track.ctrl, track.local_index);
+  fixable = sb.collar_repairable(track.gidx);
+  if (track.fails.size() == 0) begin
+    tb_check(verdict == VERDICT_PASS, $sformatf("%s: verdict %s, expected PASS", name, verdict.name()));
+    tb_check(bira == BIRA_NONE || bira == BIRA_REPAIRABLE,
+             $sformatf("%s: clean memory with BIRA %s", name, bira.name()));
+  end else begin
+    tb_check(verdict == VERDICT_FAIL, $sformatf("%s: verdict %s with %0d predicted fails", name,
+                                                verdict.name(), track.fails.size()));
+    if (!fixable) begin
+      tb_check(bira != BIRA_REPAIRABLE, $sformatf("%s: BIRA calls an unrepairable map REPAIRABLE",
+                                                  name));
+    end else begin
+      tb_check(bira == BIRA_REPAIRABLE, $sformatf("%s: BIRA %s on a repairable map", name,
+                                                  bira.name()));
+    end
+  end
+  tb_check(error == ERR_NONE, $sformatf("%s: result error %s", name, error.name()));
+endtask
+
+// A REPAIRABLE allocation covers every failing cell with the spares that exist
+task automatic check_alloc(reg_layer regs, collar_track track);
+  logic [31:0] words[4];
+  bit          covered;
+  int unsigned used_rows;
+  int unsigned used_cols;
+  for (int w = 0; w < 4; w++) begin
+    regs.read(ctrl_reg(track.ctrl, CTRL_ALLOC_BASE + 12'(16 * track.local_index + 4 * w)), words[w]);
+  end
+  if (words[3][2:1] != BIRA_REPAIRABLE) return;
+  used_rows = 0;
+  used_cols = 0;
+  for (int s = 0; s < 4; s++) begin
+    if (words[s/2][16*(s%2)+12+:2] == SPARE_USED) begin
+      used_rows++;
+      tb_check(s < int'(CFG.spare_rows), $sformatf("ALLOC uses spare row %0d, which does not exist", s));
+    end
+  end
+  for (int s = 0; s < 2; s++) begin
+    if (words[2][16*s+8+:2] == SPARE_USED) begin
+      used_cols++;
+      tb_check(s < int'(CFG.spare_cols), $sformatf("ALLOC uses spare column %0d, which does not exist", s));
+    end
+  end
+  foreach (track.cells[i]) begin
+    covered = 1'b0;
+    for (int s = 0; s < int'(CFG.spare_rows); s++) begin
+      if (words[s/2][16*(s%2)+12+:2] == SPARE_USED && words[s/2][16*(s%2)+:12] == track.cells[i].row)
+        covered = 1'b1;
+    end
+    for (int s = 0; s < int'(CFG.spare_cols); s++) begin
+      if (words[2][16*s+8+:2] == SPARE_USED && words[2][16*s+:8] == track.cells[i].io) covered = 1'b1;
+    end
+    tb_check(covered, $sformatf("collar %0d.%0d: ALLOC leaves row %0d IO %0d uncovered", track.ctrl,
+                                track.local_index, track.cells[i].row, track.cells[i].io));
+  end
+endtask
+
+// Counters, then every record popped against the model, in order
+task automatic check_fifo(reg_layer regs, int unsigned ctrl);
+  logic [31:0] count;
+  logic [31:0] fails;
+  logic [31:0] overflow;
+  logic [31:0] pops;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [63:0] expected;
+  int unsigned total;
+  int unsigned stored;
+  total  = sb.fail_total(ctrl);
+  stored = total < FIFO_DEPTH ? total : FIFO_DEPTH;
+  regs.read(ctrl_reg(ctrl, CTRL_FIFO_COUNT), count);
+  regs.read(ctrl_reg(ctrl, CTRL_FAIL_COUNT), fails);
+  regs.read(ctrl_reg(ctrl, CTRL_OVERFLOW_COUNT), overflow);
+  regs.read(ctrl_reg(ctrl, CTRL_POP_COUNT), pops);
+  tb_check(fails == total, $sformatf("controller %0d FAIL_COUNT %0d, model %0d", ctrl, fails, total));
+  tb_check(count == stored, $sformatf("controller %0d FIFO_COUNT %0d, model %0d", ctrl, count, stored));
+  tb_check(overflow == total - stored, $sformatf("controller %0d OVERFLOW_COUNT %0d, model %0d", ctrl,
+                                                 overflow, total - stored));
+  tb_check(pops == 0, $sformatf("controller %0d POP_COUNT %0d before any pop", ctrl, pops));
+  tb_check(count + pops + overflow == fails,
+           $sformatf("controller %0d: FIFO %0d + pops %0d + overflow %0d != fails %0d", ctrl, count,
+                     pops, overflow, fails));
+  for (int i = 0; i < int'(stored); i++) begin
+    regs.read(ctrl_reg(ctrl, CTRL_FIFO_POP), low);
+    regs.read(ctrl_reg(ctrl, CTRL_FIFO_HIGH), high);
+    expected = fail_words(sb.ctrl_fails[ctrl][i]);
+    if ({high, low} !== expected) begin
+      tb_fail($sformatf("controller %0d record %0d:\n      seen     %s\n      expected %s", ctrl, i,
+                        fail_string({high, low}), fail_string(expected)));
+    end
+  end
+  regs.read(ctrl_reg(ctrl, CTRL_FIFO_POP), low);
+  regs.read(ctrl_reg(ctrl, CTRL_FIFO_HIGH), high);
+  tb_check(low == 0 && high == 0, $sformatf("controller %0d pop of an empty FIFO gave %h %h", ctrl,
+                                            high, low));
+  regs.read(ctrl_reg(ctrl, CTRL_FIFO_COUNT), count);
+  regs.read(ctrl_reg(ctrl, CTRL_POP_COUNT), pops);
+  regs.read(ctrl_reg(ctrl, CTRL_FAIL_COUNT), fails);
+  regs.read(ctrl_reg(ctrl, CTRL_OVERFLOW_COUNT), overflow);
+  tb_check(count == 0 && pops == stored, $sformatf("controller %0d after pops: FIFO_COUNT %0d POP_COUNT %0d",
+                                                   ctrl, count, pops));
+  tb_check(count + pops + overflow == fails,
+           $sformatf("controller %0d: FIFO %0d + pops %0d + overflow %0d != fails %0d", ctrl, count,
+                     pops, overflow, fails));
+endtask
+
+function automatic session_cfg one_collar(int unsigned ctrl, int unsigned local_index,
+                                          pair_cfg_t pairs[$], bit scramble = 1'b1);
+  session_cfg session;
+  session          = new(ctrl);
+  session.mask     = 16'(1) << local_index;
+  session.pairs    = pairs;
+  session.scramble = scramble;
+  return session;
+endfunction
+
+task automatic run_and_check(reg_layer regs, session_cfg session, longint max_cycles);
+  session_cfg list[$];
+  list.push_back(session);
+  run_sessions(regs, list, max_cycles);
+  check_results(regs, session);
+  check_fifo(regs, session.ctrl);
+endtask
+
+function automatic fault_desc_t fault_at(fault_kind_e kind, int unsigned row, int unsigned column);
+  fault_desc_t desc;
+  desc.kind             = kind;
+  desc.row              = row;
+  desc.column           = column;
+  desc.aggressor_row    = 0;
+  desc.aggressor_column = 0;
+  desc.rising           = 1'b0;
+  desc.value            = 1'b0;
+  return desc;
+endfunction
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+task automatic test_mats(reg_layer regs);
+  session_cfg  session;
+  logic [31:0] data;
+  regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID register");
+  regs.lock(8'h01);
+  regs.read_check(hub(HUB_LOCK_STATUS), regs.port.source == SRC_JTAG ? 32'h1 : 32'h2, "LOCK_STATUS",
+                  32'h3);
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)});
+  client_traffic[1] = 1'b1;
+  client_traffic[2] = 1'b1;
+  run_and_check(regs, session, 200000);
+  tb_check(sb.collars[0].ops_seen == 5 * 1536, $sformatf("MATS+ issued %0d operations, expected %0d",
+                                                         sb.collars[0].ops_seen, 5 * 1536));
+  regs.read(ctrl_reg(0, CTRL_STATUS), data);
+  tb_check(data[1:0] == 2'd3 || data[1:0] == 2'd0, $sformatf("controller 0 state %0d after the run",
+                                                             data[1:0]));
+  tb_check(client_grants[1] > 0, "no functional grant on collar 0.1 during the run");
+endtask
+
+task automatic test_jtag_mats();
+  logic [31:0] idcode;
+  jtag_port.read_idcode(idcode);
+  tb_check(idcode == IDCODE_VALUE, $sformatf("IDCODE %h", idcode));
+  test_mats(jtag_regs);
+endtask
+
+task automatic test_apb_mats();
+  test_mats(apb_regs);
+endtask
+
+task automatic test_faults_mats();
+  session_cfg  session;
+  macro_model  mem;
+  apb_regs.lock(8'h01);
+  mem = sb.collars[0].mem;
+
+  // Unrepairable: four rows and four IOs
+  mem.add_fault(fault_at(FAULT_SA0, 5, 17));
+  mem.add_fault(fault_at(FAULT_SA1, 100, 200));
+  mem.add_fault(fault_at(FAULT_TF_UP, 37, 3));
+  mem.add_fault(fault_at(FAULT_TF_DOWN, 200, 130));
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)});
+  run_and_check(apb_regs, session, 200000);
+  tb_check(sb.fail_total(0) >= 3, $sformatf("only %0d fails predicted", sb.fail_total(0)));
+
+  // Repairable: two cells of one row and one other row
+  mem.clear_faults();
+  mem.add_fault(fault_at(FAULT_SA1, 9, 40));
+  mem.add_fault(fault_at(FAULT_TF_UP, 9, 41));
+  mem.add_fault(fault_at(FAULT_SA0, 300, 255));
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS, BG_CHECKER)});
+  run_and_check(apb_regs, session, 200000);
+  tb_check(sb.fail_total(0) >= 3, $sformatf("only %0d fails predicted", sb.fail_total(0)));
+
+  // Clean rerun
+  mem.clear_faults();
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)});
+  run_and_check(apb_regs, session, 200000);
+  tb_check(sb.fail_total(0) == 0, "clean rerun predicted fails");
+endtask
+
+task automatic test_march_geometries();
+  session_cfg list[$];
+  pair_cfg_t  pairs[$];
+  int         picks[4][$];
+  bit         scramble;
+  picks[0] = '{0, 5, 7, 8};
+  picks[1] = '{7, 9, 11};
+  picks[2] = '{0, 6, 13};
+  picks[3] = '{11, 14};
+  pairs = '{make_pair(ALG_MATS_PLUS, BG_SOLID),
+            make_pair(ALG_MARCH_CM, BG_CHECKER, 1'b1),
+            make_pair(ALG_MARCH_SS, BG_INTRA, 1'b0, 1'b1, 3),
+            make_pair(ALG_MARCH_CM, BG_COL_STRIPE, 1'b0, 1'b0)};
+  apb_regs.lock(8'h0F);
+  for (int c = 0; c < 4; c++) begin
+    session_cfg session;
+    session          = new(c);
+    session.mask     = '0;
+    for (int i = 0; i < picks[c].size(); i++) session.mask[picks[c][i]] = 1'b1;
+    session.pairs    = pairs;
+    session.scramble = (c != 2);
+    list.push_back(session);
+  end
+  run_sessions(apb_regs, list, 3000000);
+  foreach (list[i]) begin
+    check_results(apb_regs, list[i]);
+    check_fifo(apb_regs, list[i].ctrl);
+  end
+endtask
+
+task automatic test_cycles_16k();
+  session_cfg  session;
+  longint      measured;
+  int unsigned n;
+  int unsigned gidx;
+  gidx = sb.gidx_of(1, 0);
+  n    = int'(CFG.collar[gidx].depth);
+  apb_regs.lock(8'h02);
+  session = one_collar(1, 0, '{make_pair(ALG_MARCH_CM)});
+  run_and_check(apb_regs, session, 400000);
+  measured = result_cycle[gidx] - grant_cycle[gidx];
+  $display("MEASURE: March C- n=%0d grant to result %0d cycles, budget 10n+32 = %0d, idle %0d",
+           n, measured, 10 * n + 32, sb.collars[gidx].idle_cycles);
+  tb_check(measured <= 10 * n + 32, "March C- over 10n + 32 cycles");
+  session = one_collar(1, 0, '{make_pair(ALG_MARCH_SS)});
+  run_and_check(apb_regs, session, 800000);
+  measured = result_cycle[gidx] - grant_cycle[gidx];
+  $display("MEASURE: March SS n=%0d grant to result %0d cycles, budget 22n+32 = %0d, idle %0d",
+           n, measured, 22 * n + 32, sb.collars[gidx].idle_cycles);
+  tb_check(measured <= 22 * n + 32, "March SS over 22n + 32 cycles");
+endtask
+
+// ============================================================================
+// Main
+// ============================================================================
+
+initial begin
+  rst_n       = 1'b0;
+  por_run     = 1'b0;
+  cycle       = 0;
+  junk_word   = {DATA_W{1'b1}};
+  jtag.trst_n = 1'b0;
+  jtag.tms    = 1'b1;
+  jtag.tdi    = 1'b0;
+  apb.req     = '0;
+  foreach (client_ack_delay[i]) begin
+    client_ack_delay[i] = 4;
+    client_traffic[i]   = 1'b0;
+  end
+  if (!$value$plusargs("test=%s", test_name)) test_name = "jtag_mats";
+  if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 4000000;
+  if ($test$plusargs("no_junk")) junk_enable = 1'b0;
+
+  sb = new(CFG);
+  foreach (sb.collars[i]) begin
+    sb.collars[i].mem = new(sb.collars[i].geo);
+    sb.collars[i].mem.randomize_contents();
+  end
+  jtag_port = new(jtag);
+  apb_port  = new(apb);
+  jtag_regs = new(jtag_port);
+  apb_regs  = new(apb_port);
+
+  reset_all();
+  $display("INFO: test %s starts at cycle %0d", test_name, cycle);
+  case (test_name)
+    "jtag_mats":        test_jtag_mats();
+    "apb_mats":         test_apb_mats();
+    "faults_mats":      test_faults_mats();
+    "march_geometries": test_march_geometries();
+    "cycles_16k":       test_cycles_16k();
+    default:            tb_fail($sformatf("unknown test %s", test_name));
+  endcase
+  finish_test();
+end
+
+task automatic finish_test();
+  wait_cycles(10);
+  if (tb_errors == 0) $display("PASS: %s", test_name);
+  else begin
+    $display("FAIL: %s with %0d errors", test_name, tb_errors);
+    $error("test %s failed", test_name);
+  end
+  $finish;
+endtask
+
+// Cycle watchdog
+initial begin
+  wait (watchdog_cycles != 0);
+  wait (cycle >= watchdog_cycles);
+  tb_fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, watchdog_cycles));
+  $display("FAIL: %s", test_name);
+  $error("watchdog");
+  $finish;
+end

@@ -1,0 +1,2 @@
+-f rtl/sno_top.f
+-f dv/tb/tb.f

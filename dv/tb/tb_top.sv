@@ -1,0 +1,191 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of sno_top
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top;
+  import sno_pkg::*;
+  import sno_tb_pkg::*;
+
+  localparam sno_cfg_t CFG = SNO_CFG_DEFAULT;
+  localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl);
+  localparam int unsigned PER_CTRL = int'(CFG.collars_per_ctrl);
+  localparam int unsigned N = NUM_CTRL * PER_CTRL;
+
+  // ==========================================================================
+  // Clocks, resets and pins
+  // ==========================================================================
+
+  logic                 clk;
+  logic                 tck;
+  logic                 rst_n;
+  logic                 por_run;
+  sno_otp_req_t         otp_req;
+  sno_otp_rsp_t         otp_rsp;
+  logic                 irq;
+  logic                 busy;
+  logic                 error;
+  logic                 repair_ready;
+  sno_fn_req_t  [N-1:0] fn_req;
+  sno_fn_rsp_t  [N-1:0] fn_rsp;
+  logic         [N-1:0] quiesce_req;
+  logic         [N-1:0] quiesce_ack;
+  sno_mem_req_t [N-1:0] mem_req;
+  sno_mem_rsp_t [N-1:0] mem_rsp;
+  logic         [N-1:0] owned;
+  longint               cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5 clk = ~clk;
+  end
+
+  initial begin
+    tck = 1'b0;
+    forever #10 tck = ~tck;
+  end
+
+  tb_apb_if  apb (.clk(clk));
+  tb_jtag_if jtag (.tck(tck));
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  sno_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i         (clk),
+      .rst_n_i       (rst_n),
+      .tck_i         (tck),
+      .trst_n_i      (jtag.trst_n),
+      .tms_i         (jtag.tms),
+      .tdi_i         (jtag.tdi),
+      .tdo_o         (jtag.tdo),
+      .tdo_en_o      (jtag.tdo_en),
+      .apb_req_i     (apb.req),
+      .apb_rsp_o     (apb.rsp),
+      .otp_req_o     (otp_req),
+      .otp_rsp_i     (otp_rsp),
+      .por_run_i     (por_run),
+      .irq_o         (irq),
+      .busy_o        (busy),
+      .error_o       (error),
+      .repair_ready_o(repair_ready),
+      .fn_req_i      (fn_req),
+      .fn_rsp_o      (fn_rsp),
+      .quiesce_req_o (quiesce_req),
+      .quiesce_ack_i (quiesce_ack),
+      .mem_req_o     (mem_req),
+      .mem_rsp_i     (mem_rsp)
+  );
+
+  // ==========================================================================
+  // Memories, clients and OTP
+  // ==========================================================================
+
+  for (genvar g = 0; g < N; g++) begin : g_collar
+    localparam int unsigned C = g / PER_CTRL;
+    localparam int unsigned K = g % PER_CTRL;
+
+    assign owned[g] = dut.tbus_req[C].own && int'(dut.tbus_req[C].collar) == K &&
+        dut.tbus_rsp[C].own_gnt;
+
+    tb_macro #(
+        .CFG (CFG),
+        .GIDX(g)
+    ) u_macro (
+        .clk         (clk),
+        .repair_ready(repair_ready),
+        .owned       (owned[g]),
+        .req         (mem_req[g]),
+        .rsp         (mem_rsp[g]),
+        .fn_req      (fn_req[g]),
+        .fn_rsp      (fn_rsp[g])
+    );
+
+    tb_client #(
+        .CFG (CFG),
+        .GIDX(g)
+    ) u_client (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .repair_ready(repair_ready),
+        .owned       (owned[g]),
+        .fn_req      (fn_req[g]),
+        .fn_rsp      (fn_rsp[g]),
+        .mem_rsp     (mem_rsp[g]),
+        .quiesce_req (quiesce_req[g]),
+        .quiesce_ack (quiesce_ack[g])
+    );
+  end
+
+  tb_otp u_otp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (otp_req),
+      .rsp  (otp_rsp)
+  );
+
+  // ==========================================================================
+  // Sideband monitor
+  // ==========================================================================
+
+  longint grant_cycle [N];
+  longint result_cycle[N];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    junk_word <= {junk_word[DATA_W-2:0], junk_word[DATA_W-1] ^ junk_word[DATA_W-3] ^ 1'b1};
+    if (sb != null) begin
+      sb.cycle = cycle;
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        if (dut.sb_down[c].valid && dut.sb_down_ready[c]) begin
+          case (dut.sb_down[c].kind)
+            SB_GRANT: begin
+              sb.on_grant(c, int'(dut.sb_down[c].collar));
+              grant_cycle[c*PER_CTRL+int'(dut.sb_down[c].collar)] = cycle;
+            end
+            SB_DENY: sb.on_deny(c, int'(dut.sb_down[c].collar), dut.sb_down[c].reason);
+            default: ;
+          endcase
+        end
+        if (dut.sb_up[c].valid && dut.sb_up_ready[c] && dut.sb_up[c].kind == SB_RESULT) begin
+          sb.on_result(c, int'(dut.sb_up[c].collar), dut.sb_up[c].result);
+          result_cycle[c*PER_CTRL+int'(dut.sb_up[c].collar)] = cycle;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar g = 0; g < N; g++) begin : g_assert
+    // A test operation reaches the macro only one cycle after the collar
+    // was owned and granted
+    a_test_needs_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mem_req[g].a.en && !(fn_req[g].a.req && fn_rsp[g].gnt_a)) |-> $past(owned[g]))
+    else $error("collar %0d: test operation on port a without ownership", g);
+
+    a_test_needs_grant_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mem_req[g].b.en && !(fn_req[g].b.req && fn_rsp[g].gnt_b)) |-> $past(owned[g]))
+    else $error("collar %0d: test operation on port b without ownership", g);
+
+    a_no_functional_when_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owned[g] |-> !((fn_req[g].a.req && fn_rsp[g].gnt_a) || (fn_req[g].b.req && fn_rsp[g].gnt_b)))
+    else $error("collar %0d: functional grant while owned", g);
+  end
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tb_tests.svh"
+
+endmodule
