@@ -242,7 +242,7 @@ ring      node executes a retried request with the         destructive request e
 ring      node has no valid bit and resets the cached      access completed with the response of
           sequence number to 0                             another access
 ring      node ignores the retry bit (cache lookup on      destructive request executed twice
-          every request, as first planned)
+          every request, as in the first model)
 ring      master keeps the sequence number after LINK      access completed with the response of
                                                            another access
 ring      consecutive LINK limit equal to the modulus (4)  access completed with the response of

@@ -95,7 +95,7 @@ var
   ctrl       : array [CtrlId] of Ctrl;
 
 -- ============================================================================
--- Helpers
+-- Functions and procedures
 -- ============================================================================
 
 function weight(c : CollarId) : Weight;
