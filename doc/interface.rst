@@ -625,7 +625,9 @@ Bits   Field     Values
 12:10  node      Destination node of a request, source node of a response
 9:6    seq       Sequence number
 5:3    len      Payload flits: READ 1, WRITE 3, RESP 3
-2:0    reserved  Zero
+2      retry     Set on every resend of a request, zero on the first send
+                 and on responses
+1:0    reserved  Zero
 ====== ========= ==============================================================
 
 The payloads are listed below.
@@ -635,7 +637,8 @@ Type      Payload flits in order
 ========= ========================================================================
 READ      offset (11:0 byte offset in the window, 15:12 zero)
 WRITE     offset, data 15:0, data 31:16
-RESP      status (3:0 ``sno_status_e``, 15:4 zero), data 15:0, data 31:16
+RESP      status (3:0 ``sno_status_e``: OK, DECODE, BUSY, ILLEGAL or NOT_READY,
+          15:4 zero), data 15:0, data 31:16
 ========= ========================================================================
 
 The CRC is CRC-16 CCITT (polynomial 0x1021, initial value 0xFFFF, no final
@@ -647,13 +650,22 @@ Master
 ------
 
 The master sends one request at a time and numbers the requests to each
-node with a 4-bit sequence number that advances by one for every new
-request to that node, whether it ended OK or LINK. It resends the same
-packet with the same sequence number when no matching response has arrived
-RING_TIMEOUT (256) cycles after the last flit was sent, or when the
-matching response had a bad CRC. After RING_RETRY_LIMIT (3) resends without
-a good response, the access ends with LINK, NET_LINK counts it and
-INT_LINK is set. NET_RETRY counts every resend.
+node with a 4-bit sequence number that advances by one at the end of every
+access to that node, whatever its outcome. After a LINK error the node may
+hold the failed request in its cache, so that number is never reused. The
+master resends the packet with the same sequence number and payload and the
+retry bit set when no matching response has arrived RING_TIMEOUT (256)
+cycles after the last flit was sent, or when the matching response had a
+bad CRC. After RING_RETRY_LIMIT (3) resends without a good response, the
+access ends with LINK, NET_LINK counts it and INT_LINK is set. NET_RETRY
+counts every resend.
+
+The master counts consecutive LINK errors per node and clears the count
+when an access to that node completes with a response. When the count
+reaches RING_DOWN_LIMIT (4), the node is marked down, and every later access
+to it ends with LINK at once without a packet being sent, until a core
+reset. The limit is below the sequence modulus, so a resend can never wrap
+onto a sequence number still held in a node's cache.
 
 The master drops and counts in NET_DROP every packet it receives that is a
 request (which came back around the ring), a malformed packet, and a
@@ -673,10 +685,22 @@ counted by the first node that sees it. A valid flit with no packet open
 that lacks sop is dropped and counted.
 
 The node keeps the sequence number of the last request it executed and the
-response it sent, with a valid bit that reset clears. A good request whose
-sequence number equals the cached one while the cache is valid is not
-executed again, and the cached response is sent (NODE_REPLAY counts it).
-Any other good request is executed and its response replaces the cache.
+response it sent, with a valid bit that reset clears. A good request is
+handled as listed below.
+
+========= ================================ =====================================
+Retry bit Cache                            Outcome
+========= ================================ =====================================
+0         any                              Executed, response cached
+1         valid, same sequence number      Cached response sent, not executed
+                                           (NODE_REPLAY counts it)
+1         valid, other sequence number     Executed, response cached
+1         invalid                          Not executed, NOT_READY sent
+========= ================================ =====================================
+
+A resend that finds the cache invalid may follow a first send that executed
+before a reset, so executing it could pop a FIFO twice. The master ends such
+an access with NOT_READY.
 
 A node sends its response only while its ring input is idle, and forwards
 nothing else during the response. A flit arriving during the response is
@@ -717,6 +741,9 @@ DONE      Session finished, with the session error in result.error
 ========= =========================================================================
 
 The rules are the following.
+
+The Murphi models of the ring and of this channel, their rules and what
+they leave out are described in the protocol model document.
 
 1. Each ADMIT ends in exactly one GRANT or one DENY, and each GRANT in
    exactly one RESULT. A controller has at most one admission or grant open.
@@ -990,8 +1017,16 @@ the timeout. A return within QUIESCE_TIMEOUT sends RESUME. Otherwise
 ABORT_COLLAR is sent with QUIESCE_TIMEOUT. RESULT releases the weight and
 lowers the quiesce request in the cycle after it is accepted.
 
-RUN_ABORT sends ABORT to each running controller in the mask. A queued
-admission request of an aborted controller is denied with ABORTED.
+RUN_ABORT sends ABORT to each running controller in the mask. Every
+admission of an aborted controller that has not been granted yet (queued,
+waiting for the acknowledge, or granted but not sent) is denied with
+ABORTED, which withdraws its quiesce request. An ADMIT that arrives after
+the abort is also denied ABORTED, so GRANT never follows ABORT on one
+channel. A quiesce request is raised again only after the acknowledge of
+the previous request for that collar has fallen. While a collar is granted,
+PAUSE is sent when its acknowledge is low and the controller was last told
+to run, and RESUME when it is high and the controller was last told to
+pause, so changes while the channel is busy are merged.
 
 Errors
 ======

@@ -61,6 +61,8 @@ package sno_pkg;
   // original packet on the ring.
   localparam int unsigned RING_TIMEOUT = 256;
   localparam int unsigned RING_RETRY_LIMIT = 3;
+  localparam int unsigned RING_DOWN_LIMIT = 4;
+  localparam int unsigned HDR_RETRY_BIT = 2;
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
 
