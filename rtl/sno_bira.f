@@ -1,0 +1,3 @@
+rtl/sno_pkg.sv
+rtl/sno_bira_search.sv
+rtl/sno_bira.sv
