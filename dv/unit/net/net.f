@@ -1,0 +1,9 @@
+rtl/sno_pkg.sv
+rtl/sno_net_crc.sv
+rtl/sno_net_link.sv
+rtl/sno_net_master.sv
+rtl/sno_net_node.sv
+dv/unit/net/tb_net_pkg.sv
+dv/unit/net/tb_net_regs.sv
+dv/unit/net/tb_net_ring.sv
+dv/unit/net/tb_net.sv
