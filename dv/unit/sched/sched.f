@@ -1,0 +1,10 @@
+rtl/sno_pkg.sv
+rtl/sno_ram_1r1w.sv
+rtl/sno_sched_admit.sv
+rtl/sno_sched_quiesce.sv
+rtl/sno_sched.sv
+rtl/sno_hub_regs.sv
+rtl/sno_repair_table.sv
+dv/unit/sched/tb_sched_if.sv
+dv/unit/sched/tb_sched_pkg.sv
+dv/unit/sched/tb_sched.sv

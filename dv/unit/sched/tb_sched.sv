@@ -1,0 +1,928 @@
+// ============================================================================
+// tb_sched.sv : scheduler, hub registers and repair table testbench
+// ============================================================================
+
+module tb_sched;
+
+  import sno_pkg::*;
+  import tb_sched_pkg::*;
+
+  localparam int unsigned TABLE_AW = clog2(TB_COLLARS);
+  localparam int unsigned CYCLE_LIMIT = 3_000_000;
+  localparam int unsigned NEVER = 32'hFFFF_FFFF;
+
+  // Every failed check goes through here, so the closing line can count them
+  int unsigned failures = 0;
+
+  function automatic void fail(string text);
+    failures++;
+    $error("%s", text);
+  endfunction
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic por_run = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL: cycle limit of %0d reached", CYCLE_LIMIT);
+  end
+
+  // ==========================================================================
+  // Scheduler, hub registers and repair table
+  // ==========================================================================
+
+  tb_sched_if #(.NUM_CTRL(TB_CTRL)) sb (.clk(clk));
+
+  logic                          reg_valid = 1'b0;
+  sno_acc_req_t                  reg_req = '0;
+  logic                          reg_rsp_valid;
+  sno_acc_rsp_t                  reg_rsp;
+  logic                          run_start;
+  logic         [   TB_CTRL-1:0] run_start_mask;
+  logic                          run_abort;
+  logic         [   TB_CTRL-1:0] run_abort_mask;
+  logic         [  BUDGET_W-1:0] budget;
+  logic         [          15:0] quiesce_timeout;
+  logic         [          31:0] watchdog;
+  logic         [   TB_CTRL-1:0] running;
+  logic         [   TB_CTRL-1:0] run_done;
+  logic         [   TB_CTRL-1:0] run_error;
+  logic         [  BUDGET_W-1:0] weight_sum;
+  logic                          watchdog_event;
+  logic                          run_done_event;
+  logic                          run_error_event;
+  logic                          regs_table_req;
+  logic         [  TABLE_AW-1:0] regs_table_raddr;
+  logic                          regs_table_gnt;
+  logic                          regs_table_rvalid;
+  sno_repair_t                   regs_table_rdata;
+  logic                          sched_table_re;
+  logic         [  TABLE_AW-1:0] sched_table_raddr;
+  sno_repair_t                   sched_table_rdata;
+  logic                          table_we;
+  logic         [  TABLE_AW-1:0] table_waddr;
+  sno_repair_t                   table_wdata;
+  logic         [TB_COLLARS-1:0] quiesce_req;
+  logic         [TB_COLLARS-1:0] quiesce_ack;
+  logic                          irq;
+  logic                          error;
+  logic                          repair_ready;
+
+  sno_hub_regs #(
+      .CFG(TB_CFG)
+  ) u_regs (
+      .clk_i            (clk),
+      .rst_n_i          (rst_n),
+      .req_valid_i      (reg_valid),
+      .req_i            (reg_req),
+      .rsp_valid_o      (reg_rsp_valid),
+      .rsp_o            (reg_rsp),
+      .run_start_o      (run_start),
+      .run_start_mask_o (run_start_mask),
+      .run_abort_o      (run_abort),
+      .run_abort_mask_o (run_abort_mask),
+      .budget_o         (budget),
+      .quiesce_timeout_o(quiesce_timeout),
+      .watchdog_o       (watchdog),
+      .running_i        (running),
+      .done_i           (run_done),
+      .error_i          (run_error),
+      .weight_sum_i     (weight_sum),
+      .watchdog_event_i (watchdog_event),
+      .run_done_event_i (run_done_event),
+      .run_error_event_i(run_error_event),
+      .retry_count_i    ('0),
+      .link_count_i     ('0),
+      .drop_count_i     ('0),
+      .link_error_i     (1'b0),
+      .lock_forced_i    ('0),
+      .table_req_o      (regs_table_req),
+      .table_raddr_o    (regs_table_raddr),
+      .table_gnt_i      (regs_table_gnt),
+      .table_rvalid_i   (regs_table_rvalid),
+      .table_rdata_i    (regs_table_rdata),
+      .irq_o            (irq),
+      .error_o          (error),
+      .repair_ready_o   (repair_ready)
+  );
+
+  sno_sched #(
+      .CFG(TB_CFG)
+  ) u_sched (
+      .clk_i            (clk),
+      .rst_n_i          (rst_n),
+      .run_start_i      (run_start),
+      .run_start_mask_i (run_start_mask),
+      .run_abort_i      (run_abort),
+      .run_abort_mask_i (run_abort_mask),
+      .budget_i         (budget),
+      .quiesce_timeout_i(quiesce_timeout),
+      .watchdog_i       (watchdog),
+      .por_run_i        (por_run),
+      .repair_ready_i   (repair_ready),
+      .running_o        (running),
+      .done_o           (run_done),
+      .error_o          (run_error),
+      .weight_sum_o     (weight_sum),
+      .watchdog_event_o (watchdog_event),
+      .run_done_event_o (run_done_event),
+      .run_error_event_o(run_error_event),
+      .sb_down_o        (sb.sb_down),
+      .sb_down_ready_i  (sb.sb_down_ready),
+      .sb_up_i          (sb.sb_up),
+      .sb_up_ready_o    (sb.sb_up_ready),
+      .quiesce_req_o    (quiesce_req),
+      .quiesce_ack_i    (quiesce_ack),
+      .table_re_o       (sched_table_re),
+      .table_raddr_o    (sched_table_raddr),
+      .table_rdata_i    (sched_table_rdata),
+      .table_we_o       (table_we),
+      .table_waddr_o    (table_waddr),
+      .table_wdata_o    (table_wdata)
+  );
+
+  sno_repair_table #(
+      .CFG(TB_CFG)
+  ) u_table (
+      .clk_i        (clk),
+      .rst_n_i      (rst_n),
+      .sched_re_i   (sched_table_re),
+      .sched_raddr_i(sched_table_raddr),
+      .sched_rdata_o(sched_table_rdata),
+      .regs_req_i   (regs_table_req),
+      .regs_raddr_i (regs_table_raddr),
+      .regs_gnt_o   (regs_table_gnt),
+      .regs_rvalid_o(regs_table_rvalid),
+      .regs_rdata_o (regs_table_rdata),
+      .we_i         (table_we),
+      .waddr_i      (table_waddr),
+      .wdata_i      (table_wdata)
+  );
+
+  // ==========================================================================
+  // Functional clients
+  // ==========================================================================
+
+  // Acknowledge after ack_delay cycles, or never. Once acknowledged, drop it
+  // after drop_after cycles (0 keeps it) for drop_length cycles (NEVER keeps
+  // it low).
+  int unsigned ack_delay   [TB_COLLARS];
+  bit          ack_never   [TB_COLLARS];
+  int unsigned drop_after  [TB_COLLARS];
+  int unsigned drop_length [TB_COLLARS];
+  int unsigned client_phase[TB_COLLARS];
+  int unsigned client_count[TB_COLLARS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_ack <= '0;
+      for (int g = 0; g < TB_COLLARS; g++) begin
+        client_phase[g] = 0;
+        client_count[g] = 0;
+      end
+    end else begin
+      for (int g = 0; g < TB_COLLARS; g++) begin
+        if (!quiesce_req[g]) begin
+          quiesce_ack[g] <= 1'b0;
+          client_phase[g] = 0;
+        end else begin
+          client_count[g]++;
+          unique case (client_phase[g])
+            0: begin
+              client_count[g] = 0;
+              client_phase[g] = ack_never[g] ? 9 : 1;
+            end
+            1: begin
+              if (client_count[g] >= ack_delay[g]) begin
+                quiesce_ack[g] <= 1'b1;
+                client_phase[g] = 2;
+                client_count[g] = 0;
+              end
+            end
+            2: begin
+              if (drop_after[g] != 0 && client_count[g] >= drop_after[g]) begin
+                quiesce_ack[g] <= 1'b0;
+                client_phase[g] = 3;
+                client_count[g] = 0;
+              end
+            end
+            3: begin
+              if (drop_length[g] != NEVER && client_count[g] >= drop_length[g]) begin
+                quiesce_ack[g] <= 1'b1;
+                client_phase[g] = 4;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  task automatic clients_default(int unsigned delay);
+    for (int g = 0; g < TB_COLLARS; g++) begin
+      ack_delay[g]   = delay;
+      ack_never[g]   = 0;
+      drop_after[g]  = 0;
+      drop_length[g] = 0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Stub controllers
+  // ==========================================================================
+
+  sched_ctrl_stub stub[TB_CTRL];
+  int unsigned    sessions_done[TB_CTRL];
+
+  initial begin
+    sb.sb_up         = '0;
+    sb.sb_down_ready = '0;
+    for (int c = 0; c < TB_CTRL; c++) begin
+      stub[c] = new(sb, c);
+      sessions_done[c] = 0;
+    end
+    for (int c = 0; c < TB_CTRL; c++) begin
+      automatic int unsigned index = c;
+      fork
+        stub[index].receive();
+      join_none
+    end
+  end
+
+  task automatic launch(int unsigned ctrl);
+    fork
+      begin
+        stub[ctrl].session();
+        sessions_done[ctrl]++;
+      end
+    join_none
+  endtask
+
+  // ==========================================================================
+  // Checker
+  // ==========================================================================
+
+  typedef struct {
+    int unsigned ctrl;
+    int unsigned collar;
+    bit          served;
+  } admission_t;
+
+  admission_t                   queue        [         $];
+  bit                           admit_open   [   TB_CTRL];
+  int unsigned                  admit_collar [   TB_CTRL];
+  bit                           expect_budget[   TB_CTRL];
+  bit                           grant_open   [   TB_CTRL];
+  int unsigned                  grant_collar [   TB_CTRL];
+  bit                           abort_mark   [   TB_CTRL];
+  bit                           abort_sent   [   TB_CTRL];
+  bit                           down_seen    [   TB_CTRL];
+  sno_repair_t                  model_table  [TB_COLLARS];
+  sno_repair_t                  write_owed   [int unsigned];
+  logic        [TB_COLLARS-1:0] quiesce_prev;
+  int unsigned                  max_quiesced;
+  int unsigned cross_grant, cross_result;
+  int unsigned quiesce_rise[TB_COLLARS];
+  int unsigned quiesce_length[TB_COLLARS];
+  int unsigned deny_count[sno_err_e];
+
+  function automatic void checker_clear();
+    queue.delete();
+    write_owed.delete();
+    deny_count.delete();
+    for (int c = 0; c < TB_CTRL; c++) begin
+      admit_open[c]    = 0;
+      expect_budget[c] = 0;
+      grant_open[c]    = 0;
+      abort_mark[c]    = 0;
+      abort_sent[c]    = 0;
+      down_seen[c]     = 0;
+    end
+    for (int g = 0; g < TB_COLLARS; g++) begin
+      model_table[g]    = '0;
+      quiesce_rise[g]   = 0;
+      quiesce_length[g] = 0;
+    end
+    quiesce_prev = '0;
+    max_quiesced = 0;
+  endfunction
+
+  function automatic void queue_served(int unsigned ctrl, int unsigned collar);
+    int position;
+    position = -1;
+    foreach (queue[i]) begin
+      if (queue[i].ctrl == ctrl && queue[i].collar == collar && !queue[i].served) begin
+        position = i;
+        break;
+      end
+    end
+    if (position < 0) begin
+      fail($sformatf("quiesce of ctrl %0d collar %0d without a queued admission", ctrl, collar));
+      return;
+    end
+    for (int i = 0; i < position; i++) begin
+      if (!queue[i].served && !abort_mark[queue[i].ctrl]) begin
+        fail($sformatf(
+             "ctrl %0d collar %0d served ahead of older ctrl %0d collar %0d",
+             ctrl,
+             collar,
+             queue[i].ctrl,
+             queue[i].collar
+             ));
+      end
+    end
+    queue[position].served = 1;
+  endfunction
+
+  function automatic void queue_drop(int unsigned ctrl);
+    for (int i = queue.size() - 1; i >= 0; i--) begin
+      if (queue[i].ctrl == ctrl) queue.delete(i);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int unsigned  quiesced_weight;
+      int unsigned  quiesced;
+      sno_sb_down_t down;
+      sno_sb_up_t   up;
+      int unsigned  g;
+
+      // Abort commands
+      for (int c = 0; c < TB_CTRL; c++) begin
+        if ((run_abort && run_abort_mask[c] && running[c]) || (watchdog_event && running[c])) begin
+          abort_mark[c] = 1;
+        end
+      end
+
+      // Budget and quiesce
+      quiesced_weight = 0;
+      quiesced        = 0;
+      for (int i = 0; i < TB_COLLARS; i++) begin
+        if (quiesce_req[i]) begin
+          quiesced_weight += collar_weight(i / TB_CPC, i % TB_CPC);
+          quiesced++;
+        end
+        if (quiesce_req[i] && !quiesce_prev[i]) begin
+          quiesce_rise[i] = int'(cycle);
+          queue_served(i / TB_CPC, i % TB_CPC);
+        end
+        if (!quiesce_req[i] && quiesce_prev[i]) quiesce_length[i] = int'(cycle) - quiesce_rise[i];
+      end
+      quiesce_prev = quiesce_req;
+      if (quiesced > max_quiesced) max_quiesced = quiesced;
+      if (quiesced_weight > int'(budget)) begin
+        fail($sformatf("quiesced weight %0d above budget %0d", quiesced_weight, budget));
+      end
+      if (weight_sum > budget)
+        fail($sformatf("WEIGHT_SUM %0d above budget %0d", weight_sum, budget));
+
+      for (int c = 0; c < TB_CTRL; c++) begin
+        // Hub to controller, checked when a message first shows. A message
+        // seen here was loaded before any handshake of this edge.
+        down = sb.sb_down[c];
+        if (down.valid && !down_seen[c]) begin
+          g = c * TB_CPC + int'(down.collar);
+          unique case (down.kind)
+            SB_START: begin
+              abort_mark[c] = 0;
+              abort_sent[c] = 0;
+            end
+            SB_ABORT: ;
+            SB_GRANT, SB_DENY: begin
+              if (!admit_open[c] || admit_collar[c] != int'(down.collar)) begin
+                fail($sformatf(
+                     "hub answered ctrl %0d collar %0d without an admission", c, down.collar));
+              end
+              admit_open[c] = 0;
+              if (down.kind == SB_GRANT) begin
+                if (expect_budget[c]) fail($sformatf("collar above the budget granted"));
+                if (down.repair != model_table[g]) begin
+                  fail($sformatf(
+                       "GRANT of ctrl %0d collar %0d carries a stale repair entry", c, down.collar
+                       ));
+                end
+                grant_open[c]   = 1;
+                grant_collar[c] = down.collar;
+              end else begin
+                if (!deny_count.exists(down.reason)) deny_count[down.reason] = 0;
+                deny_count[down.reason]++;
+                unique case (down.reason)
+                  ERR_BUDGET:
+                  if (!expect_budget[c]) fail($sformatf("DENY BUDGET of a collar that fits"));
+                  ERR_ABORTED: if (!abort_mark[c]) fail($sformatf("DENY ABORTED without an abort"));
+                  ERR_QUIESCE_TIMEOUT:
+                  if (expect_budget[c]) fail($sformatf("oversized collar quiesced"));
+                  default: fail($sformatf("DENY with reason %s", down.reason.name()));
+                endcase
+                if (expect_budget[c] && down.reason == ERR_QUIESCE_TIMEOUT) begin
+                  fail($sformatf("oversized collar denied with the wrong reason"));
+                end
+              end
+            end
+            default: begin
+              if (!grant_open[c] || grant_collar[c] != int'(down.collar)) begin
+                fail($sformatf(
+                     "%s to ctrl %0d collar %0d, which holds no open grant",
+                     down.kind.name(),
+                     c,
+                     down.collar
+                     ));
+              end
+              if (down.kind == SB_ABORT_COLLAR && down.reason != ERR_QUIESCE_TIMEOUT) begin
+                fail($sformatf("ABORT_COLLAR with reason %s", down.reason.name()));
+              end
+            end
+          endcase
+          if (grant_open[c] && !quiesce_req[c*TB_CPC+grant_collar[c]]) begin
+            fail($sformatf("ctrl %0d granted without quiesce", c));
+          end
+        end
+        if (down.valid && sb.sb_down_ready[c] && down.kind == SB_ABORT) abort_sent[c] = 1;
+        if (down.valid && sb.sb_down_ready[c] && down.kind == SB_GRANT && abort_mark[c]) begin
+          cross_grant++;
+        end
+        if (down.valid && sb.sb_down_ready[c] && down.kind == SB_START) queue_drop(c);
+        down_seen[c] = down.valid && !sb.sb_down_ready[c];
+
+        // Controller to hub
+        up = sb.sb_up[c];
+        if (up.valid && sb.sb_up_ready[c]) begin
+          g = c * TB_CPC + int'(up.collar);
+          unique case (up.kind)
+            SB_ADMIT: begin
+              if (admit_open[c] || grant_open[c])
+                fail($sformatf("stub %0d opened a second exchange", c));
+              admit_open[c]    = 1;
+              admit_collar[c]  = up.collar;
+              expect_budget[c] = collar_weight(c, up.collar) > int'(budget);
+              if (!expect_budget[c] && !abort_mark[c]) queue.push_back('{c, up.collar, 0});
+            end
+            SB_RESULT: begin
+              if (!grant_open[c] || grant_collar[c] != int'(up.collar)) begin
+                fail($sformatf("stub %0d sent a RESULT without a grant", c));
+              end
+              if (abort_mark[c] && !abort_sent[c]) cross_result++;
+              grant_open[c] = 0;
+              if (up.result.verdict inside {VERDICT_PASS, VERDICT_FAIL}
+                  && !up.result.diagnostic) begin
+                model_table[g] = up.result.repair;
+                write_owed[g]  = up.result.repair;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      // Repair table writes
+      if (table_we) begin
+        if (!write_owed.exists(int'(table_waddr))) begin
+          fail($sformatf("repair table write of entry %0d that no result asked for", table_waddr));
+        end else begin
+          if (table_wdata != write_owed[int'(table_waddr)]) begin
+            fail($sformatf("repair table entry %0d written with wrong data", table_waddr));
+          end
+          write_owed.delete(int'(table_waddr));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic reg_access(bit write, logic [11:0] offset, logic [31:0] wdata,
+                            output sno_status_e status, output logic [31:0] rdata);
+    @(negedge clk);
+    reg_valid      = 1'b1;
+    reg_req.addr   = REG_ADDR_W'(offset);
+    reg_req.write  = write;
+    reg_req.wdata  = wdata;
+    reg_req.source = SRC_APB;
+    @(negedge clk);
+    reg_valid = 1'b0;
+    while (!reg_rsp_valid) @(negedge clk);
+    status = reg_rsp.status;
+    rdata  = reg_rsp.rdata;
+  endtask
+
+  task automatic reg_write(logic [11:0] offset, logic [31:0] wdata, sno_status_e expect_status);
+    sno_status_e status;
+    logic [31:0] rdata;
+    reg_access(1'b1, offset, wdata, status, rdata);
+    if (status != expect_status) begin
+      fail($sformatf(
+           "write 0x%03h: status %s, expected %s", offset, status.name(), expect_status.name()));
+    end
+  endtask
+
+  task automatic reg_read(logic [11:0] offset, output logic [31:0] rdata);
+    sno_status_e status;
+    reg_access(1'b0, offset, '0, status, rdata);
+    if (status != ST_OK) fail($sformatf("read 0x%03h: status %s", offset, status.name()));
+  endtask
+
+  task automatic reg_expect(logic [11:0] offset, logic [31:0] value, logic [31:0] mask);
+    logic [31:0] rdata;
+    reg_read(offset, rdata);
+    if ((rdata & mask) != (value & mask)) begin
+      fail($sformatf(
+           "read 0x%03h: 0x%08h, expected 0x%08h under mask 0x%08h", offset, rdata, value, mask));
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+
+  task automatic reset_dut(bit strap);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    por_run = strap;
+    clients_default(2);
+    for (int c = 0; c < TB_CTRL; c++) begin
+      stub[c].clear();
+      stub[c].collars.delete();
+      stub[c].ready_percent      = 70;
+      stub[c].gap_max            = 3;
+      stub[c].test_min           = 5;
+      stub[c].test_max           = 40;
+      stub[c].diagnostic_percent = 10;
+      sessions_done[c]           = 0;
+    end
+    checker_clear();
+    cross_grant  = 0;
+    cross_result = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic plan(int unsigned ctrl, int unsigned collars[$]);
+    stub[ctrl].collars = collars;
+  endtask
+
+  task automatic start_run(logic [TB_CTRL-1:0] mask);
+    for (int c = 0; c < TB_CTRL; c++) if (mask[c]) launch(c);
+    reg_write(HUB_RUN_START, 32'(mask), ST_OK);
+  endtask
+
+  task automatic wait_sessions(logic [TB_CTRL-1:0] mask, int unsigned limit);
+    int unsigned waited;
+    bit          all;
+    waited = 0;
+    forever begin
+      all = 1;
+      for (int c = 0; c < TB_CTRL; c++) if (mask[c] && sessions_done[c] == 0) all = 0;
+      if (all && ((running & mask) == '0)) break;
+      @(negedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "FAIL: run on mask %b did not end in %0d cycles", mask, limit);
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Quiet state after a run, and every repair entry read back through REPAIR
+  task automatic check_idle(logic [TB_CTRL-1:0] mask);
+    logic [31:0] rdata;
+    for (int c = 0; c < TB_CTRL; c++) begin
+      if (mask[c] && stub[c].results != stub[c].grants) begin
+        fail($sformatf("ctrl %0d: %0d grants, %0d results", c, stub[c].grants, stub[c].results));
+      end
+      if (admit_open[c] || grant_open[c]) fail($sformatf("ctrl %0d: exchange still open", c));
+    end
+    if (weight_sum != '0) fail($sformatf("WEIGHT_SUM %0d after the run", weight_sum));
+    if (quiesce_req != '0) fail($sformatf("quiesce still requested after the run"));
+    if (write_owed.size() != 0) fail($sformatf("%0d repair writes never made", write_owed.size()));
+    reg_expect(HUB_RUN_STATUS, 32'(mask) << 8, 32'h0000_FFFF | (32'(mask) << 8));
+    reg_expect(HUB_WEIGHT_SUM, 0, '1);
+    for (int g = 0; g < TB_COLLARS; g++) begin
+      reg_expect(HUB_REPAIR_BASE + 12'(16 * g),
+                 32'(model_table[g].rows[0]) | (32'(model_table[g].rows[1]) << 16), '1);
+      reg_expect(HUB_REPAIR_BASE + 12'(16 * g + 4),
+                 32'(model_table[g].rows[2]) | (32'(model_table[g].rows[3]) << 16), '1);
+      reg_expect(HUB_REPAIR_BASE + 12'(16 * g + 8),
+                 32'(model_table[g].cols[0]) | (32'(model_table[g].cols[1]) << 16), '1);
+      reg_expect(HUB_REPAIR_BASE + 12'(16 * g + 12),
+                 32'(model_table[g].applied) | (32'(model_table[g].status) << 1), '1);
+    end
+  endtask
+
+  function automatic int unsigned total(string field);
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < TB_CTRL; c++) begin
+      unique case (field)
+        "grants":          sum += stub[c].grants;
+        "results":         sum += stub[c].results;
+        "aborted_results": sum += stub[c].aborted_results;
+        "pauses":          sum += stub[c].pauses;
+        "resumes":         sum += stub[c].resumes;
+        "collar_aborts":   sum += stub[c].collar_aborts;
+        "aborts":          sum += stub[c].aborts;
+        default:           sum += stub[c].sessions;
+      endcase
+    end
+    return sum;
+  endfunction
+
+  function automatic int unsigned denied(sno_err_e reason);
+    return deny_count.exists(reason) ? deny_count[reason] : 0;
+  endfunction
+
+  function automatic void scenario_done(string name);
+    $display("scenario %s: done, %0d failed checks so far", name, failures + stub_failures);
+  endfunction
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  task automatic scenario_por();
+    reset_dut(1'b1);
+    for (int c = 0; c < TB_CTRL; c++) begin
+      plan(c, '{0, 1});
+      launch(c);
+    end
+    wait_sessions('1, 20_000);
+    if (total("sessions") != TB_CTRL || total("grants") != 2 * TB_CTRL) begin
+      fail($sformatf("power-on run: %0d sessions, %0d grants", total("sessions"), total("grants")));
+    end
+    check_idle('1);
+    reg_expect(HUB_INT_STATUS, 32'(1 << INT_RUN_DONE), 32'(1 << INT_RUN_DONE));
+    scenario_done("power-on run");
+  endtask
+
+  // One collar at a time, served in arrival order, one oversized collar
+  task automatic scenario_order();
+    reset_dut(1'b0);
+    reg_write(HUB_BUDGET, 9, ST_OK);
+    plan(0, '{0, 1});
+    plan(1, '{2, 4});
+    plan(2, '{3});
+    plan(3, '{0, 1});
+    for (int c = 0; c < TB_CTRL; c++) stub[c].test_min = 20;
+    start_run('1);
+    wait_sessions('1, 20_000);
+    if (max_quiesced != 1) fail($sformatf("budget 9: %0d collars quiesced at once", max_quiesced));
+    if (denied(ERR_BUDGET) != 1)
+      fail($sformatf("oversized collar: %0d BUDGET denials", denied(ERR_BUDGET)));
+    if (total("grants") != 6) fail($sformatf("order: %0d grants, expected 6", total("grants")));
+    check_idle('1);
+    scenario_done("order and budget");
+  endtask
+
+  // A collar that never acknowledges, then the next collar
+  task automatic scenario_quiesce_timeout();
+    reset_dut(1'b0);
+    reg_write(HUB_QUIESCE_TIMEOUT, 40, ST_OK);
+    ack_never[2] = 1;
+    plan(0, '{2, 3});
+    start_run(4'b0001);
+    wait_sessions(4'b0001, 10_000);
+    if (denied(ERR_QUIESCE_TIMEOUT) != 1 || stub[0].grants != 1) begin
+      fail($sformatf(
+           "quiesce timeout: %0d denials, %0d grants", denied(ERR_QUIESCE_TIMEOUT), stub[0].grants
+           ));
+    end
+    if (quiesce_length[2] < 40 || quiesce_length[2] > 44) begin
+      fail($sformatf("quiesce request held %0d cycles for a timeout of 40", quiesce_length[2]));
+    end
+    check_idle(4'b0001);
+    scenario_done("quiesce timeout");
+  endtask
+
+  // Acknowledge falls during the test and returns, or stays low
+  task automatic scenario_pause();
+    int unsigned lost;
+    reset_dut(1'b0);
+    reg_write(HUB_QUIESCE_TIMEOUT, 60, ST_OK);
+    lost              = 1 * TB_CPC + 4;
+    drop_after[5]     = 10;
+    drop_length[5]    = 20;
+    drop_after[lost]  = 10;
+    drop_length[lost] = NEVER;
+    plan(0, '{5});
+    plan(1, '{4});
+    for (int c = 0; c < 2; c++) begin
+      stub[c].test_min = 200;
+      stub[c].test_max = 200;
+      stub[c].diagnostic_percent = 0;
+    end
+    start_run(4'b0011);
+    wait_sessions(4'b0011, 10_000);
+    if (stub[0].pauses != 1 || stub[0].resumes != 1 || stub[0].aborted_results != 0) begin
+      fail($sformatf(
+           "returning acknowledge: %0d PAUSE, %0d RESUME, %0d aborted",
+           stub[0].pauses,
+           stub[0].resumes,
+           stub[0].aborted_results
+           ));
+    end
+    if (stub[1].pauses != 1 || stub[1].collar_aborts != 1 || stub[1].aborted_results != 1) begin
+      fail($sformatf(
+           "lost acknowledge: %0d PAUSE, %0d ABORT_COLLAR, %0d aborted",
+           stub[1].pauses,
+           stub[1].collar_aborts,
+           stub[1].aborted_results
+           ));
+    end
+    if (stub[1].session_error != ERR_QUIESCE_TIMEOUT) begin
+      fail($sformatf("lost acknowledge: session error %s", stub[1].session_error.name()));
+    end
+    check_idle(4'b0011);
+    reg_expect(HUB_RUN_STATUS, 32'h0002_0300, '1);
+    scenario_done("pause, resume and lost acknowledge");
+  endtask
+
+  // Returns while a GRANT waits for its controller, or once one is taken
+  task automatic wait_grant(bit taken);
+    forever begin
+      @(posedge clk);
+      for (int c = 0; c < TB_CTRL; c++) begin
+        if (sb.sb_down[c].valid && sb.sb_down[c].kind == SB_GRANT
+            && (sb.sb_down_ready[c] == taken)) begin
+          return;
+        end
+      end
+    end
+  endtask
+
+  // RUN_ABORT over queued admissions, grants and results
+  task automatic scenario_abort(int unsigned rounds);
+    int unsigned crossed_grant, crossed_result, queued_denied;
+    crossed_grant  = 0;
+    crossed_result = 0;
+    queued_denied  = 0;
+    for (int round = 0; round < rounds; round++) begin
+      reset_dut(1'b0);
+      reg_write(HUB_BUDGET, 14, ST_OK);
+      for (int c = 0; c < TB_CTRL; c++) begin
+        plan(c, '{1, 2, 3, 5, 6, 7});
+        stub[c].ready_percent = 25;
+        stub[c].test_min      = 10;
+        stub[c].test_max      = 60;
+        stub[c].gap_max       = 6;
+      end
+      // Round kinds: abort at a random time, while a GRANT waits for its
+      // controller, or just before a RESULT of a fixed-length test
+      if (round % 3 == 2) begin
+        for (int c = 0; c < TB_CTRL; c++) begin
+          stub[c].test_min      = 40;
+          stub[c].test_max      = 40;
+          stub[c].ready_percent = 10;
+        end
+      end
+      start_run('1);
+      unique case (round % 3)
+        0: repeat ($urandom_range(400, 20)) @(negedge clk);
+        1: wait_grant(1'b0);
+        default: begin
+          wait_grant(1'b1);
+          repeat (39) @(negedge clk);
+        end
+      endcase
+      reg_write(HUB_RUN_ABORT, 32'hF, ST_OK);
+      wait_sessions('1, 20_000);
+      check_idle('1);
+      crossed_grant += cross_grant;
+      crossed_result += cross_result;
+      queued_denied += denied(ERR_ABORTED);
+    end
+    $display("abort: %0d grants and %0d results crossed an abort, %0d admissions denied",
+             crossed_grant, crossed_result, queued_denied);
+    if (crossed_grant == 0 || crossed_result == 0 || queued_denied == 0) begin
+      fail($sformatf("abort rounds did not cross a grant, a result and a queued admission"));
+    end
+    scenario_done("abort");
+  endtask
+
+  task automatic scenario_watchdog();
+    logic [31:0] rdata;
+    reset_dut(1'b0);
+    reg_write(HUB_WATCHDOG, 300, ST_OK);
+    reg_write(HUB_INT_ENABLE, 32'(1 << INT_WATCHDOG), ST_OK);
+    for (int c = 0; c < TB_CTRL; c++) begin
+      plan(c, '{0, 1});
+      stub[c].test_min = 500;
+      stub[c].test_max = 600;
+    end
+    start_run('1);
+    wait_sessions('1, 20_000);
+    for (int c = 0; c < TB_CTRL; c++) begin
+      if (stub[c].aborts != 1 || stub[c].abort_reason != ERR_WATCHDOG) begin
+        fail($sformatf(
+             "ctrl %0d: %0d ABORT, reason %s", c, stub[c].aborts, stub[c].abort_reason.name()));
+      end
+      if (stub[c].session_error != ERR_WATCHDOG) begin
+        fail($sformatf("ctrl %0d: session error %s", c, stub[c].session_error.name()));
+      end
+    end
+    if (!irq || !error) fail($sformatf("watchdog: irq %b error %b", irq, error));
+    check_idle('1);
+    reg_expect(HUB_RUN_STATUS, 32'h000F_0F00, '1);
+    reg_expect(HUB_INT_STATUS, 32'(1 << INT_WATCHDOG), 32'(1 << INT_WATCHDOG));
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_WATCHDOG), ST_OK);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (rdata[INT_WATCHDOG] || irq) fail($sformatf("INT_WATCHDOG not cleared"));
+    scenario_done("watchdog");
+  endtask
+
+  // Register rules during a run
+  task automatic scenario_busy();
+    reset_dut(1'b0);
+    plan(0, '{0});
+    stub[0].test_min = 300;
+    stub[0].test_max = 300;
+    start_run(4'b0001);
+    repeat (20) @(negedge clk);
+    reg_write(HUB_BUDGET, 100, ST_BUSY);
+    reg_expect(HUB_BUDGET, 32'hFFFF, '1);
+    reg_write(HUB_RUN_START, 1, ST_BUSY);
+    reg_write(HUB_RUN_START, 32'h10, ST_ILLEGAL);
+    reg_write(HUB_RUN_STATUS, 0, ST_ILLEGAL);
+    reg_write(HUB_WEIGHT_SUM, 0, ST_ILLEGAL);
+    reg_write(HUB_FUSE_CTRL, 1, ST_ILLEGAL);
+    reg_write(12'h0FC, 0, ST_DECODE);
+    reg_write(HUB_REPAIR_BASE + 12'(16 * TB_COLLARS), 0, ST_DECODE);
+    reg_expect(HUB_WEIGHT_SUM, collar_weight(0, 0), '1);
+    reg_expect(HUB_ID, HUB_ID_VALUE, '1);
+    reg_expect(HUB_CONFIG, {
+               16'h0,
+               TB_CFG.ring_stages,
+               TB_CFG.spare_cols,
+               TB_CFG.spare_rows,
+               TB_CFG.collars_per_ctrl,
+               TB_CFG.num_ctrl
+               }, '1);
+    wait_sessions(4'b0001, 10_000);
+    reg_write(HUB_BUDGET, 100, ST_OK);
+    reg_expect(HUB_BUDGET, 100, '1);
+    check_idle(4'b0001);
+    scenario_done("register rules");
+  endtask
+
+  // Random runs with random clients, backpressure and aborts
+  task automatic scenario_random(int unsigned rounds);
+    int unsigned collars[$];
+    for (int round = 0; round < rounds; round++) begin
+      reset_dut(1'b0);
+      reg_write(HUB_BUDGET, $urandom_range(60, 8), ST_OK);
+      reg_write(HUB_QUIESCE_TIMEOUT, $urandom_range(200, 20), ST_OK);
+      for (int g = 0; g < TB_COLLARS; g++) begin
+        ack_delay[g]   = $urandom_range(30);
+        ack_never[g]   = ($urandom_range(99) < 5);
+        drop_after[g]  = ($urandom_range(99) < 15) ? $urandom_range(40, 1) : 0;
+        drop_length[g] = ($urandom_range(99) < 30) ? NEVER : $urandom_range(150, 1);
+      end
+      for (int c = 0; c < TB_CTRL; c++) begin
+        collars.delete();
+        for (int k = 0; k < TB_CPC; k++) if ($urandom_range(99) < 35) collars.push_back(k);
+        plan(c, collars);
+        stub[c].ready_percent = $urandom_range(100, 20);
+        stub[c].test_min      = 5;
+        stub[c].test_max      = $urandom_range(120, 10);
+      end
+      start_run('1);
+      if ($urandom_range(99) < 30) begin
+        repeat ($urandom_range(600, 10)) @(negedge clk);
+        reg_write(HUB_RUN_ABORT, $urandom_range(15, 1), ST_OK);
+      end
+      wait_sessions('1, 100_000);
+      check_idle('1);
+    end
+    scenario_done($sformatf("random, %0d runs", rounds));
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    int unsigned rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 20;
+    scenario_por();
+    scenario_order();
+    scenario_quiesce_timeout();
+    scenario_pause();
+    scenario_abort(12);
+    scenario_watchdog();
+    scenario_busy();
+    scenario_random(rounds);
+    if (failures == 0 && stub_failures == 0) $display("PASS tb_sched");
+    else $fatal(1, "FAIL tb_sched: %0d checks failed", failures + stub_failures);
+    $finish;
+  end
+
+endmodule
