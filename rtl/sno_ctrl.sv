@@ -99,8 +99,7 @@ module sno_ctrl
   logic            [            COLLAR_W-1:0] collar;
 
   sno_ctrl_regs #(
-      .CFG(CFG),
-      .IDX(IDX)
+      .CFG(CFG)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
@@ -169,7 +168,6 @@ module sno_ctrl
 
   sno_ctrl_run #(
       .CFG      (CFG),
-      .IDX      (IDX),
       .sb_down_t(sb_down_t),
       .sb_up_t  (sb_up_t)
   ) u_run (
@@ -209,45 +207,66 @@ module sno_ctrl
   // Sequencer and address generator
   // ==========================================================================
 
-  sno_seq_op_t seq_op;
+  sno_seq_op_t                seq_op;
+  logic        [  ADDR_W-1:0] op_sweep;
+  logic                       seq_busy;
+  logic        [  PAIR_W-1:0] resume_pair;
+  logic        [  ELEM_W-1:0] resume_element;
+  logic        [REPEAT_W-1:0] resume_repeat;
+  logic        [ OPIDX_W-1:0] resume_op;
+  logic        [  ADDR_W-1:0] resume_sweep;
 
   sno_seq #(
       .CFG(CFG),
       .IDX(IDX)
   ) u_seq (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n_i),
-      .prog_we_i      (prog_we),
-      .prog_index_i   (prog_index),
-      .prog_wdata_i   (prog_wdata),
-      .prog_word_ok_o (prog_word_ok),
-      .prog_rdata_o   (prog_rdata),
-      .pair_we_i      (pair_we),
-      .pair_index_i   (pair_index),
-      .pair_wdata_i   (pair_wdata),
-      .pair_word_ok_o (pair_word_ok),
-      .pair_rdata_o   (pair_rdata),
-      .prog_len_i     (prog_len),
-      .prog_len_we_i  (prog_len_we),
-      .pair_count_i   (pair_count),
-      .commit_i       (commit),
-      .commit_busy_o  (commit_busy),
-      .prog_state_o   (prog_state),
-      .reject_o       (reject),
-      .needs_program_o(needs_program),
-      .collar_start_i (collar_start),
-      .collar_i       (collar),
-      .scramble_en_i  (scramble_en),
-      .hold_i         (hold),
-      .abort_i        (seq_abort),
-      .op_o           (seq_op),
-      .done_o         (seq_done),
-      .busy_o         (),
-      .pair_na_o      (pair_na),
-      .interact_na_o  (interact_na),
-      .resume_point_o (resume_point),
-      .resume_addr_o  (resume_addr)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .prog_we_i       (prog_we),
+      .prog_index_i    (prog_index),
+      .prog_wdata_i    (prog_wdata),
+      .prog_word_ok_o  (prog_word_ok),
+      .prog_rdata_o    (prog_rdata),
+      .pair_we_i       (pair_we),
+      .pair_index_i    (pair_index),
+      .pair_wdata_i    (pair_wdata),
+      .pair_word_ok_o  (pair_word_ok),
+      .pair_rdata_o    (pair_rdata),
+      .prog_len_i      (prog_len),
+      .prog_len_we_i   (prog_len_we),
+      .pair_count_i    (pair_count),
+      .commit_i        (commit),
+      .commit_busy_o   (commit_busy),
+      .prog_state_o    (prog_state),
+      .reject_o        (reject),
+      .needs_program_o (needs_program),
+      .collar_start_i  (collar_start),
+      .collar_i        (collar),
+      .scramble_en_i   (scramble_en),
+      .hold_i          (hold),
+      .abort_i         (seq_abort),
+      .op_o            (seq_op),
+      .done_o          (seq_done),
+      .op_sweep_o      (op_sweep),
+      .busy_o          (seq_busy),
+      .pair_na_o       (pair_na),
+      .interact_na_o   (interact_na),
+      .resume_pair_o   (resume_pair),
+      .resume_element_o(resume_element),
+      .resume_repeat_o (resume_repeat),
+      .resume_op_o     (resume_op),
+      .resume_sweep_o  (resume_sweep)
   );
+
+  always_comb begin
+    resume_point = '0;
+    resume_point[3:0] = resume_pair;
+    resume_point[7:4] = resume_element;
+    resume_point[11:8] = resume_repeat;
+    resume_point[14:12] = resume_op;
+    resume_addr = '0;
+    resume_addr[ADDR_W-1:0] = resume_sweep;
+  end
 
   // ==========================================================================
   // Test bus stage
@@ -286,6 +305,14 @@ module sno_ctrl
   // Comparator
   // ==========================================================================
 
+  logic fail_valid;
+  sno_fail_rec_t fail_rec;
+  logic [DATA_W-1:0] fail_syndrome;
+
+  // Fail stream and sweep index wait for the redundancy analysis
+  logic unused_fail_stream;
+  assign unused_fail_stream = ^{fail_valid, fail_rec, fail_syndrome, op_sweep, seq_busy};
+
   sno_cmp #(
       .CFG(CFG),
       .IDX(IDX)
@@ -305,8 +332,9 @@ module sno_ctrl
       .fail_count_o    (fail_count),
       .overflow_count_o(overflow_count),
       .pop_count_o     (pop_count),
-      .fail_valid_o    (),
-      .fail_rec_o      (),
+      .fail_valid_o    (fail_valid),
+      .fail_rec_o      (fail_rec),
+      .fail_syndrome_o (fail_syndrome),
       .busy_o          (cmp_busy),
       .fail_seen_o     (fail_seen)
   );

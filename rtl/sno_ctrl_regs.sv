@@ -6,7 +6,6 @@ module sno_ctrl_regs
   import sno_pkg::*;
 #(
     parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
-    parameter int unsigned IDX = 0,
     parameter type reg_req_t = sno_reg_req_t,
     parameter type reg_rsp_t = sno_acc_rsp_t,
     localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl)
@@ -81,15 +80,10 @@ module sno_ctrl_regs
     ACC_COMMIT
   } acc_state_e;
 
-  function automatic logic [RESULT_W-1:0] pack_result(sno_result_t result);
-    return {
-      result.diagnostic,
-      result.interact_na,
-      result.pair_na,
-      result.error,
-      result.bira,
-      result.verdict
-    };
+  function automatic logic [RESULT_W-1:0] pack_result(sno_verdict_e verdict, sno_bira_e bira,
+                                                      sno_err_e error, logic pair_na,
+                                                      logic interact_na, logic diagnostic);
+    return {diagnostic, interact_na, pair_na, error, bira, verdict};
   endfunction
 
   // ==========================================================================
@@ -197,13 +191,11 @@ module sno_ctrl_regs
 
   // Write checks
   logic read_only;
-  logic write_only;
   logic value_bad;
   logic diag_unbuilt;
 
   assign read_only  = is_result || is_alloc || offset == CTRL_STATUS ||
                       (offset >= CTRL_FIFO_COUNT && offset <= CTRL_NODE_REPLAY);
-  assign write_only = (offset == CTRL_PROG_COMMIT);
 
   always_comb begin
     value_bad = 1'b0;
@@ -351,8 +343,15 @@ module sno_ctrl_regs
       results_q <= '0;
       alloc_q   <= '0;
     end else if (result_we_i) begin
-      results_q[result_index_i] <= pack_result(result_i);
-      alloc_q[result_index_i]   <= result_i.repair;
+      results_q[result_index_i] <= pack_result(
+          result_i.verdict,
+          result_i.bira,
+          result_i.error,
+          result_i.pair_na,
+          result_i.interact_na,
+          result_i.diagnostic
+      );
+      alloc_q[result_index_i] <= result_i.repair;
     end
   end
 

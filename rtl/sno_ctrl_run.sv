@@ -6,7 +6,6 @@ module sno_ctrl_run
   import sno_pkg::*;
 #(
     parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
-    parameter int unsigned IDX = 0,
     parameter type sb_down_t = sno_sb_down_t,
     parameter type sb_up_t = sno_sb_up_t,
     localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl)

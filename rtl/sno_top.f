@@ -1,0 +1,33 @@
+rtl/sno_pkg.sv
+rtl/sno_sync.sv
+rtl/sno_rst_sync.sv
+rtl/sno_ram_1r1w.sv
+rtl/sno_bg.sv
+rtl/sno_net_crc.sv
+rtl/sno_net_link.sv
+rtl/sno_net_master.sv
+rtl/sno_net_node.sv
+rtl/sno_tap.sv
+rtl/sno_access_cdc_tck.sv
+rtl/sno_access_cdc_clk.sv
+rtl/sno_apb_slave.sv
+rtl/sno_access_arb.sv
+rtl/sno_access.sv
+rtl/sno_sched_admit.sv
+rtl/sno_sched_quiesce.sv
+rtl/sno_sched.sv
+rtl/sno_hub_regs.sv
+rtl/sno_repair_table.sv
+rtl/sno_hub.sv
+rtl/sno_seq_builtin.sv
+rtl/sno_seq_prog.sv
+rtl/sno_addr.sv
+rtl/sno_seq.sv
+rtl/sno_cmp_fifo.sv
+rtl/sno_cmp.sv
+rtl/sno_ctrl_regs.sv
+rtl/sno_ctrl_run.sv
+rtl/sno_ctrl.sv
+rtl/sno_collar_repair.sv
+rtl/sno_collar.sv
+rtl/sno_top.sv
