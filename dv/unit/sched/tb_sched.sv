@@ -294,6 +294,9 @@ module tb_sched;
   int unsigned quiesce_rise[TB_COLLARS];
   int unsigned quiesce_length[TB_COLLARS];
   int unsigned deny_count[sno_err_e];
+  int unsigned ack_fall[TB_COLLARS];
+  int unsigned collar_abort_delay;
+  logic [TB_COLLARS-1:0] ack_prev;
 
   function automatic void checker_clear();
     queue.delete();
@@ -312,8 +315,10 @@ module tb_sched;
       quiesce_rise[g]   = 0;
       quiesce_length[g] = 0;
     end
-    quiesce_prev = '0;
-    max_quiesced = 0;
+    quiesce_prev       = '0;
+    ack_prev           = '0;
+    max_quiesced       = 0;
+    collar_abort_delay = 0;
   endfunction
 
   function automatic void queue_served(int unsigned ctrl, int unsigned collar);
@@ -379,6 +384,10 @@ module tb_sched;
         if (!quiesce_req[i] && quiesce_prev[i]) quiesce_length[i] = int'(cycle) - quiesce_rise[i];
       end
       quiesce_prev = quiesce_req;
+      for (int i = 0; i < TB_COLLARS; i++) begin
+        if (quiesce_req[i] && ack_prev[i] && !quiesce_ack[i]) ack_fall[i] = int'(cycle);
+      end
+      ack_prev = quiesce_ack;
       if (quiesced > max_quiesced) max_quiesced = quiesced;
       if (quiesced_weight > int'(budget)) begin
         fail($sformatf("quiesced weight %0d above budget %0d", quiesced_weight, budget));
@@ -440,6 +449,16 @@ module tb_sched;
               end
               if (down.kind == SB_ABORT_COLLAR && down.reason != ERR_QUIESCE_TIMEOUT) begin
                 fail($sformatf("ABORT_COLLAR with reason %s", down.reason.name()));
+              end
+              if (down.kind == SB_ABORT_COLLAR) begin
+                collar_abort_delay = int'(cycle) - ack_fall[g];
+                if (collar_abort_delay < int'(quiesce_timeout)) begin
+                  fail($sformatf(
+                       "ABORT_COLLAR %0d cycles after the acknowledge fell, timeout %0d",
+                       collar_abort_delay,
+                       quiesce_timeout
+                       ));
+                end
               end
             end
           endcase
@@ -719,6 +738,7 @@ module tb_sched;
       stub[c].test_min = 200;
       stub[c].test_max = 200;
       stub[c].diagnostic_percent = 0;
+      stub[c].ready_percent = 100;
     end
     start_run(4'b0011);
     wait_sessions(4'b0011, 10_000);
@@ -737,6 +757,10 @@ module tb_sched;
            stub[1].collar_aborts,
            stub[1].aborted_results
            ));
+    end
+    if (collar_abort_delay < 60 || collar_abort_delay > 64) begin
+      fail($sformatf(
+           "ABORT_COLLAR %0d cycles after the acknowledge fell, timeout 60", collar_abort_delay));
     end
     if (stub[1].session_error != ERR_QUIESCE_TIMEOUT) begin
       fail($sformatf("lost acknowledge: session error %s", stub[1].session_error.name()));
