@@ -75,6 +75,10 @@ class collar_track;
   sno_red_t      pass_red;
   fail_rec_t     fails   [$];
   cell_t         cells   [$];
+  int unsigned   previous_element;
+  int unsigned   previous_addr;
+  int unsigned   turn_from [$];
+  int unsigned   turn_to   [$];
 
   function new(int unsigned gidx, sno_collar_cfg_t cfg, int unsigned collars_per_ctrl);
     this.gidx   = gidx;
@@ -114,6 +118,15 @@ class scoreboard;
     return collars[gidx].granted || collars[gidx].expected;
   endfunction
 
+  // A core reset ends every session
+  function void reset();
+    foreach (collars[i]) begin
+      collars[i].expected = 1'b0;
+      collars[i].granted  = 1'b0;
+      collars[i].in_pass  = 1'b0;
+    end
+  endfunction
+
   // Called before RUN_START: every collar of the mask is expected in order
   function void expect_session(session_cfg session);
     sessions[session.ctrl] = session;
@@ -132,6 +145,8 @@ class scoreboard;
       track.mismatches  = 0;
       track.fails.delete();
       track.cells.delete();
+      track.turn_from.delete();
+      track.turn_to.delete();
     end
   endfunction
 
@@ -151,6 +166,8 @@ class scoreboard;
     track.granted        = 1'b1;
     track.grant_cycle    = cycle;
     track.ops_seen       = 0;
+    track.turn_from.delete();
+    track.turn_to.delete();
     track.idle_cycles    = 0;
     track.pause_cycles   = 0;
     track.in_pass        = 1'b0;
@@ -277,6 +294,12 @@ class scoreboard;
       track.pause_cycles   = 0;
     end
     track.pause_cycles += op.gap_before;
+    if (track.ops_seen != 0 && op.element != track.previous_element) begin
+      track.turn_from.push_back(track.previous_addr);
+      track.turn_to.push_back(op.addr);
+    end
+    track.previous_element = op.element;
+    track.previous_addr    = op.addr;
     track.ops_seen++;
     track.last_op_cycle = cycle;
 

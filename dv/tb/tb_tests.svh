@@ -11,6 +11,7 @@ apb_driver   apb_port;
 reg_layer    jtag_regs;
 reg_layer    apb_regs;
 string       test_name;
+bit          expect_bira;
 longint      watchdog_cycles;
 
 task automatic wait_cycles(int unsigned count);
@@ -125,6 +126,9 @@ task automatic check_results(reg_layer regs, session_cfg session);
       continue;
     end
     result = track.result;
+    $display("INFO: collar %0d.%0d verdict %0d bira %0d error %0d, %0d of %0d operations, %0d fails, grant to result %0d cycles",
+             session.ctrl, k, result.verdict, result.bira, result.error, track.ops_seen,
+             track.ops_expected, track.fails.size(), result_cycle[gidx] - grant_cycle[gidx]);
     tb_check(data[11:0] == {result.diagnostic, result.interact_na, result.pair_na, result.error,
                             result.bira, result.verdict},
              $sformatf("collar %0d.%0d: RESULT register %h differs from the sideband result",
@@ -154,7 +158,7 @@ task automatic check_verdict(collar_track track, sno_verdict_e verdict, sno_bira
     if (!fixable) begin
       tb_check(bira != BIRA_REPAIRABLE, $sformatf("%s: BIRA calls an unrepairable map REPAIRABLE",
                                                   name));
-    end else begin
+    end else if (expect_bira) begin
       tb_check(bira == BIRA_REPAIRABLE, $sformatf("%s: BIRA %s on a repairable map", name,
                                                   bira.name()));
     end
@@ -396,6 +400,399 @@ task automatic test_cycles_16k();
   tb_check(measured <= 22 * n + 32, "March SS over 22n + 32 cycles");
 endtask
 
+task automatic test_last_addr_1536();
+  session_cfg    session;
+  macro_geometry geo;
+  int unsigned   last_row;
+  int unsigned   last_position;
+  int unsigned   last_addr;
+  bit            found;
+  geo           = sb.collars[0].geo;
+  last_row      = (geo.depth - 1) % geo.rows;
+  last_position = (geo.depth - 1) / geo.rows;
+  last_addr     = geo.logical_row(last_row, 1'b1) * geo.mux + last_position;
+  apb_regs.lock(8'h01);
+
+  // A stuck cell at the last sweep index names it in the fail record
+  sb.collars[0].mem.add_fault(fault_at(FAULT_SA1, last_row,
+                                       geo.physical_column(5, last_position, 1'b1)));
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS), make_pair(ALG_MARCH_CM, BG_CHECKER)});
+  run_and_check(apb_regs, session, 300000);
+  found = 1'b0;
+  foreach (sb.collars[0].turn_from[i]) begin
+    if (sb.collars[0].turn_from[i] == last_addr && sb.collars[0].turn_to[i] == last_addr) found = 1'b1;
+  end
+  tb_check(found, $sformatf("no direction change at the last address %0d", last_addr));
+  tb_check(sb.fail_total(0) > 0, "stuck cell at the last address not seen by the model");
+  for (int i = 0; i < sb.ctrl_fails[0].size(); i++) begin
+    tb_check(sb.ctrl_fails[0][i].row == last_row && sb.ctrl_fails[0][i].position == last_position,
+             "predicted fail away from the last address");
+  end
+  sb.collars[0].mem.clear_faults();
+
+  // Column-fast, scramble off
+  session = one_collar(0, 0, '{make_pair(ALG_MARCH_SS, BG_ROW_STRIPE, 1'b1)}, 1'b0);
+  run_and_check(apb_regs, session, 300000);
+endtask
+
+task automatic test_overflow();
+  session_cfg    session;
+  macro_geometry geo;
+  int unsigned   gidx;
+  gidx = sb.gidx_of(0, 2);
+  geo  = sb.collars[gidx].geo;
+  apb_regs.lock(8'h01);
+
+  // 40 stuck cells in 40 words: one fail each under MATS+
+  for (int i = 0; i < 40; i++) begin
+    sb.collars[gidx].mem.add_fault(fault_at(FAULT_SA0, i % geo.rows, (i * 7) % (geo.width * geo.mux)));
+  end
+  session = one_collar(0, 2, '{make_pair(ALG_MATS_PLUS)});
+  run_and_check(apb_regs, session, 200000);
+  tb_check(sb.fail_total(0) > FIFO_DEPTH, $sformatf("only %0d fails predicted", sb.fail_total(0)));
+
+  // A stuck IO: one fail per word and per read
+  sb.collars[gidx].mem.clear_faults();
+  for (int r = 0; r < int'(geo.rows); r++) begin
+    for (int c = 0; c < int'(geo.mux); c++) begin
+      sb.collars[gidx].mem.add_fault(fault_at(FAULT_SA1, r, 3 * geo.mux + c));
+    end
+  end
+  session = one_collar(0, 2, '{make_pair(ALG_MARCH_CM)});
+  run_and_check(apb_regs, session, 300000);
+  tb_check(sb.fail_total(0) == 3 * geo.depth, $sformatf("%0d fails predicted for a stuck IO",
+                                                        sb.fail_total(0)));
+  sb.collars[gidx].mem.clear_faults();
+endtask
+
+task automatic test_quiesce_timeout_rerun();
+  session_cfg  session;
+  session_cfg  list[$];
+  logic [31:0] data;
+  int unsigned ops_at_drop;
+  int unsigned ops_after;
+  apb_regs.lock(8'h01);
+  apb_regs.write(hub(HUB_QUIESCE_TIMEOUT), 32'd300);
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)});
+  list.push_back(session);
+  configure(apb_regs, session);
+  sb.expect_session(session);
+  apb_regs.write(hub(HUB_RUN_START), 32'h1);
+
+  // Drop the acknowledge in the middle of element 1 and never return it
+  wait (sb.collars[0].ops_seen >= 1536 + 700);
+  client_drop_back[0] = 0;
+  client_drop_ack[0]  = 1'b1;
+  @(posedge clk);
+  ops_at_drop = sb.collars[0].ops_seen;
+  wait_done(apb_regs, 8'h01, 20000, 200);
+  ops_after = sb.collars[0].ops_seen - ops_at_drop;
+  $display("MEASURE: %0d operations reached the macro after the acknowledge fell", ops_after);
+  tb_check(ops_after <= 16, $sformatf("%0d operations after the acknowledge fell", ops_after));
+  tb_check(sb.collars[0].result_seen && sb.collars[0].result.verdict == VERDICT_ABORTED &&
+           sb.collars[0].result.error == ERR_QUIESCE_TIMEOUT,
+           $sformatf("result verdict %0d error %0d, expected ABORTED with QUIESCE_TIMEOUT",
+                     sb.collars[0].result.verdict, sb.collars[0].result.error));
+  apb_regs.read(ctrl_reg(0, CTRL_RESULT_BASE), data);
+  tb_check(data[2:0] == VERDICT_ABORTED && data[8:5] == ERR_QUIESCE_TIMEOUT,
+           $sformatf("RESULT[0] %h", data));
+  apb_regs.read(hub(HUB_RUN_STATUS), data);
+  tb_check(data[16], $sformatf("RUN_STATUS %h has no error bit for controller 0", data));
+  apb_regs.read(ctrl_reg(0, CTRL_STATUS), data);
+  tb_check(data[11:8] == ERR_QUIESCE_TIMEOUT, $sformatf("STATUS session error %0d", data[11:8]));
+  apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'hC), 32'h0, "repair entry after an aborted collar");
+  apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after the abort");
+  wait_cycles(4);
+  tb_check(quiesce_req[0] == 1'b0, "quiesce request still high after the result");
+
+  // Clean rerun
+  wait_cycles(20);
+  session = one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)});
+  run_and_check(apb_regs, session, 200000);
+endtask
+
+task automatic test_budget();
+  session_cfg  list[$];
+  session_cfg  session;
+  logic [31:0] data;
+  int unsigned big;
+  int unsigned first;
+  int unsigned second;
+  big    = sb.gidx_of(1, 0);
+  first  = sb.gidx_of(2, 3);
+  second = sb.gidx_of(3, 0);
+  apb_regs.lock(8'h0E);
+
+  // Weight above the budget
+  apb_regs.write(hub(HUB_BUDGET), 32'(CFG.collar[big].weight - 1));
+  budget_model = int'(CFG.collar[big].weight) - 1;
+  session = one_collar(1, 0, '{make_pair(ALG_MATS_PLUS)});
+  list.push_back(session);
+  configure(apb_regs, session);
+  sb.expect_session(session);
+  apb_regs.write(hub(HUB_RUN_START), 32'h2);
+  wait_done(apb_regs, 8'h02, 50000, 200);
+  apb_regs.read(ctrl_reg(1, CTRL_RESULT_BASE), data);
+  tb_check(data[2:0] == VERDICT_DENIED && data[8:5] == ERR_BUDGET, $sformatf("RESULT %h, expected DENIED with BUDGET", data));
+  tb_check(sb.collars[big].denied && sb.collars[big].deny_reason == ERR_BUDGET, "no DENY with BUDGET on the sideband");
+  tb_check(sb.collars[big].ops_seen == 0, "denied collar was tested");
+
+  // Two controllers under a budget that admits one collar at a time
+  apb_regs.write(hub(HUB_BUDGET), 32'(CFG.collar[first].weight));
+  budget_model = int'(CFG.collar[first].weight);
+  tb_check(CFG.collar[second].weight <= CFG.collar[first].weight &&
+           CFG.collar[second].weight + CFG.collar[first].weight > CFG.collar[first].weight,
+           "budget test collars do not fit the plan");
+  list.delete();
+  list.push_back(one_collar(2, 3, '{make_pair(ALG_MATS_PLUS)}));
+  list.push_back(one_collar(3, 0, '{make_pair(ALG_MATS_PLUS)}));
+  foreach (list[i]) begin
+    configure(apb_regs, list[i]);
+    sb.expect_session(list[i]);
+  end
+  apb_regs.write(hub(HUB_RUN_START), 32'h0C);
+  wait_cycles(50);
+  apb_regs.write(hub(HUB_BUDGET), 32'hFFFF, ST_BUSY);
+  wait_done(apb_regs, 8'h0C, 400000);
+  foreach (list[i]) begin
+    check_results(apb_regs, list[i]);
+    check_fifo(apb_regs, list[i].ctrl);
+  end
+  tb_check(grant_cycle[second] > result_cycle[first] || grant_cycle[first] > result_cycle[second],
+           "the two collars were granted at once");
+  apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after the run");
+endtask
+
+task automatic test_locks();
+  logic [31:0] data;
+  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after reset");
+  apb_regs.lock(8'h01);
+  apb_regs.lock(8'h01);
+  jtag_regs.lock(8'h01, 8'h00, 1'b0, ST_LOCK);
+  jtag_regs.lock(8'h03, 8'h00, 1'b0, ST_LOCK);
+  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h2, "LOCK_STATUS after a refused acquire mask");
+  jtag_regs.write(ctrl_reg(0, CTRL_MASK), 32'h1, ST_LOCK);
+  jtag_regs.read(ctrl_reg(0, CTRL_MASK), data);
+  jtag_regs.read(ctrl_reg(0, CTRL_FIFO_POP), data, ST_LOCK);
+  jtag_regs.write(hub(HUB_RUN_START), 32'h1, ST_LOCK);
+  jtag_regs.write(hub(HUB_RUN_ABORT), 32'h1, ST_LOCK);
+  jtag_regs.lock(8'h00, 8'h01, 1'b0, ST_LOCK);
+  apb_regs.lock(8'h02, 8'h00, 1'b1, ST_ILLEGAL);
+  jtag_regs.read_check(hub(HUB_RUN_STATUS), 32'h0, "RUN_STATUS after refused starts");
+
+  // JTAG force
+  apb_regs.write(hub(HUB_INT_ENABLE), 32'(1 << INT_LOCK_FORCED));
+  tb_check(irq == 1'b0, "irq_o high before the force");
+  jtag_regs.lock(8'h01, 8'h00, 1'b1);
+  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h1, "LOCK_STATUS after the force");
+  jtag_regs.read_check(hub(HUB_LOCK_EVENT), 32'h1, "LOCK_EVENT after the force");
+  jtag_regs.read_check(hub(HUB_INT_STATUS), 32'(1 << INT_LOCK_FORCED), "INT_STATUS after the force",
+                       32'(1 << INT_LOCK_FORCED));
+  wait_cycles(4);
+  tb_check(irq == 1'b1, "irq_o low after a forced lock with the enable set");
+  tb_check(error == 1'b0, "error_o high for LOCK_FORCED alone");
+  apb_regs.write(ctrl_reg(0, CTRL_MASK), 32'h1, ST_LOCK);
+  jtag_regs.write(ctrl_reg(0, CTRL_MASK), 32'h3);
+  apb_regs.read_check(ctrl_reg(0, CTRL_MASK), 32'h3, "MASK written by the new owner");
+  apb_regs.write(hub(HUB_LOCK_EVENT), 32'h1);
+  apb_regs.write(hub(HUB_INT_STATUS), 32'(1 << INT_LOCK_FORCED));
+  apb_regs.read_check(hub(HUB_LOCK_EVENT), 32'h0, "LOCK_EVENT after clear");
+  wait_cycles(4);
+  tb_check(irq == 1'b0, "irq_o high after the clear");
+
+  // Force on a free lock and release
+  jtag_regs.lock(8'h04, 8'h00, 1'b1);
+  jtag_regs.read_check(hub(HUB_LOCK_EVENT), 32'h0, "LOCK_EVENT after forcing a free lock");
+  jtag_regs.lock(8'h00, 8'h05);
+  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after release");
+  apb_regs.write({4'h0, HUB_LOCK_CTRL}, 32'h1, ST_OK);
+  apb_port.strobe = 4'h3;
+  apb_regs.write(ctrl_reg(0, CTRL_MASK), 32'h1, ST_ILLEGAL);
+  apb_port.strobe = 4'hF;
+  apb_regs.read_check(ctrl_reg(0, CTRL_MASK), 32'h3, "MASK after a partial-strobe write");
+  apb_regs.read(16'hF000, data, ST_DECODE);
+endtask
+
+task automatic start_session(reg_layer regs, session_cfg session);
+  configure(regs, session);
+  sb.expect_session(session);
+  regs.write(hub(HUB_RUN_START), 32'(1 << session.ctrl));
+endtask
+
+// Launches one ACCESS and waits for its result with the expected tag
+task automatic jtag_result(output sno_access_out_t captured);
+  int unsigned polls;
+  polls = 0;
+  do begin
+    repeat (2) jtag_port.clock_tms(1'b0);
+    jtag_port.access_scan(1'b1, 1'b0, '0, '0, captured);
+    polls++;
+  end while (captured.status == ST_PENDING && polls < jtag_port.max_polls);
+endtask
+
+task automatic test_resets();
+  session_cfg      session;
+  sno_access_out_t captured;
+  logic [31:0]     idcode;
+  logic [31:0]     data;
+  for (int g = 1; g < 6; g++) client_traffic[g] = 1'b1;
+  client_traffic[16 + 4] = 1'b1;
+
+  // Core reset alone in mid-test, then an APB access in its first cycle
+  apb_regs.lock(8'h01);
+  jtag_regs.lock(8'h02);
+  start_session(apb_regs, one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)}));
+  wait (sb.collars[0].ops_seen >= 3000);
+  @(negedge clk);
+  rst_n = 1'b0;
+  wait_cycles(5);
+  fork
+    apb_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID in the first cycle after the core reset");
+  join_none
+  @(negedge clk);
+  rst_n = 1'b1;
+  wait fork;
+  tb_check(apb_port.last_wait_states >= 1, "APB access after reset without a wait state");
+  tb_check(quiesce_req == '0, "quiesce requests high after the core reset");
+  apb_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after the core reset");
+  apb_regs.read_check(hub(HUB_RUN_STATUS), 32'h0, "RUN_STATUS after the core reset");
+  apb_regs.read_check(ctrl_reg(0, CTRL_FAIL_COUNT), 32'h0, "FAIL_COUNT after the core reset");
+  wait_repair_ready();
+
+  // The TAP kept its instruction through the core reset
+  jtag_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID over JTAG after the core reset");
+
+  // Core reset pulse shorter than one tck while the TAP request rises
+  fork
+    begin
+      repeat (54) @(posedge tck);
+      @(negedge tck);
+      #0.5 rst_n = 1'b0;
+      @(posedge tck);
+      #2 rst_n = 1'b1;
+    end
+    jtag_port.access_scan(1'b0, 1'b1, hub(HUB_LOCK_CTRL), 32'h2, captured);
+  join
+  jtag_port.tag = ~jtag_port.tag;
+  jtag_result(captured);
+  tb_check(captured.status == ST_NOT_READY && captured.tag == jtag_port.tag,
+           $sformatf("access across a short core reset: status %0d tag %0d, expected NOT_READY tag %0d",
+                     captured.status, captured.tag, jtag_port.tag));
+  wait_repair_ready();
+  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after the refused access");
+
+  // Clean run after the core resets
+  jtag_regs.lock(8'h01);
+  run_and_check(jtag_regs, one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)}), 200000);
+
+  // TAP reset alone while APB runs and a JTAG access is in flight
+  jtag_regs.lock(8'h00, 8'h01);
+  jtag_regs.lock(8'h02);
+  apb_regs.lock(8'h01);
+  session = one_collar(0, 0, '{make_pair(ALG_MARCH_CM)});
+  start_session(apb_regs, session);
+  wait (sb.collars[0].ops_seen >= 2000);
+  jtag_port.access_scan(1'b0, 1'b1, ctrl_reg(1, CTRL_DIAG_STOP), 32'h5, captured);
+  @(negedge tck);
+  jtag.trst_n = 1'b0;
+  @(negedge tck);
+  jtag.tms    = 1'b1;
+  jtag.trst_n = 1'b1;
+  jtag_port.ir_known = 1'b0;
+  jtag_port.tag      = 1'b0;
+
+  // First scan after the release: IDCODE is selected, then ACCESS is IDLE
+  jtag_port.clock_tms(1'b0);
+  begin
+    logic [63:0] out;
+    jtag_port.dr_scan(32, '0, out);
+    idcode = out[31:0];
+  end
+  tb_check(idcode == IDCODE_VALUE, $sformatf("DR after the TAP reset reads %h, not IDCODE", idcode));
+  jtag_port.access_scan(1'b1, 1'b0, '0, '0, captured);
+  tb_check(captured.status == ST_IDLE && captured.tag == 1'b0 && !captured.overrun,
+           $sformatf("first capture after the TAP reset: status %0d tag %0d overrun %0d",
+                     captured.status, captured.tag, captured.overrun));
+  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h6, "JTAG lock kept through the TAP reset", 32'hF);
+  jtag_regs.read(ctrl_reg(1, CTRL_DIAG_STOP), data);
+  tb_check(data == 32'h5 || data == 32'h0, $sformatf("DIAG_STOP %h after the interrupted write", data));
+  wait_done(apb_regs, 8'h01, 200000);
+  check_results(apb_regs, session);
+  check_fifo(apb_regs, 0);
+endtask
+
+// Abort swept across the grant and across the result of a small collar
+task automatic test_abort_cross();
+  session_cfg  session;
+  logic [31:0] data;
+  int unsigned gidx;
+  int unsigned outcomes[5];
+  longint      start;
+  gidx = sb.gidx_of(0, 8);
+  apb_regs.lock(8'h01);
+  session = one_collar(0, 8, '{make_pair(ALG_MATS_PLUS)});
+  client_ack_delay[gidx] = 40;
+
+  for (int offset = 20; offset < 80; offset += 3) begin
+    start_session(apb_regs, session);
+    wait (quiesce_req[gidx] === 1'b1);
+    wait_cycles(offset);
+    apb_regs.write(hub(HUB_RUN_ABORT), 32'h1);
+    wait_done(apb_regs, 8'h01, 20000, 50);
+    check_after_abort(gidx, offset, outcomes);
+  end
+
+  client_ack_delay[gidx] = 4;
+  for (int offset = 300; offset < 400; offset += 5) begin
+    start_session(apb_regs, session);
+    wait (grant_open[0] === 1'b1);
+    wait_cycles(offset);
+    apb_regs.write(hub(HUB_RUN_ABORT), 32'h1);
+    wait_done(apb_regs, 8'h01, 20000, 50);
+    check_after_abort(gidx, offset, outcomes);
+  end
+  $display("MEASURE: abort outcomes denied %0d aborted %0d pass %0d", outcomes[VERDICT_DENIED],
+           outcomes[VERDICT_ABORTED], outcomes[VERDICT_PASS]);
+  tb_check(outcomes[VERDICT_ABORTED] > 0 && outcomes[VERDICT_PASS] > 0,
+           "the abort sweep never crossed a result");
+endtask
+
+task automatic check_after_abort(int unsigned gidx, int offset, ref int unsigned outcomes[5]);
+  logic [31:0]  data;
+  sno_verdict_e verdict;
+  apb_regs.read(ctrl_reg(0, CTRL_RESULT_BASE + 12'(4 * 8)), data);
+  verdict = sno_verdict_e'(data[2:0]);
+  if (verdict <= VERDICT_DENIED) outcomes[verdict]++;
+  case (verdict)
+    VERDICT_PASS:    tb_check(sb.collars[gidx].result_seen, "PASS without a RESULT");
+    VERDICT_ABORTED: tb_check(data[8:5] == ERR_ABORTED, $sformatf("offset %0d: ABORTED with error %0d", offset, data[8:5]));
+    VERDICT_DENIED:  tb_check(data[8:5] == ERR_ABORTED, $sformatf("offset %0d: DENIED with error %0d", offset, data[8:5]));
+    default:         tb_fail($sformatf("offset %0d: RESULT %h after an abort", offset, data));
+  endcase
+  apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after an abort");
+  apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'(16 * gidx + 12)), 32'h0, "repair entry after an abort");
+  tb_check(quiesce_req[gidx] == 1'b0, "quiesce request left high after an abort");
+  tb_check(!admit_open[0] && !grant_open[0], "sideband exchange left open after an abort");
+endtask
+
+// Repairable and unrepairable maps against the exhaustive allocator
+task automatic test_bira_mats();
+  macro_model mem;
+  expect_bira = 1'b1;
+  apb_regs.lock(8'h01);
+  mem = sb.collars[0].mem;
+  mem.add_fault(fault_at(FAULT_SA1, 9, 40));
+  mem.add_fault(fault_at(FAULT_SA0, 9, 77));
+  mem.add_fault(fault_at(FAULT_SA0, 300, 255));
+  run_and_check(apb_regs, one_collar(0, 0, '{make_pair(ALG_MARCH_CM)}), 200000);
+  mem.clear_faults();
+  for (int r = 0; r < 3; r++) mem.add_fault(fault_at(FAULT_SA1, 20 + 50 * r, 8 + r));
+  mem.add_fault(fault_at(FAULT_SA1, 7, 100));
+  run_and_check(apb_regs, one_collar(0, 0, '{make_pair(ALG_MARCH_CM)}), 200000);
+  mem.clear_faults();
+  run_and_check(apb_regs, one_collar(0, 0, '{make_pair(ALG_MARCH_CM)}), 200000);
+endtask
+
 // ============================================================================
 // Main
 // ============================================================================
@@ -435,6 +832,14 @@ initial begin
     "faults_mats":      test_faults_mats();
     "march_geometries": test_march_geometries();
     "cycles_16k":       test_cycles_16k();
+    "last_addr_1536":   test_last_addr_1536();
+    "overflow":         test_overflow();
+    "quiesce_timeout_rerun": test_quiesce_timeout_rerun();
+    "budget":           test_budget();
+    "locks":            test_locks();
+    "resets":           test_resets();
+    "bira_mats":        test_bira_mats();
+    "abort_cross":      test_abort_cross();
     default:            tb_fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

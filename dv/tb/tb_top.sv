@@ -132,30 +132,116 @@ module tb_top;
   // Sideband monitor
   // ==========================================================================
 
-  longint grant_cycle [N];
-  longint result_cycle[N];
+  // Each ADMIT closes with one GRANT or DENY, each GRANT with one RESULT,
+  // and the weight of the granted collars stays within the budget
+  longint      grant_cycle    [N];
+  longint      result_cycle   [N];
+  bit          admit_open     [NUM_CTRL];
+  bit          grant_open     [NUM_CTRL];
+  int unsigned open_collar    [NUM_CTRL];
+  int unsigned weight_sum;
+  int unsigned budget_model;
+  int unsigned admits;
+  int unsigned grants;
+  int unsigned denials;
+  int unsigned results;
+  int unsigned dones          [NUM_CTRL];
+  sno_err_e    last_deny      [N];
+
+  initial begin
+    weight_sum   = 0;
+    budget_model = int'(BUDGET_RESET);
+    foreach (admit_open[c]) begin
+      admit_open[c] = 1'b0;
+      grant_open[c] = 1'b0;
+      dones[c]      = 0;
+    end
+  end
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    cycle     <= cycle + 1;
     junk_word <= {junk_word[DATA_W-2:0], junk_word[DATA_W-1] ^ junk_word[DATA_W-3] ^ 1'b1};
-    if (sb != null) begin
-      sb.cycle = cycle;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if (sb != null) sb.reset();
+      foreach (admit_open[c]) begin
+        admit_open[c] = 1'b0;
+        grant_open[c] = 1'b0;
+      end
+      weight_sum   = 0;
+      budget_model = int'(BUDGET_RESET);
+    end else begin
       for (int c = 0; c < NUM_CTRL; c++) begin
+        int unsigned local_index;
+        int unsigned gidx;
+        if (dut.sb_up[c].valid && dut.sb_up_ready[c]) begin
+          local_index = int'(dut.sb_up[c].collar);
+          gidx        = c * PER_CTRL + local_index;
+          case (dut.sb_up[c].kind)
+            SB_ADMIT: begin
+              admits++;
+              if (admit_open[c] || grant_open[c]) begin
+                tb_fail($sformatf("controller %0d: ADMIT while an admission or grant is open", c));
+              end
+              admit_open[c]  = 1'b1;
+              open_collar[c] = local_index;
+            end
+            SB_RESULT: begin
+              results++;
+              if (!grant_open[c] || open_collar[c] != local_index) begin
+                tb_fail($sformatf("controller %0d: RESULT of collar %0d without its GRANT", c,
+                                  local_index));
+              end else begin
+                weight_sum -= int'(CFG.collar[gidx].weight);
+              end
+              grant_open[c]      = 1'b0;
+              result_cycle[gidx] = cycle;
+              if (sb != null) sb.on_result(c, local_index, dut.sb_up[c].result);
+            end
+            default: begin
+              dones[c]++;
+              if (admit_open[c] || grant_open[c]) begin
+                tb_fail($sformatf("controller %0d: DONE with an admission or grant open", c));
+              end
+            end
+          endcase
+        end
         if (dut.sb_down[c].valid && dut.sb_down_ready[c]) begin
+          local_index = int'(dut.sb_down[c].collar);
+          gidx        = c * PER_CTRL + local_index;
           case (dut.sb_down[c].kind)
             SB_GRANT: begin
-              sb.on_grant(c, int'(dut.sb_down[c].collar));
-              grant_cycle[c*PER_CTRL+int'(dut.sb_down[c].collar)] = cycle;
+              grants++;
+              if (!admit_open[c] || open_collar[c] != local_index) begin
+                tb_fail($sformatf("controller %0d: GRANT of collar %0d without its ADMIT", c,
+                                  local_index));
+              end
+              admit_open[c]     = 1'b0;
+              grant_open[c]     = 1'b1;
+              weight_sum       += int'(CFG.collar[gidx].weight);
+              grant_cycle[gidx] = cycle;
+              if (weight_sum > budget_model) begin
+                tb_fail($sformatf("granted weight %0d over the budget %0d", weight_sum, budget_model));
+              end
+              if (sb != null) sb.on_grant(c, local_index);
             end
-            SB_DENY: sb.on_deny(c, int'(dut.sb_down[c].collar), dut.sb_down[c].reason);
+            SB_DENY: begin
+              denials++;
+              if (!admit_open[c] || open_collar[c] != local_index) begin
+                tb_fail($sformatf("controller %0d: DENY of collar %0d without its ADMIT", c,
+                                  local_index));
+              end
+              admit_open[c]   = 1'b0;
+              last_deny[gidx] = dut.sb_down[c].reason;
+              if (sb != null) sb.on_deny(c, local_index, dut.sb_down[c].reason);
+            end
             default: ;
           endcase
         end
-        if (dut.sb_up[c].valid && dut.sb_up_ready[c] && dut.sb_up[c].kind == SB_RESULT) begin
-          sb.on_result(c, int'(dut.sb_up[c].collar), dut.sb_up[c].result);
-          result_cycle[c*PER_CTRL+int'(dut.sb_up[c].collar)] = cycle;
-        end
       end
+      if (sb != null) sb.cycle = cycle;
     end
   end
 
