@@ -755,8 +755,8 @@ they leave out are described in the protocol model document.
    repeat-read group, lets the operations in flight finish, releases the
    collar and sends RESULT with verdict ABORTED. A GRANT
    that arrives after ABORT is answered at once with such a RESULT without
-   touching the collar. A controller that receives ABORT while idle sends
-   DONE at once.
+   touching the collar. A controller that is idle or has sent DONE ignores
+   ABORT, so an ABORT that crosses DONE never causes a second DONE.
 4. PAUSE, RESUME and ABORT_COLLAR name a collar. A controller ignores them
    unless that collar is granted to it and its RESULT has not been sent.
    The hub sends them only for a granted collar whose RESULT it has not

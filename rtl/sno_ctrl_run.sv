@@ -237,12 +237,6 @@ module sno_ctrl_run
               pending_q       <= '0;
             end
             state_q <= RUN_NEXT;
-          end else if (msg_abort) begin
-            // Abort of an idle controller still closes with DONE
-            finished_q      <= 1'b0;
-            pending_q       <= '0;
-            session_error_q <= down_q.reason;
-            state_q         <= RUN_NEXT;
           end
         end
 
