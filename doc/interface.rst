@@ -997,6 +997,41 @@ below govern how an entry changes.
 3. A result from a session that used restart-from-address is DIAGNOSTIC
    and never replaces the table entry.
 
+Redundancy analysis and verify pass
+-----------------------------------
+
+The controller's BIRA analyses the fails of the collar under test while the
+test runs. Its algorithm, limits and timing are given in the redundancy
+analysis datasheet (doc/bira.rst). It starts from the repair entry that came
+with the grant and names rows by the row address driven to the macro. The
+controller maps the physical row of each fail record back through the row
+permutation when scrambling is on.
+
+At the end of the pair list the controller acts on the BIRA outcome as
+listed below.
+
+===================================== ============================================
+Outcome                               Action
+===================================== ============================================
+REPAIRABLE, no new spare              Result sent. A collar without fails ends so.
+REPAIRABLE, new spares                The allocation is written into the collar's
+                                      update stage with applied set, and the pair
+                                      list runs again as a verify pass, with BIRA
+                                      starting from that entry
+UNREPAIRABLE or OVERFLOWED            Result sent with the entry as BIRA started
+                                      it
+===================================== ============================================
+
+At most spare_rows + spare_cols verify passes run. A collar that would need
+another pass after that is UNREPAIRABLE. The verdict of a result is FAIL
+when any pass of the collar saw a fail, and PASS otherwise, so a repaired
+memory reports FAIL with BIRA status REPAIRABLE. The result's repair entry
+is the final entry with its status field equal to the BIRA status, and the
+hub writes it into the repair table unless the verdict is ABORTED or the
+result is diagnostic. A verify pass issues exactly the operations of the
+first pass again, so the operation count of a collar is the pair list's
+count times the number of passes.
+
 Scheduler
 =========
 

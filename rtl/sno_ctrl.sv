@@ -166,41 +166,56 @@ module sno_ctrl
   logic        cmp_busy;
   logic        fail_seen;
 
+  logic        bira_start;
+  logic        bira_finish;
+  sno_repair_t bira_entry;
+  logic        bira_done;
+  sno_bira_e   bira_status;
+  sno_repair_t bira_repair;
+  logic        bira_new_alloc;
+
   sno_ctrl_run #(
       .CFG      (CFG),
       .sb_down_t(sb_down_t),
       .sb_up_t  (sb_up_t)
   ) u_run (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n_i),
-      .sb_down_i      (sb_down_i),
-      .sb_down_ready_o(sb_down_ready_o),
-      .sb_up_o        (sb_up_o),
-      .sb_up_ready_i  (sb_up_ready_i),
-      .mask_i         (mask),
-      .needs_program_i(needs_program),
-      .prog_state_i   (prog_state),
-      .own_o          (own),
-      .collar_o       (collar),
-      .own_gnt_i      (tbus_rsp_i.own_gnt),
-      .repair_we_o    (repair_we),
-      .repair_o       (repair),
-      .collar_start_o (collar_start),
-      .hold_o         (hold),
-      .seq_abort_o    (seq_abort),
-      .seq_done_i     (seq_done),
-      .pair_na_i      (pair_na),
-      .interact_na_i  (interact_na),
-      .cmp_clear_o    (cmp_clear),
-      .pipe_busy_i    (pipe_busy),
-      .cmp_busy_i     (cmp_busy),
-      .fail_seen_i    (fail_seen),
-      .running_o      (running),
-      .finished_o     (finished),
-      .session_error_o(session_error),
-      .result_we_o    (result_we),
-      .result_index_o (result_index),
-      .result_o       (result)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .sb_down_i       (sb_down_i),
+      .sb_down_ready_o (sb_down_ready_o),
+      .sb_up_o         (sb_up_o),
+      .sb_up_ready_i   (sb_up_ready_i),
+      .mask_i          (mask),
+      .needs_program_i (needs_program),
+      .prog_state_i    (prog_state),
+      .own_o           (own),
+      .collar_o        (collar),
+      .own_gnt_i       (tbus_rsp_i.own_gnt),
+      .repair_we_o     (repair_we),
+      .repair_o        (repair),
+      .collar_start_o  (collar_start),
+      .hold_o          (hold),
+      .seq_abort_o     (seq_abort),
+      .seq_done_i      (seq_done),
+      .pair_na_i       (pair_na),
+      .interact_na_i   (interact_na),
+      .bira_start_o    (bira_start),
+      .bira_finish_o   (bira_finish),
+      .bira_entry_o    (bira_entry),
+      .bira_done_i     (bira_done),
+      .bira_status_i   (bira_status),
+      .bira_repair_i   (bira_repair),
+      .bira_new_alloc_i(bira_new_alloc),
+      .cmp_clear_o     (cmp_clear),
+      .pipe_busy_i     (pipe_busy),
+      .cmp_busy_i      (cmp_busy),
+      .fail_seen_i     (fail_seen),
+      .running_o       (running),
+      .finished_o      (finished),
+      .session_error_o (session_error),
+      .result_we_o     (result_we),
+      .result_index_o  (result_index),
+      .result_o        (result)
   );
 
   // ==========================================================================
@@ -309,9 +324,9 @@ module sno_ctrl
   sno_fail_rec_t fail_rec;
   logic [DATA_W-1:0] fail_syndrome;
 
-  // Fail stream and sweep index wait for the redundancy analysis
+  // The syndrome and sweep index are for diagnosis, which reads them later
   logic unused_fail_stream;
-  assign unused_fail_stream = ^{fail_valid, fail_rec, fail_syndrome, op_sweep, seq_busy};
+  assign unused_fail_stream = ^{fail_syndrome, op_sweep, seq_busy, fail_rec};
 
   sno_cmp #(
       .CFG(CFG),
@@ -337,6 +352,70 @@ module sno_ctrl
       .fail_syndrome_o (fail_syndrome),
       .busy_o          (cmp_busy),
       .fail_seen_o     (fail_seen)
+  );
+
+  // ==========================================================================
+  // Redundancy analysis
+  // ==========================================================================
+
+  // BIRA names rows by the address driven to the macro, so the physical row
+  // of a fail record is mapped back through the collar's row permutation.
+  logic [MAX_COLLARS_PER_CTRL-1:0][  ROW_W-1:0] macro_row;
+  logic [MAX_COLLARS_PER_CTRL-1:0][WIDTH_W-1:0] collar_width;
+
+  for (genvar index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin : g_geometry
+    localparam int unsigned GIDX = IDX * int'(CFG.collars_per_ctrl) + index;
+    localparam sno_collar_cfg_t GEOMETRY = CFG.collar[GIDX];
+
+    always_comb begin
+      for (int bit_index = 0; bit_index < ROW_W; bit_index++) begin
+        macro_row[index][bit_index] = fail_rec.row[GEOMETRY.row_perm[bit_index]];
+      end
+    end
+
+    assign collar_width[index] = GEOMETRY.width;
+  end
+
+  logic             bira_fail_valid_q;
+  logic [ROW_W-1:0] bira_row_q;
+  logic [BIT_W-1:0] bira_first_q;
+  logic [BIT_W-1:0] bira_last_q;
+  logic [BIT_W-1:0] bira_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      bira_fail_valid_q <= 1'b0;
+      bira_row_q        <= '0;
+      bira_first_q      <= '0;
+      bira_last_q       <= '0;
+      bira_count_q      <= '0;
+    end else begin
+      bira_fail_valid_q <= fail_valid;
+      bira_row_q        <= scramble_en ? macro_row[collar] : fail_rec.row;
+      bira_first_q      <= fail_rec.first_bit;
+      bira_last_q       <= fail_rec.last_bit;
+      bira_count_q      <= fail_rec.bit_count;
+    end
+  end
+
+  sno_bira #(
+      .CFG(CFG)
+  ) u_bira (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .start_i     (bira_start),
+      .entry_i     (bira_entry),
+      .width_i     (collar_width[collar]),
+      .fail_valid_i(bira_fail_valid_q),
+      .fail_row_i  (bira_row_q),
+      .first_bit_i (bira_first_q),
+      .last_bit_i  (bira_last_q),
+      .bit_count_i (bira_count_q),
+      .finish_i    (bira_finish),
+      .done_o      (bira_done),
+      .status_o    (bira_status),
+      .repair_o    (bira_repair),
+      .new_alloc_o (bira_new_alloc)
   );
 
   // ==========================================================================

@@ -8,7 +8,8 @@ module sno_ctrl_run
     parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
     parameter type sb_down_t = sno_sb_down_t,
     parameter type sb_up_t = sno_sb_up_t,
-    localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl)
+    localparam int unsigned COLLARS_PER_CTRL = int'(CFG.collars_per_ctrl),
+    localparam int unsigned VERIFY_PASSES = int'(CFG.spare_rows) + int'(CFG.spare_cols)
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_n_i,
@@ -35,6 +36,14 @@ module sno_ctrl_run
     input  logic                                       pair_na_i,
     input  logic                                       interact_na_i,
     // Comparator and issue pipeline
+    // Redundancy analysis
+    output logic                                       bira_start_o,
+    output logic                                       bira_finish_o,
+    output sno_repair_t                                bira_entry_o,
+    input  logic                                       bira_done_i,
+    input  sno_bira_e                                  bira_status_i,
+    input  sno_repair_t                                bira_repair_i,
+    input  logic                                       bira_new_alloc_i,
     output logic                                       cmp_clear_o,
     input  logic                                       pipe_busy_i,
     input  logic                                       cmp_busy_i,
@@ -60,6 +69,8 @@ module sno_ctrl_run
     RUN_OWN,
     RUN_TEST,
     RUN_DRAIN,
+    RUN_ANALYZE,
+    RUN_APPLY,
     RUN_RESTORE,
     RUN_RESULT,
     RUN_DONE
@@ -88,6 +99,10 @@ module sno_ctrl_run
   logic                                   seq_abort_q;
   logic                                   cmp_clear_q;
   logic                                   result_we_q;
+  sno_repair_t                            work_q;
+  logic                                   any_fail_q;
+  logic        [                     2:0] passes_q;
+  logic                                   bira_finish_q;
 
   // ==========================================================================
   // Incoming messages
@@ -154,9 +169,10 @@ module sno_ctrl_run
   sno_err_e     stop_reason;
   sno_verdict_e verdict;
 
-  assign stopping    = abort_q || collar_abort_q;
+  assign stopping = abort_q || collar_abort_q;
   assign stop_reason = collar_abort_q ? collar_reason_q : abort_reason_q;
-  assign verdict     = stopping ? VERDICT_ABORTED : (fail_seen_i ? VERDICT_FAIL : VERDICT_PASS);
+  assign verdict = stopping ? VERDICT_ABORTED :
+                   ((fail_seen_i || any_fail_q) ? VERDICT_FAIL : VERDICT_PASS);
 
   function automatic sno_err_e first_error(sno_err_e current, sno_err_e candidate);
     return (current == ERR_NONE) ? candidate : current;
@@ -190,12 +206,17 @@ module sno_ctrl_run
       seq_abort_q     <= 1'b0;
       cmp_clear_q     <= 1'b0;
       result_we_q     <= 1'b0;
+      work_q          <= '0;
+      any_fail_q      <= 1'b0;
+      passes_q        <= '0;
+      bira_finish_q   <= 1'b0;
     end else begin
       repair_we_q    <= 1'b0;
       collar_start_q <= 1'b0;
       seq_abort_q    <= 1'b0;
       cmp_clear_q    <= 1'b0;
       result_we_q    <= 1'b0;
+      bira_finish_q  <= 1'b0;
 
       // Outgoing message
       if (up_q.valid && sb_up_ready_i) up_q.valid <= 1'b0;
@@ -275,8 +296,11 @@ module sno_ctrl_run
               result_q.repair  <= entry_q;
               state_q          <= RUN_RESULT;
             end else begin
-              own_q   <= 1'b1;
-              state_q <= RUN_OWN;
+              own_q      <= 1'b1;
+              work_q     <= entry_q;
+              any_fail_q <= 1'b0;
+              passes_q   <= '0;
+              state_q    <= RUN_OWN;
             end
           end else if (deny_q) begin
             deny_q           <= 1'b0;
@@ -309,7 +333,11 @@ module sno_ctrl_run
         end
 
         RUN_DRAIN: begin
-          if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q) begin
+          if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q && !stopping) begin
+            bira_finish_q <= 1'b1;
+            any_fail_q    <= any_fail_q || fail_seen_i;
+            state_q       <= RUN_ANALYZE;
+          end else if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q) begin
             result_q             <= '0;
             result_q.verdict     <= verdict;
             result_q.error       <= stopping ? stop_reason : ERR_NONE;
@@ -325,6 +353,40 @@ module sno_ctrl_run
               state_q <= RUN_RESULT;
             end
           end
+        end
+
+        RUN_ANALYZE: begin
+          if (stopping) begin
+            state_q <= RUN_DRAIN;
+          end else if (bira_done_i) begin
+            if (bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
+                passes_q < 3'(VERIFY_PASSES)) begin
+              // New spares go into the collar and the pair list runs again
+              work_q         <= bira_repair_i;
+              work_q.applied <= 1'b1;
+              repair_we_q    <= 1'b1;
+              passes_q       <= passes_q + 1'b1;
+              state_q        <= RUN_APPLY;
+            end else begin
+              result_q             <= '0;
+              result_q.verdict     <= (any_fail_q) ? VERDICT_FAIL : VERDICT_PASS;
+              result_q.pair_na     <= pair_na_i;
+              result_q.interact_na <= interact_na_i;
+              result_q.bira        <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
+              result_q.repair      <= work_q;
+              if (bira_status_i == BIRA_REPAIRABLE && !bira_new_alloc_i) begin
+                result_q.repair <= bira_repair_i;
+              end
+              result_q.repair.status <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
+              own_q                  <= 1'b0;
+              state_q                <= RUN_RESULT;
+            end
+          end
+        end
+
+        RUN_APPLY: begin
+          collar_start_q <= 1'b1;
+          state_q        <= RUN_TEST;
         end
 
         RUN_RESTORE: begin
@@ -359,11 +421,14 @@ module sno_ctrl_run
   assign own_o           = own_q;
   assign collar_o        = collar_q;
   assign repair_we_o     = repair_we_q;
-  assign repair_o        = entry_q;
+  assign repair_o        = (state_q == RUN_RESTORE || stopping) ? entry_q : work_q;
   assign collar_start_o  = collar_start_q;
   assign hold_o          = pause_q;
   assign seq_abort_o     = seq_abort_q;
   assign cmp_clear_o     = cmp_clear_q;
+  assign bira_start_o    = collar_start_q;
+  assign bira_finish_o   = bira_finish_q;
+  assign bira_entry_o    = work_q;
   assign running_o       = (state_q != RUN_IDLE) && (state_q != RUN_DONE);
   assign finished_o      = finished_q;
   assign session_error_o = session_error_q;

@@ -25,6 +25,8 @@ rtl/sno_addr.sv
 rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_cmp.sv
+rtl/sno_bira_search.sv
+rtl/sno_bira.sv
 rtl/sno_ctrl_regs.sv
 rtl/sno_ctrl_run.sv
 rtl/sno_ctrl.sv
