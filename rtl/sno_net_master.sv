@@ -37,11 +37,14 @@ module sno_net_master #(
   localparam logic [TIMER_W-1:0] TIMER_LAST = TIMER_W'(RING_TIMEOUT - 1);
   localparam int unsigned STATUS_W = $bits(sno_status_e);
   localparam int unsigned HALF_W = REG_DATA_W / 2;
+  localparam int unsigned RUN_W = $clog2(RING_DOWN_LIMIT + 1);
+  localparam logic [RUN_W-1:0] RUN_LAST = RUN_W'(RING_DOWN_LIMIT - 1);
 
   typedef enum logic [1:0] {
     MASTER_IDLE,
     MASTER_SEND,
-    MASTER_WAIT
+    MASTER_WAIT,
+    MASTER_DOWN
   } master_state_e;
 
   function automatic logic [LEN_W-1:0] payload_len(logic [2:0] ptype);
@@ -70,6 +73,8 @@ module sno_net_master #(
   logic          [  INDEX_W-1:0]            tx_index_q;
   flit_t                                    tx_q;
   logic          [    NODES-1:0][SEQ_W-1:0] seq_table_q;
+  logic          [    NODES-1:0][RUN_W-1:0] link_run_q;
+  logic          [    NODES-1:0]            node_down_q;
   logic                                     rsp_valid_q;
   net_rsp_t                                 rsp_q;
   logic                                     link_error_q;
@@ -83,13 +88,18 @@ module sno_net_master #(
 
   logic                                     accept;
   logic          [    SEQ_W-1:0]            accept_seq;
+  logic                                     accept_down;
 
   assign accept = req_valid_i && req_ready_o;
 
   always_comb begin
-    accept_seq = '0;
+    accept_seq  = '0;
+    accept_down = 1'b0;
     for (int node = 0; node < int'(NODES); node++) begin
-      if (int'(req_i.node) == node) accept_seq = seq_table_q[node];
+      if (int'(req_i.node) == node) begin
+        accept_seq  = seq_table_q[node];
+        accept_down = node_down_q[node];
+      end
     end
   end
 
@@ -107,12 +117,13 @@ module sno_net_master #(
   assign tx_last = tx_index_q == INDEX_W'(tx_len) + INDEX_W'(1);
 
   always_comb begin
-    tx_header          = '0;
-    tx_header.ptype    = out_req_q.write ? PKT_WRITE : PKT_READ;
-    tx_header.node     = out_req_q.node;
-    tx_header.seq      = out_seq_q;
-    tx_header.len      = tx_len;
-    tx_header.reserved = '0;
+    tx_header                         = '0;
+    tx_header.ptype                   = out_req_q.write ? PKT_WRITE : PKT_READ;
+    tx_header.node                    = out_req_q.node;
+    tx_header.seq                     = out_seq_q;
+    tx_header.len                     = tx_len;
+    tx_header.reserved                = '0;
+    tx_header.reserved[HDR_RETRY_BIT] = resends_q != '0;
   end
 
   always_comb begin
@@ -247,12 +258,16 @@ module sno_net_master #(
   always_comb begin
     state_d = state_q;
     case (state_q)
-      MASTER_IDLE: if (accept) state_d = MASTER_SEND;
+      MASTER_IDLE: begin
+        if (accept && accept_down) state_d = MASTER_DOWN;
+        else if (accept) state_d = MASTER_SEND;
+      end
       MASTER_SEND: if (tx_last) state_d = MASTER_WAIT;
       MASTER_WAIT: begin
         if (finish_ok || give_up) state_d = MASTER_IDLE;
         else if (resend) state_d = MASTER_SEND;
       end
+      MASTER_DOWN: state_d = MASTER_IDLE;
       default: state_d = MASTER_IDLE;
     endcase
   end
@@ -296,19 +311,32 @@ module sno_net_master #(
   end
 
   // ==========================================================================
-  // Sequence numbers
+  // Sequence numbers and down nodes
   // ==========================================================================
 
+  // An access to a node marked down ends with LINK without a packet
   logic access_end;
+  logic access_link;
 
-  assign access_end = state_q == MASTER_WAIT && (finish_ok || give_up);
+  assign access_end  = (state_q == MASTER_WAIT && (finish_ok || give_up)) || state_q == MASTER_DOWN;
+  assign access_link = (state_q == MASTER_WAIT && give_up && !finish_ok) || state_q == MASTER_DOWN;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       seq_table_q <= '0;
+      link_run_q  <= '0;
+      node_down_q <= '0;
     end else if (access_end) begin
       for (int node = 0; node < int'(NODES); node++) begin
-        if (int'(out_req_q.node) == node) seq_table_q[node] <= out_seq_q + SEQ_W'(1);
+        if (int'(out_req_q.node) == node) begin
+          seq_table_q[node] <= out_seq_q + SEQ_W'(1);
+          if (finish_ok) begin
+            link_run_q[node] <= '0;
+          end else if (state_q == MASTER_WAIT) begin
+            link_run_q[node] <= link_run_q[node] + RUN_W'(1);
+            if (link_run_q[node] == RUN_LAST) node_down_q[node] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -327,18 +355,18 @@ module sno_net_master #(
       drop_count_q  <= '0;
     end else begin
       rsp_valid_q  <= access_end;
-      link_error_q <= state_q == MASTER_WAIT && give_up && !finish_ok;
+      link_error_q <= access_link;
 
       if (state_q == MASTER_WAIT && finish_ok) begin
         rsp_q.status <= sno_status_e'(rx_status_q);
         rsp_q.rdata  <= {rx_high_q, rx_low_q};
-      end else if (state_q == MASTER_WAIT && give_up) begin
+      end else if (access_link) begin
         rsp_q.status <= ST_LINK;
         rsp_q.rdata  <= '0;
       end
 
       if (state_q == MASTER_WAIT && resend && !finish_ok) retry_count_q <= retry_count_q + 1'b1;
-      if (state_q == MASTER_WAIT && give_up && !finish_ok) link_count_q <= link_count_q + 1'b1;
+      if (access_link) link_count_q <= link_count_q + 1'b1;
       if (rx_drops != '0) drop_count_q <= drop_count_q + COUNT_W'(rx_drops);
     end
   end
@@ -383,6 +411,11 @@ module sno_net_master #(
   a_link_error_with_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     link_error_o |-> rsp_valid_o && rsp_o.status == ST_LINK);
+
+  a_down_sends_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == MASTER_DOWN |-> $past(
+      state_q
+  ) == MASTER_IDLE && !ring_o.valid);
 
   a_tx_only_when_sending :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) ring_o.valid |-> $past(

@@ -37,6 +37,7 @@ module sno_net_node #(
   localparam int unsigned HALF_W = REG_DATA_W / 2;
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned WAIT_W = $clog2(REG_RSP_MAX + 1);
+  localparam logic [2:0] RETRY_MASK = 3'(1 << HDR_RETRY_BIT);
 
   typedef enum logic [1:0] {
     NODE_IDLE,
@@ -166,18 +167,21 @@ module sno_net_node #(
   end
 
   // Packet checks on its last flit
-  logic       rx_unterminated;
-  logic       rx_lone;
-  logic       rx_single;
-  logic       rx_end;
-  logic       rx_request;
-  logic       rx_well_formed;
-  logic       rx_good;
-  logic       busy;
-  logic       replay;
-  logic       execute;
-  logic       forward;
-  logic [1:0] rx_drops;
+  logic             rx_unterminated;
+  logic             rx_lone;
+  logic             rx_single;
+  logic             rx_end;
+  logic             rx_request;
+  logic             rx_well_formed;
+  logic             rx_good;
+  logic             busy;
+  logic             replay;
+  logic             refuse;
+  logic             rx_retry;
+  logic [LEN_W-1:0] rx_len;
+  logic             execute;
+  logic             forward;
+  logic [      1:0] rx_drops;
 
   assign rx_unterminated = rx_open_q && rx_claim_q && (!parse_valid || ring_i.sop);
   assign rx_lone = parse_valid && !ring_i.sop && !rx_open_q;
@@ -185,16 +189,19 @@ module sno_net_node #(
   assign rx_end = parse_valid && !ring_i.sop && ring_i.eop && rx_open_q && rx_claim_q;
 
   assign rx_request = rx_ptype_q == PKT_READ || rx_ptype_q == PKT_WRITE;
-  assign rx_well_formed = rx_request && rx_len_q == payload_len(
-      rx_ptype_q
-  ) && rx_reserved_q == '0 && rx_index == INDEX_W'(payload_len(
-      rx_ptype_q
-  )) + INDEX_W'(1);
+  assign rx_len = payload_len(rx_ptype_q);
+  assign rx_retry = rx_reserved_q[HDR_RETRY_BIT];
+  assign rx_well_formed = rx_request && rx_len_q == rx_len
+      && (rx_reserved_q & ~RETRY_MASK) == '0
+      && rx_index == INDEX_W'(rx_len) + INDEX_W'(1);
   assign rx_good = rx_end && rx_well_formed && rx_crc == ring_i.data;
 
+  // A resend that finds no cache is refused, because its first send may have
+  // executed before a reset of this node
   assign busy = state_q != NODE_IDLE;
-  assign replay = rx_good && !busy && cache_valid_q && cache_seq_q == rx_seq_q;
-  assign execute = rx_good && !busy && !replay;
+  assign replay = rx_good && !busy && rx_retry && cache_valid_q && cache_seq_q == rx_seq_q;
+  assign refuse = rx_good && !busy && rx_retry && !cache_valid_q;
+  assign execute = rx_good && !busy && !replay && !refuse;
 
   assign forward = parse_valid && (ring_i.sop ? !claim_new : rx_open_q && !rx_claim_q);
 
@@ -233,6 +240,8 @@ module sno_net_node #(
   // Response cache
   // ==========================================================================
 
+  // The response registers always hold the last response sent. The valid bit
+  // marks it as the answer of an executed request.
   logic rsp_done;
 
   assign rsp_done = state_q == NODE_EXEC && reg_rsp_valid_i;
@@ -248,6 +257,10 @@ module sno_net_node #(
       cache_seq_q    <= exec_seq_q;
       cache_status_q <= reg_rsp_i.status;
       cache_data_q   <= reg_rsp_i.rdata;
+    end else if (refuse) begin
+      cache_seq_q    <= rx_seq_q;
+      cache_status_q <= ST_NOT_READY;
+      cache_data_q   <= '0;
     end
   end
 
@@ -308,7 +321,7 @@ module sno_net_node #(
     case (state_q)
       NODE_IDLE: begin
         if (execute) state_d = NODE_EXEC;
-        else if (replay) state_d = NODE_PEND;
+        else if (replay || refuse) state_d = NODE_PEND;
       end
       NODE_EXEC: if (reg_rsp_valid_i) state_d = NODE_PEND;
       NODE_PEND: if (start) state_d = NODE_SEND;

@@ -99,7 +99,8 @@ package tb_net_pkg;
       int unsigned  word;
       word = word_of(offset);
 
-      if (seen.status == ST_LINK) begin
+      // LINK and NOT_READY leave open whether the request was executed
+      if (seen.status == ST_LINK || seen.status == ST_NOT_READY) begin
         if (seen.rdata != '0) fail(label, $sformatf("LINK with data %h", seen.rdata));
         if (offset == REG_POP && !write) begin
           if (popped_now > pops[node] + 1) fail(label, "pop executed twice in one access");

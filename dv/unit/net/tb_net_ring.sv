@@ -214,6 +214,12 @@ module tb_net_ring #(
     for (int i = 0; i < int'(WINDOW); i++) pending[i] = '0;
   endfunction
 
+  // A lost packet: valid cleared on every flit
+  function automatic void lose_pending(int unsigned length);
+    clear_pending();
+    for (int i = 0; i < int'(length); i++) pending[i].valid = 1'b1;
+  endfunction
+
   task automatic arm(int unsigned hop_index, logic [2:0] ptype, int unsigned shots);
     wait (inject_armed[hop_index] == inject_fired[hop_index] && inject_offset[hop_index] == 0);
     for (int i = 0; i < int'(WINDOW); i++) inject_mask[hop_index][i] = pending[i];
@@ -252,6 +258,7 @@ module tb_net_ring #(
   int unsigned             request_packets;
   int unsigned             link_pulses;
   int unsigned             errors;
+  bit                      first_send;
 
   always @(negedge clk_i) begin
     if (rst_n && link_in[0].valid && link_in[0].sop) begin
@@ -268,6 +275,15 @@ module tb_net_ring #(
              expect_seq[header.node]
              ));
       end
+      if (header.reserved[HDR_RETRY_BIT] == first_send) begin
+        fail($sformatf(
+             "node %0d retry bit %0d on the %s send",
+             header.node,
+             header.reserved[HDR_RETRY_BIT],
+             first_send ? "first" : "next"
+             ));
+      end
+      first_send = 1'b0;
     end
     if (rst_n && link_error) link_pulses++;
   end
@@ -284,10 +300,11 @@ module tb_net_ring #(
   // ==========================================================================
 
   task automatic access (int unsigned node, logic [11:0] offset, logic write, logic [31:0] wdata,
-                         output sno_acc_rsp_t result);
+                         output sno_acc_rsp_t result, input bit now = 1'b0);
     int unsigned cycles;
-    @(negedge clk_i);
+    if (!now) @(negedge clk_i);
     req_valid  = 1'b1;
+    first_send = 1'b1;
     req.node   = CTRL_W'(node);
     req.offset = offset;
     req.write  = write;
@@ -741,10 +758,143 @@ module tb_net_ring #(
     end_test("node reset while idle");
   endtask
 
-  // Core reset, then an access in the first cycle after it
-  task automatic test_core_reset();
+  // A resend that finds the cache of a reset node empty is refused
+  task automatic test_refused_resend();
+    sno_acc_rsp_t result;
+    int unsigned  popped;
+    begin_test();
+    for (int node = 0; node < int'(NODES); node++) begin
+      snapshot();
+      want_exec[node] = 1;
+      want_retry      = 1;
+      lose_pending(LEN_RESP + 2);
+      arm(NODES, PKT_RESP, 1);
+      popped = pop_count[node];
+      fork
+        access (node, REG_POP, 1'b0, '0, result);
+        begin
+          wait (pop_count[node] != popped);
+          settle();
+          @(negedge clk_i);
+          node_rst_n[node] = 1'b0;
+          @(negedge clk_i);
+          node_rst_n[node] = 1'b1;
+        end
+      join
+      settle();
+      if (result.status != ST_NOT_READY) begin
+        fail($sformatf("refused resend node %0d: status %s", node, result.status.name()));
+      end
+      board.check($sformatf("%s refused resend node %0d", name, node), node, REG_POP, 1'b0, '0,
+                  result, pop_count[node]);
+      check_counters($sformatf("refused resend node %0d", node));
+    end
+    end_test("resend to a reset node refused");
+  endtask
+
+  // First send lost after a core reset: the resend must not execute
+  task automatic test_lost_first_send();
     sno_acc_rsp_t result;
     begin_test();
+    core_reset();
+    snapshot();
+    want_retry = 1;
+    lose_pending(LEN_READ + 2);
+    arm(0, PKT_READ, 1);
+    checked("lost first send after reset", 0, REG_POP, 1'b0, '0, result);
+    if (result.status != ST_NOT_READY)
+      fail($sformatf("lost first send: status %s", result.status.name()));
+    check_counters("lost first send after reset");
+    end_test("first send lost after a core reset");
+  endtask
+
+  // The write's responses are all lost, then the next read must get read data
+  task automatic test_link_then_read();
+    sno_acc_rsp_t result;
+    logic [31:0] value;
+    begin_test();
+    value = $urandom();
+    snapshot();
+    want_exec[1]   = 1;
+    want_replay[1] = RING_RETRY_LIMIT;
+    want_retry     = RING_RETRY_LIMIT;
+    want_link      = 1;
+    lose_pending(LEN_RESP + 2);
+    arm(NODES, PKT_RESP, RING_RETRY_LIMIT + 1);
+    checked("write with lost responses", 1, 12'h024, 1'b1, value, result);
+    if (result.status != ST_LINK) fail("write with lost responses did not end LINK");
+    check_counters("write with lost responses");
+
+    snapshot();
+    want_exec[1] = 1;
+    want_retry   = 1;
+    lose_pending(LEN_READ + 2);
+    arm(1, PKT_READ, 1);
+    checked("read after link", 1, 12'h024, 1'b0, '0, result);
+    if (result.status != ST_OK || result.rdata != value) begin
+      fail($sformatf(
+           "read after link: %s %h, expected OK %h", result.status.name(), result.rdata, value));
+    end
+    check_counters("read after link");
+    end_test("read after a write that ended LINK");
+  endtask
+
+  // RING_DOWN_LIMIT accesses in a row end LINK, then the node is down
+  task automatic test_down();
+    sno_acc_rsp_t result;
+    int unsigned  packets;
+    begin_test();
+
+    // A completed access in between clears the run of LINK errors
+    for (int phase = 0; phase < 2; phase++) begin
+      int unsigned losses;
+      losses = phase == 0 ? RING_DOWN_LIMIT - 1 : RING_DOWN_LIMIT;
+      snapshot();
+      want_retry = losses * RING_RETRY_LIMIT;
+      want_link  = losses;
+      lose_pending(LEN_READ + 2);
+      arm(0, PKT_READ, losses * (RING_RETRY_LIMIT + 1));
+      for (int i = 0; i < int'(losses); i++) begin
+        packets = request_packets;
+        checked($sformatf("lost access %0d", i), 0, 12'h008, 1'b0, '0, result);
+        if (result.status != ST_LINK || request_packets - packets != RING_RETRY_LIMIT + 1) begin
+          fail($sformatf(
+               "lost access %0d: status %s after %0d packets",
+               i,
+               result.status.name(),
+               request_packets - packets
+               ));
+        end
+      end
+      if (phase == 0) checked("access between the runs", 0, 12'h008, 1'b0, '0, result);
+      if (phase == 0) want_exec[0] = 1;
+      check_counters($sformatf("run of %0d LINK errors", losses));
+    end
+
+    snapshot();
+    want_link = 1;
+    packets   = request_packets;
+    checked("access to a down node", 0, 12'h008, 1'b0, '0, result);
+    if (result.status != ST_LINK) fail("access to a down node did not end LINK");
+    if (request_packets != packets) fail("access to a down node sent a packet");
+    if (access_cycles > 4) fail($sformatf("access to a down node took %0d cycles", access_cycles));
+    check_counters("node down");
+
+    // Other nodes are unaffected, and a core reset brings the node back
+    snapshot();
+    want_exec[1] = 1;
+    checked("other node while node 0 is down", 1, 12'h008, 1'b0, '0, result);
+    check_counters("other node while node 0 is down");
+    core_reset();
+    snapshot();
+    want_exec[0] = 1;
+    checked("down node after core reset", 0, 12'h008, 1'b0, '0, result);
+    if (result.status != ST_OK) fail("down node after core reset");
+    check_counters("down node after core reset");
+    end_test("node marked down after consecutive LINK");
+  endtask
+
+  task automatic core_reset();
     @(negedge clk_i);
     rst_n = 1'b0;
     repeat (4) @(negedge clk_i);
@@ -752,13 +902,27 @@ module tb_net_ring #(
     link_pulses     = 0;
     request_packets = 0;
     rst_n           = 1'b1;
+  endtask
+
+  // Core reset, then an access in the first cycle after it
+  task automatic test_core_reset();
+    sno_acc_rsp_t result;
+    begin_test();
+    core_reset();
     if (retry_count != 0 || link_count != 0 || drop_count != 0) fail("master counters not reset");
     snapshot();
+
+    // The request is raised in the same cycle as the reset release
+    want_exec[0] = 1;
+    access (0, REG_POP, 1'b0, '0, result, 1'b1);
+    settle();
+    board.check($sformatf("%s access at reset release", name), 0, REG_POP, 1'b0, '0, result,
+                pop_count[0]);
     for (int n = 0; n < int'(NODES); n++) begin
       if (node_drop[n] != 0 || node_stale[n] != 0 || node_replay[n] != 0) begin
         fail($sformatf("node %0d counters not reset", n));
       end
-      want_exec[n] = 1;
+      want_exec[n] += 1;
       checked($sformatf("pop after core reset node %0d", n), n, REG_POP, 1'b0, '0, result);
     end
     check_counters("core reset");
@@ -855,10 +1019,12 @@ module tb_net_ring #(
     errors          = 0;
     link_pulses     = 0;
     request_packets = 0;
-    rst_n           = 1'b0;
+    // Reset falls after time zero so that a random start state sees the edge
+    rst_n           = 1'b1;
     node_rst_n      = '1;
-    req_valid       = 1'b0;
-    req             = '0;
+    #1 rst_n = 1'b0;
+    req_valid = 1'b0;
+    req       = '0;
     for (int n = 0; n < int'(NODES); n++) expect_seq[n] = '0;
     // Separate random streams for the rings
     void'($urandom($urandom() + STAGES * 7919));
@@ -874,7 +1040,11 @@ module tb_net_ring #(
     test_link(1'b1);
     test_stale();
     test_node_reset();
+    test_refused_resend();
+    test_link_then_read();
     test_core_reset();
+    test_lost_first_send();
+    test_down();
     test_stress(ACCESSES);
 
     settle();
