@@ -1,5 +1,5 @@
 # ============================================================================
-# flow.mk : command lines of the simulator and synthesis
+# flow.mk : command lines of the simulator, synthesis and layout
 # ============================================================================
 
 # ============================================================================
@@ -31,6 +31,40 @@ ELAB_RUN     = gatesyn lint --top $(2) --rules chip --no-latches \
 # Warnings count as findings too, because a latch inferred from always_comb is
 # first reported as a warning.
 ELAB_FINDING := ^(Warning|ERROR):
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+SYNTH_TOOL        := gatesyn
+SYNTH_THREADS     ?= $(JOBS)
+
+# Slow corner (SS, 0.63 V, 100 C), RVT, as the platform's WC_NLDM_LIB_FILES.
+# The first library sets the time unit (ps).
+ASAP7_LIB_DIR     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIB_FILES   := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                       AO_RVT_SS_nldm_211120.lib.gz \
+                       INVBUF_RVT_SS_nldm_220122.lib.gz \
+                       OA_RVT_SS_nldm_211120.lib.gz \
+                       SEQ_RVT_SS_nldm_220123.lib \
+                       SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DONT_USE    := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The repair table (64 x 79 bits) is over the 4,096-bit limit and the RAM
+# wrapper has no macro mapping yet, so the limit is raised to keep it in flops.
+SYNTH_MEMORY_BITS ?= 8192
+
+# $(call SYNTH_RUN,sources,top,sdc,clocks,out)
+# Writes out/<top>.v, the reports, stages/ for equivalence and summary.txt.
+SYNTH_RUN          = gatesyn tools/synth.tcl top=$(2) sources="$(1)" sdc=$(3) \
+                     clocks="$(4)" out=$(5) libs="$(SYNTH_LIB_FILES)" \
+                     dont_use="$(SYNTH_DONT_USE)" memory_bits=$(SYNTH_MEMORY_BITS) \
+                     threads=$(SYNTH_THREADS)
+
+# Messages listed after a run: latches, loops, undriven nets, constraints not
+# read and registers or ports without timing. The second set fails the run.
+SYNTH_FINDING     := \[(SV-22[67]|WIR-00[134]|SDC-00[236])\]
+SYNTH_FAULT       := \[(SV-22[67]|WIR-003|SDC-00[23])\]
 
 # ============================================================================
 # Versions

@@ -1,0 +1,128 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis of one build
+# ============================================================================
+
+# Run as: gatesyn tools/synth.tcl name=value ..
+# Names: top, sources (files and .f lists), sdc, out, libs, dont_use, clocks,
+# memory_bits, threads.
+
+# ============================================================================
+# Arguments
+# ============================================================================
+
+array set option {dont_use {} memory_bits 4096 threads 1}
+foreach word $argv {
+  set split [string first = $word]
+  if {$split < 1} {
+    error "synth.tcl: argument '$word' is not name=value"
+  }
+  set option([string range $word 0 [expr {$split - 1}]]) [string range $word [expr {$split + 1}] end]
+}
+foreach name {top sources sdc out libs clocks} {
+  if {![info exists option($name)] || $option($name) eq ""} {
+    error "synth.tcl: $name= is missing"
+  }
+}
+set top $option(top)
+set out $option(out)
+
+# File list: one path a line, with // and # comments
+proc read_file_list {path} {
+  set channel [open $path r]
+  set files {}
+  foreach line [split [read $channel] \n] {
+    regsub {(//|#).*$} $line {} line
+    set line [string trim $line]
+    if {$line eq ""} {
+      continue
+    }
+    if {[string match {[-+]*} $line]} {
+      error "synth.tcl: $path: options are not taken in a file list ($line)"
+    }
+    lappend files $line
+  }
+  close $channel
+  return $files
+}
+
+# ============================================================================
+# Libraries and rules
+# ============================================================================
+
+foreach lib $option(libs) {
+  read_liberty $lib
+}
+if {[llength $option(dont_use)] > 0} {
+  set_dont_use $option(dont_use)
+}
+
+set_thread_count $option(threads)
+set_memory_limit $option(memory_bits)
+
+# Registers keep the polarity of the text, so the netlist can be proved
+# register by register.
+set_design_rules -same_polarity
+
+# ============================================================================
+# Design and constraints
+# ============================================================================
+
+set files {}
+foreach source $option(sources) {
+  if {[file extension $source] eq ".f"} {
+    lappend files {*}[read_file_list $source]
+  } else {
+    lappend files $source
+  }
+}
+read_rtl -top $top {*}$files
+read_sdc $option(sdc)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+synthesize -stages $out/stages
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/limits.rpt
+foreach clock $option(clocks) {
+  report_checks -to [get_clocks $clock] -path_count 10 > $out/paths_$clock.rpt
+  report_checks -to [get_clocks $clock] -path_count 10 -format end > $out/ends_$clock.rpt
+}
+
+write_netlist $out/$top.v
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+# One "name value" line each, read by the Makefile. A figure that cannot be
+# found is written as "unparsed", which fails the check there.
+proc find_figure {path pattern} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  if {[regexp -line $pattern $text -> value]} {
+    return $value
+  }
+  return unparsed
+}
+
+set number {(-?[0-9]+(?:\.[0-9]+)?)}
+set summary [open $out/summary.txt w]
+puts $summary "top $top"
+puts $summary "cells [find_figure $out/results.rpt "^cells $number\$"]"
+puts $summary "registers [find_figure $out/results.rpt "^registers $number\$"]"
+puts $summary "area [find_figure $out/results.rpt "^area $number\$"]"
+foreach clock $option(clocks) {
+  puts $summary "slack_$clock [find_figure $out/ends_$clock.rpt "^Endpoint .*, slack $number"]"
+}
+close $summary
