@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, tests and mutants
+# Makefile : lint, elaboration, tests, mutants, synthesis and layout
 # ============================================================================
 
 SHELL         := bash
@@ -25,7 +25,7 @@ BUILD_TOPS   := $(shell for list in rtl/*.f; do top=$$(basename $$list .f); \
 BUILDS       ?= sno_top $(filter-out sno_top,$(BUILD_TOPS))
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test model mutants format-check versions clean FORCE
+.PHONY: ci lint elab test model mutants format-check synth pnr versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -177,6 +177,47 @@ test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 	if [ $$known -ne 0 ]; then echo "test: $$known known failures (xfail) not counted below"; fi; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+# The full default build against the slow corner. The run fails on negative
+# setup slack, on a figure missing from the summary and on the faults listed
+# in SYNTH_FAULT.
+SYNTH_TOP     := sno_top
+SYNTH_CLOCKS  := clk tck
+SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
+SYNTH_SDC     := syn/$(SYNTH_TOP).sdc
+
+synth: $(SYNTH_DIR)/summary.txt
+	@$(call SYNTH_CHECK,$(SYNTH_DIR),$(SYNTH_CLOCKS))
+
+$(SYNTH_DIR)/summary.txt: rtl/$(SYNTH_TOP).f $(SYNTH_SDC) $(RTL_INPUTS) tools/synth.tcl
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 1; }
+	@echo "synth: $(SYNTH_TOP), log in $(@D)/synth.log"
+	@$(call SYNTH_RUN,$<,$(SYNTH_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(@D)) > $(@D)/synth.log 2>&1 \
+	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "synth: FAILED ($(@D)/synth.log)"; exit 1; }
+
+# $(call SYNTH_CHECK,dir,clocks)
+define SYNTH_CHECK
+status=0; summary=$(1)/summary.txt; \
+[ -s $$summary ] || { echo "synth: no summary in $(1)"; exit 1; }; \
+grep -E '$(SYNTH_FINDING)' $(1)/synth.log | cut -c1-200 || true; \
+if grep -Eq '$(SYNTH_FAULT)' $(1)/synth.log; then echo "synth: latch, loop or timing fault in $(1)/synth.log"; status=1; fi; \
+for name in cells registers area $(addprefix slack_,$(2)); do \
+  value=$$(awk -v name=$$name '$$1 == name { print $$2 }' $$summary); \
+  if ! [[ "$$value" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then \
+    echo "synth: $$name not found ($${value:-missing})"; status=1; \
+  elif [[ $$name == slack_* ]] && [[ "$$value" == -* ]]; then \
+    printf '  %-16s %12s ps  NEGATIVE, see $(1)/paths_%s.rpt\n' $$name $$value $${name#slack_}; status=1; \
+  else \
+    printf '  %-16s %12s\n' $$name $$value; \
+  fi; \
+done; \
+[ $$status -eq 0 ] && echo "synth: clean" || { echo "synth: FAILED"; exit 1; }
+endef
 
 # ============================================================================
 # Reference model, mutants and formatting
