@@ -1,0 +1,476 @@
+// ============================================================================
+// tb_collar_bench.sv : one collar with its macro, driver and checks
+// ============================================================================
+
+module tb_collar_bench #(
+    parameter int unsigned GIDX   = 0,
+    parameter int unsigned ROUNDS = 3
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done_o,
+    output int   errors_o
+);
+
+  import sno_pkg::*;
+  import tb_sno_ref_pkg::*;
+
+  localparam sno_cfg_t CFG = SNO_CFG_DEFAULT;
+  localparam sno_collar_cfg_t GEOM = CFG.collar[GIDX];
+  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
+  localparam int unsigned LATENCY = int'(GEOM.latency);
+  localparam int unsigned DEPTH = int'(GEOM.depth);
+  localparam int unsigned WIDTH = int'(GEOM.width);
+  localparam bit IS_SP = GEOM.port_type == PORT_SP;
+  localparam bit IS_2P = GEOM.port_type == PORT_2P;
+  localparam bit IS_DP = GEOM.port_type == PORT_DP;
+
+  // ==========================================================================
+  // Collar and macro
+  // ==========================================================================
+
+  sno_fn_req_t   fn_req;
+  sno_fn_rsp_t   fn_rsp;
+  sno_mem_req_t  mem_req;
+  sno_mem_rsp_t  mem_rsp;
+  sno_tbus_req_t tbus_req;
+  sno_tbus_rsp_t tbus_rsp;
+  logic          chain_in;
+  logic          chain_out;
+  logic          chain_shift;
+  logic          chain_update;
+
+  sno_collar #(
+      .CFG (CFG),
+      .GIDX(GIDX)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_n_i       (rst_n),
+      .fn_req_i      (fn_req),
+      .fn_rsp_o      (fn_rsp),
+      .mem_req_o     (mem_req),
+      .mem_rsp_i     (mem_rsp),
+      .tbus_req_i    (tbus_req),
+      .tbus_rsp_o    (tbus_rsp),
+      .chain_i       (chain_in),
+      .chain_o       (chain_out),
+      .chain_shift_i (chain_shift),
+      .chain_update_i(chain_update)
+  );
+
+  tb_collar_macro #(
+      .GEOM(GEOM)
+  ) u_macro (
+      .clk_i(clk),
+      .req_i(mem_req),
+      .rsp_o(mem_rsp)
+  );
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+
+  typedef struct {
+    int    due;
+    bit    test;
+    bit    port_b;
+    word_t data;
+  } read_t;
+
+  word_t         mask;
+  word_t         shadow       [DEPTH];
+  read_t         reads        [$];
+  int            cycle;
+  int            errors;
+  int            last_fn_read;
+  bit            own_gnt_model;
+  sno_mem_port_t test_a_next;
+  sno_mem_port_t test_b_next;
+  bit            test_read_next;
+  bit            test_read_b_next;
+  sno_red_t      red_model;
+  logic [CHAIN_W-1:0] chain_model;
+  int            fn_reads_checked;
+  int            test_reads_checked;
+  int            grants_seen;
+  int            drain_waits;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("collar %0d cycle %0d: %s", GIDX, cycle, message);
+  endfunction
+
+  function automatic sno_red_t decode_repair(logic [CHAIN_W-1:0] word);
+    sno_repair_t entry;
+    sno_red_t    red;
+    entry = sno_repair_t'({2'b00, word});
+    red   = '0;
+    for (int spare = 0; spare < int'(CFG.spare_rows); spare++) begin
+      if (entry.rows[spare].state == SPARE_USED) begin
+        red.row_en[spare]   = 1'b1;
+        red.row_addr[spare] = entry.rows[spare].row;
+      end
+    end
+    for (int spare = 0; spare < int'(CFG.spare_cols); spare++) begin
+      if (entry.cols[spare].state == SPARE_USED) begin
+        red.col_en[spare] = 1'b1;
+        red.col_io[spare] = entry.cols[spare].io;
+      end
+    end
+    return red;
+  endfunction
+
+  function automatic word_t random_word();
+    word_t word;
+    for (int unsigned chunk = 0; chunk < DATA_W; chunk += 16) word[chunk+:16] = 16'($urandom);
+    return word;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr();
+    return ADDR_W'($urandom_range(0, DEPTH - 1));
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  function automatic sno_fn_port_t fn_port_random(int percent);
+    sno_fn_port_t port;
+    port       = '0;
+    port.req   = $urandom_range(0, 99) < percent;
+    port.we    = 1'($urandom);
+    port.addr  = random_addr();
+    port.wdata = random_word();
+    port.bwe   = random_word();
+    return port;
+  endfunction
+
+  function automatic sno_fn_req_t fn_random(int percent);
+    sno_fn_req_t request;
+    request.a = fn_port_random(percent);
+    request.b = fn_port_random(percent);
+    if (request.a.addr == request.b.addr) request.b.addr = ADDR_W'((int'(request.a.addr) + 1) % DEPTH);
+    return request;
+  endfunction
+
+  // A read that port a or the two-port write side would take
+  function automatic sno_fn_req_t fn_read_a();
+    sno_fn_req_t request;
+    request       = '0;
+    request.a.req = 1'b1;
+    request.a.addr = random_addr();
+    return request;
+  endfunction
+
+  function automatic sno_tbus_req_t tbus_idle(bit own, int unsigned collar);
+    sno_tbus_req_t request;
+    request        = '0;
+    request.own    = own;
+    request.collar = COLLAR_W'(collar);
+    return request;
+  endfunction
+
+  pattern op_pattern;
+  pattern pair_pattern;
+
+  // A random test operation with its expected macro ports one cycle later
+  function automatic sno_tbus_req_t tbus_random(output word_t op_word, output word_t pair_word);
+    sno_tbus_req_t request;
+    request = tbus_idle(1'b1, LOCAL);
+    op_pattern.draw(GEOM);
+    pair_pattern.draw(GEOM);
+    op_word        = op_pattern.word(GEOM);
+    pair_word      = pair_pattern.word(GEOM);
+    request.op.en  = $urandom_range(0, 9) < 8;
+    request.op.we  = 1'($urandom);
+    request.op.addr = random_addr();
+    request.op.desc = op_pattern.desc();
+    request.main_b = IS_DP ? 1'($urandom) : 1'b0;
+    if (!IS_SP && request.op.en && !request.op.we && $urandom_range(0, 1) == 1) begin
+      request.pair.en   = 1'b1;
+      request.pair.we   = 1'b1;
+      request.pair.addr = ADDR_W'((int'(request.op.addr) + 1 + $urandom_range(0, DEPTH - 2)) % DEPTH);
+      request.pair.desc = pair_pattern.desc();
+    end
+    return request;
+  endfunction
+
+  function automatic sno_mem_port_t expect_port(bit enable, bit write, logic [ADDR_W-1:0] addr,
+                                                word_t data);
+    sno_mem_port_t port;
+    port = '0;
+    if (enable) begin
+      port.en   = 1'b1;
+      port.we   = write;
+      port.addr = addr;
+      if (write) begin
+        port.wdata = data & mask;
+        port.bwe   = mask;
+      end
+    end
+    return port;
+  endfunction
+
+  // ==========================================================================
+  // One cycle: drive, settle, check, update the reference
+  // ==========================================================================
+
+  task automatic step(input sno_fn_req_t fn_in, input sno_tbus_req_t tbus_in,
+                      input word_t op_word = '0, input word_t pair_word = '0,
+                      input bit shift = 1'b0, input bit chain_bit = 1'b0, input bit update = 1'b0);
+    bit            own_here;
+    bit            blocked;
+    bit            gnt_a;
+    bit            gnt_b;
+    sno_mem_port_t port_a;
+    sno_mem_port_t port_b;
+    read_t         read;
+    @(negedge clk);
+    fn_req       = fn_in;
+    tbus_req     = tbus_in;
+    chain_shift  = shift;
+    chain_in     = chain_bit;
+    chain_update = update;
+    #1;
+
+    // Ownership and grants
+    own_here = tbus_in.own && tbus_in.collar == COLLAR_W'(LOCAL);
+    blocked  = own_here || own_gnt_model;
+    gnt_a    = fn_in.a.req && !blocked && (IS_SP || IS_DP || !fn_in.a.we);
+    gnt_b    = fn_in.b.req && !blocked && (IS_DP || (IS_2P && fn_in.b.we));
+    if (tbus_rsp.own_gnt !== own_gnt_model) fail($sformatf("own_gnt %b, expected %b", tbus_rsp.own_gnt, own_gnt_model));
+    if (fn_rsp.gnt_a !== gnt_a || fn_rsp.gnt_b !== gnt_b)
+      fail($sformatf("grants %b%b, expected %b%b", fn_rsp.gnt_a, fn_rsp.gnt_b, gnt_a, gnt_b));
+    grants_seen += int'(gnt_a) + int'(gnt_b);
+
+    // Macro port
+    if (own_gnt_model) begin
+      port_a = test_a_next;
+      port_b = test_b_next;
+    end else begin
+      port_a = expect_port(gnt_a, fn_in.a.we, fn_in.a.addr, '0);
+      port_b = expect_port(gnt_b, fn_in.b.we, fn_in.b.addr, '0);
+      // Functional data and enables pass through on reads too
+      if (gnt_a) begin
+        port_a.wdata = fn_in.a.wdata & mask;
+        port_a.bwe   = fn_in.a.bwe & mask;
+      end
+      if (gnt_b) begin
+        port_b.wdata = fn_in.b.wdata & mask;
+        port_b.bwe   = fn_in.b.bwe & mask;
+      end
+    end
+    if (mem_req.a !== port_a) fail($sformatf("port a %p, expected %p", mem_req.a, port_a));
+    if (mem_req.b !== port_b) fail($sformatf("port b %p, expected %p", mem_req.b, port_b));
+    if (mem_req.red !== red_model) fail($sformatf("redundancy pins %p, expected %p", mem_req.red, red_model));
+
+    // Read data due now
+    if (reads.size() != 0 && reads[0].due < cycle) fail("a read was never checked");
+    begin
+      bit test_due;
+      test_due = 1'b0;
+      while (reads.size() != 0 && reads[0].due == cycle) begin
+        read = reads.pop_front();
+        if (read.test) begin
+          test_due = 1'b1;
+          test_reads_checked++;
+          if (tbus_rsp.rvalid !== 1'b1 || tbus_rsp.rdata !== read.data)
+            fail($sformatf("test read data %h valid %b, expected %h", tbus_rsp.rdata, tbus_rsp.rvalid, read.data));
+        end else begin
+          fn_reads_checked++;
+          if ((read.port_b ? fn_rsp.rdata_b : fn_rsp.rdata_a) !== read.data)
+            fail($sformatf("functional read on port %s gave %h, expected %h", read.port_b ? "b" : "a",
+                           read.port_b ? fn_rsp.rdata_b : fn_rsp.rdata_a, read.data));
+        end
+      end
+      if (!test_due && (tbus_rsp.rvalid !== 1'b0 || tbus_rsp.rdata !== '0))
+        fail($sformatf("test bus data %h valid %b with no read due", tbus_rsp.rdata, tbus_rsp.rvalid));
+    end
+
+    // Reads issued now, then writes
+    if (port_a.en && !port_a.we) begin
+      read = '{due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0), test: own_gnt_model, port_b: 1'b0,
+               data: shadow[port_a.addr]};
+      reads.push_back(read);
+      if (!own_gnt_model) last_fn_read = cycle;
+    end
+    if (port_b.en && !port_b.we) begin
+      read = '{due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0), test: own_gnt_model, port_b: 1'b1,
+               data: shadow[port_b.addr]};
+      reads.push_back(read);
+      if (!own_gnt_model) last_fn_read = cycle;
+    end
+    if (port_a.en && port_a.we) shadow[port_a.addr] = (shadow[port_a.addr] & ~port_a.bwe) | (port_a.wdata & port_a.bwe);
+    if (port_b.en && port_b.we) shadow[port_b.addr] = (shadow[port_b.addr] & ~port_b.bwe) | (port_b.wdata & port_b.bwe);
+
+    // Test operation for the next cycle, taken only while granted
+    test_a_next      = '0;
+    test_b_next      = '0;
+    if (own_here && own_gnt_model) begin
+      bit read_op;
+      read_op = tbus_in.op.en && !tbus_in.op.we;
+      if (IS_SP) begin
+        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
+      end else if (IS_2P) begin
+        test_a_next = expect_port(read_op, 1'b0, tbus_in.op.addr, op_word);
+        if (tbus_in.op.en && tbus_in.op.we) test_b_next = expect_port(1'b1, 1'b1, tbus_in.op.addr, op_word);
+        else test_b_next = expect_port(tbus_in.pair.en, 1'b1, tbus_in.pair.addr, pair_word);
+      end else if (tbus_in.main_b) begin
+        test_b_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
+        test_a_next = expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word);
+      end else begin
+        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
+        test_b_next = expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word);
+      end
+    end
+
+    // Ownership is granted the cycle after the last functional read returned
+    if (own_here && !own_gnt_model && last_fn_read + int'(LATENCY) > cycle) drain_waits++;
+    own_gnt_model = own_here && (last_fn_read + int'(LATENCY) <= cycle);
+
+    // Repair stages
+    if (own_here && tbus_in.repair_we) red_model = decode_repair(tbus_in.repair[CHAIN_W-1:0]);
+    else if (update) red_model = decode_repair(chain_model);
+    if (shift) begin
+      if (chain_out !== chain_model[0]) fail($sformatf("chain out %b, expected %b", chain_out, chain_model[0]));
+      chain_model = {chain_bit, chain_model[CHAIN_W-1:1]};
+    end
+    cycle++;
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic functional(int cycles, int percent, bit own, int unsigned collar);
+    repeat (cycles) step(fn_random(percent), tbus_idle(own, collar));
+  endtask
+
+  // Reads are kept in flight up to the cycle own rises, and the grant must
+  // wait for every one of them.
+  task automatic take_ownership();
+    int            start;
+    sno_tbus_req_t request;
+    word_t         op_word;
+    word_t         pair_word;
+    repeat (int'(LATENCY) + 1) step(fn_read_a(), tbus_idle(1'b0, LOCAL));
+    start = cycle;
+    while (!own_gnt_model) begin
+      // Test operations sent before the grant must not reach the macro
+      request = tbus_random(op_word, pair_word);
+      step(fn_random(80), request, op_word, pair_word);
+      if (cycle - start > 8) begin
+        fail("ownership not granted");
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_traffic(int cycles);
+    sno_tbus_req_t request;
+    word_t         op_word;
+    word_t         pair_word;
+    repeat (cycles) begin
+      request = tbus_random(op_word, pair_word);
+      step(fn_random(50), request, op_word, pair_word);
+    end
+    // Own may also fall straight after the last operation
+    if ($urandom_range(0, 1) == 1) begin
+      repeat (int'(LATENCY) + 3) step(fn_random(50), tbus_idle(1'b1, LOCAL));
+    end
+  endtask
+
+  task automatic repair_checks();
+    logic [CHAIN_W-1:0] word;
+    sno_tbus_req_t      request;
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int unsigned chunk = 0; chunk < CHAIN_W; chunk += 16) word[chunk+:16] = 16'($urandom);
+      for (int unsigned index = 0; index < CHAIN_W; index++) begin
+        step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b1, word[index]);
+        if ($urandom_range(0, 3) == 0) step(fn_random(30), tbus_idle(1'b0, LOCAL));
+      end
+      if (chain_model !== word) fail("chain stage does not hold the word shifted in");
+      step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b0, 1'b0, 1'b1);
+      repeat (3) step(fn_random(30), tbus_idle(1'b0, LOCAL));
+    end
+
+    // repair_we counts only for the owned collar
+    request = tbus_idle(1'b0, LOCAL);
+    request.repair_we = 1'b1;
+    request.repair = sno_repair_t'({random_word()});
+    step(fn_random(30), request);
+    request.own    = 1'b1;
+    request.collar = COLLAR_W'((LOCAL + 1) % 16);
+    step(fn_random(30), request);
+    take_ownership();
+    request.collar = COLLAR_W'(LOCAL);
+    for (int pass = 0; pass < 4; pass++) begin
+      request.repair = sno_repair_t'({random_word()});
+      step(fn_random(30), request);
+      step(fn_random(30), tbus_idle(1'b1, LOCAL));
+    end
+    step(fn_random(30), tbus_idle(1'b0, LOCAL));
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    // Every bench draws its own stream from the run seed
+    process::self().srandom($urandom + GIDX * 7919);
+    op_pattern   = new();
+    pair_pattern = new();
+    mask         = width_mask(WIDTH);
+    foreach (shadow[index]) shadow[index] = '0;
+    cycle              = 0;
+    errors             = 0;
+    last_fn_read       = -100;
+    own_gnt_model      = 1'b0;
+    test_a_next        = '0;
+    test_b_next        = '0;
+    red_model          = '0;
+    chain_model        = '0;
+    fn_reads_checked   = 0;
+    test_reads_checked = 0;
+    grants_seen        = 0;
+    drain_waits        = 0;
+    done_o             = 1'b0;
+    errors_o           = 0;
+    fn_req             = '0;
+    tbus_req           = '0;
+    chain_in           = 1'b0;
+    chain_shift        = 1'b0;
+    chain_update       = 1'b0;
+    @(posedge rst_n);
+
+    functional(200, 70, 1'b0, LOCAL);
+    // Traffic for another collar changes nothing here
+    repeat (40) begin
+      sno_tbus_req_t request;
+      word_t         op_word;
+      word_t         pair_word;
+      request        = tbus_random(op_word, pair_word);
+      request.collar = COLLAR_W'((LOCAL + 3) % 16);
+      step(fn_random(70), request, op_word, pair_word);
+    end
+    for (int round = 0; round < int'(ROUNDS); round++) begin
+      take_ownership();
+      test_traffic(300);
+      functional(100, 70, 1'b0, LOCAL);
+      functional(10, 70, 1'b0, LOCAL);
+    end
+    repair_checks();
+    functional(20, 70, 1'b0, LOCAL);
+
+    if (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0))
+      fail($sformatf("too little checked: %0d functional reads, %0d test reads, %0d drain waits",
+                     fn_reads_checked, test_reads_checked, drain_waits));
+    $display("collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d grants, %0d drain cycles, %0d errors",
+             GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked, test_reads_checked,
+             grants_seen, drain_waits, errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule

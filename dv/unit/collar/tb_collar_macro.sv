@@ -1,0 +1,98 @@
+// ============================================================================
+// tb_collar_macro.sv : behavioural macro with two ports
+// ============================================================================
+
+module tb_collar_macro #(
+    parameter sno_pkg::sno_collar_cfg_t GEOM = sno_pkg::SNO_CFG_DEFAULT.collar[0]
+) (
+    input  logic                  clk_i,
+    input  sno_pkg::sno_mem_req_t req_i,
+    output sno_pkg::sno_mem_rsp_t rsp_o
+);
+
+  import sno_pkg::*;
+
+  localparam int unsigned LATENCY = int'(GEOM.latency);
+  localparam int unsigned DEPTH = int'(GEOM.depth);
+  localparam int unsigned WIDTH = int'(GEOM.width);
+
+  typedef logic [DATA_W-1:0] word_t;
+
+  word_t memory  [DEPTH];
+  word_t pipe_a  [LATENCY];
+  word_t pipe_b  [LATENCY];
+  bit    valid_a [LATENCY];
+  bit    valid_b [LATENCY];
+  word_t noise_a;
+  word_t noise_b;
+  word_t stored_mask;
+
+  function automatic word_t noise();
+    word_t word;
+    for (int unsigned chunk = 0; chunk < DATA_W; chunk += 32) word[chunk+:16] = 16'($urandom);
+    for (int unsigned chunk = 16; chunk < DATA_W; chunk += 32) word[chunk+:16] = 16'($urandom);
+    return word;
+  endfunction
+
+  initial begin
+    stored_mask = '0;
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) stored_mask[bit_index] = 1'b1;
+    foreach (memory[index]) memory[index] = '0;
+    foreach (valid_a[stage]) begin
+      valid_a[stage] = 1'b0;
+      valid_b[stage] = 1'b0;
+      pipe_a[stage]  = '0;
+      pipe_b[stage]  = '0;
+    end
+    noise_a = noise();
+    noise_b = noise();
+  end
+
+  // ==========================================================================
+  // Port use
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (req_i.a.en && 32'(req_i.a.addr) >= DEPTH) $error("macro: port a address %0d out of range", req_i.a.addr);
+    if (req_i.b.en && 32'(req_i.b.addr) >= DEPTH) $error("macro: port b address %0d out of range", req_i.b.addr);
+    if (GEOM.port_type == PORT_SP && req_i.b != '0) $error("macro: single-port collar drives port b");
+    if (GEOM.port_type == PORT_2P && req_i.a.en && req_i.a.we) $error("macro: write on the read port");
+    if (GEOM.port_type == PORT_2P && req_i.b.en && !req_i.b.we) $error("macro: read on the write port");
+    if (req_i.a.en && req_i.b.en && (req_i.a.we || req_i.b.we) && req_i.a.addr == req_i.b.addr)
+      $error("macro: ports a and b meet on word %0d with a write", req_i.a.addr);
+  end
+
+  // ==========================================================================
+  // Array: reads see the word before this cycle's writes
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    for (int stage = int'(LATENCY) - 1; stage > 0; stage--) begin
+      pipe_a[stage]  = pipe_a[stage-1];
+      pipe_b[stage]  = pipe_b[stage-1];
+      valid_a[stage] = valid_a[stage-1];
+      valid_b[stage] = valid_b[stage-1];
+    end
+    valid_a[0] = req_i.a.en && !req_i.a.we && 32'(req_i.a.addr) < DEPTH;
+    valid_b[0] = req_i.b.en && !req_i.b.we && 32'(req_i.b.addr) < DEPTH;
+    pipe_a[0]  = valid_a[0] ? memory[int'(req_i.a.addr)] : '0;
+    pipe_b[0]  = valid_b[0] ? memory[int'(req_i.b.addr)] : '0;
+    if (req_i.a.en && req_i.a.we && 32'(req_i.a.addr) < DEPTH) begin
+      memory[int'(req_i.a.addr)] = (memory[int'(req_i.a.addr)] & ~(req_i.a.bwe & stored_mask)) |
+          (req_i.a.wdata & req_i.a.bwe & stored_mask);
+    end
+    if (req_i.b.en && req_i.b.we && 32'(req_i.b.addr) < DEPTH) begin
+      memory[int'(req_i.b.addr)] = (memory[int'(req_i.b.addr)] & ~(req_i.b.bwe & stored_mask)) |
+          (req_i.b.wdata & req_i.b.bwe & stored_mask);
+    end
+    noise_a = noise();
+    noise_b = noise();
+  end
+
+  // Read data is undefined outside its cycle, so noise is driven there.
+  always_comb begin
+    rsp_o.rdata_a = valid_a[LATENCY-1] ? pipe_a[LATENCY-1] : noise_a;
+    rsp_o.rdata_b = valid_b[LATENCY-1] ? pipe_b[LATENCY-1] : noise_b;
+  end
+
+endmodule
