@@ -1,5 +1,5 @@
 // ============================================================================
-// sno_hub.sv : hub with access, router, scheduler and repair table
+// sno_hub.sv : hub with access, router, scheduler, fuses and repair table
 // ============================================================================
 
 module sno_hub #(
@@ -232,11 +232,19 @@ module sno_hub #(
   logic                       regs_table_gnt;
   logic                       regs_table_rvalid;
   sno_repair_t                regs_table_rdata;
+  logic                       fuse_program;
+  sno_err_e                   fuse_error;
+  logic                       fuse_busy;
+  logic                       fuse_loaded;
+  logic        [ COUNT_W-1:0] fuse_warn;
+  logic                       fuse_event;
+  logic                       chain_event;
 
   sno_hub_regs #(
       .CFG      (CFG),
       .acc_req_t(sno_acc_req_t),
-      .acc_rsp_t(sno_acc_rsp_t)
+      .acc_rsp_t(sno_acc_rsp_t),
+      .HAS_FUSE (1'b1)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_n_i          (rst_n_i),
@@ -268,6 +276,13 @@ module sno_hub #(
       .table_gnt_i      (regs_table_gnt),
       .table_rvalid_i   (regs_table_rvalid),
       .table_rdata_i    (regs_table_rdata),
+      .fuse_program_o   (fuse_program),
+      .fuse_error_i     (fuse_error),
+      .fuse_busy_i      (fuse_busy),
+      .fuse_loaded_i    (fuse_loaded),
+      .fuse_warn_i      (fuse_warn),
+      .fuse_event_i     (fuse_event),
+      .chain_event_i    (chain_event),
       .irq_o            (irq_o),
       .error_o          (error_o),
       .repair_ready_o   (repair_ready_o)
@@ -327,6 +342,15 @@ module sno_hub #(
   // Repair table
   // ==========================================================================
 
+  logic                       fuse_table_req;
+  logic        [TABLE_AW-1:0] fuse_table_raddr;
+  logic                       fuse_table_gnt;
+  logic                       fuse_table_rvalid;
+  sno_repair_t                fuse_table_rdata;
+  logic                       fuse_table_we;
+  logic        [TABLE_AW-1:0] fuse_table_waddr;
+  sno_repair_t                fuse_table_wdata;
+
   sno_repair_table #(
       .CFG(CFG)
   ) u_table (
@@ -340,24 +364,52 @@ module sno_hub #(
       .regs_gnt_o   (regs_table_gnt),
       .regs_rvalid_o(regs_table_rvalid),
       .regs_rdata_o (regs_table_rdata),
+      .fuse_req_i   (fuse_table_req),
+      .fuse_raddr_i (fuse_table_raddr),
+      .fuse_gnt_o   (fuse_table_gnt),
+      .fuse_rvalid_o(fuse_table_rvalid),
+      .fuse_rdata_o (fuse_table_rdata),
       .we_i         (table_we),
       .waddr_i      (table_waddr),
-      .wdata_i      (table_wdata)
+      .wdata_i      (table_wdata),
+      .fuse_we_i    (fuse_table_we),
+      .fuse_waddr_i (fuse_table_waddr),
+      .fuse_wdata_i (fuse_table_wdata)
   );
 
   // ==========================================================================
-  // Fuse port and repair chain
+  // Fuse controller
   // ==========================================================================
 
-  // The fuse unit is not part of this build. The OTP port and the chain stay
-  // idle, and the collars keep their reset repair.
-  assign otp_req_o      = '0;
-  assign chain_o        = 1'b0;
-  assign chain_shift_o  = 1'b0;
-  assign chain_update_o = 1'b0;
-
-  logic unused_fuse;
-  assign unused_fuse = ^{otp_rsp_i, chain_i};
+  sno_fuse #(
+      .CFG      (CFG),
+      .otp_req_t(otp_req_t),
+      .otp_rsp_t(otp_rsp_t)
+  ) u_fuse (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .otp_req_o     (otp_req_o),
+      .otp_rsp_i     (otp_rsp_i),
+      .chain_o       (chain_o),
+      .chain_i       (chain_i),
+      .chain_shift_o (chain_shift_o),
+      .chain_update_o(chain_update_o),
+      .table_req_o   (fuse_table_req),
+      .table_raddr_o (fuse_table_raddr),
+      .table_gnt_i   (fuse_table_gnt),
+      .table_rvalid_i(fuse_table_rvalid),
+      .table_rdata_i (fuse_table_rdata),
+      .table_we_o    (fuse_table_we),
+      .table_waddr_o (fuse_table_waddr),
+      .table_wdata_o (fuse_table_wdata),
+      .program_i     (fuse_program),
+      .error_o       (fuse_error),
+      .busy_o        (fuse_busy),
+      .loaded_o      (fuse_loaded),
+      .warn_count_o  (fuse_warn),
+      .fuse_event_o  (fuse_event),
+      .chain_event_o (chain_event)
+  );
 
   // ==========================================================================
   // Assertions

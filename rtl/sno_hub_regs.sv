@@ -6,6 +6,7 @@ module sno_hub_regs #(
     parameter sno_pkg::sno_cfg_t CFG = sno_pkg::SNO_CFG_DEFAULT,
     parameter type acc_req_t = sno_pkg::sno_acc_req_t,
     parameter type acc_rsp_t = sno_pkg::sno_acc_rsp_t,
+    parameter bit HAS_FUSE = 1'b0,
     localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl),
     localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl),
     localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? sno_pkg::clog2(NUM_COLLARS) : 1,
@@ -51,6 +52,16 @@ module sno_hub_regs #(
     input  logic                                table_rvalid_i,
     input  sno_pkg::sno_repair_t                table_rdata_i,
 
+    // Fuse unit. Without one (HAS_FUSE clear) the defaults hold, the repair
+    // is ready at once and a program command is refused.
+    output logic                                     fuse_program_o,
+    input  sno_pkg::sno_err_e                        fuse_error_i = sno_pkg::ERR_NONE,
+    input  logic                                     fuse_busy_i = 1'b0,
+    input  logic                                     fuse_loaded_i = 1'b1,
+    input  logic              [sno_pkg::COUNT_W-1:0] fuse_warn_i = '0,
+    input  logic                                     fuse_event_i = 1'b0,
+    input  logic                                     chain_event_i = 1'b0,
+
     // Status
     output logic irq_o,
     output logic error_o,
@@ -71,11 +82,7 @@ module sno_hub_regs #(
       INT_W'((1 << INT_LINK) | (1 << INT_WATCHDOG) | (1 << INT_FUSE) | (1 << INT_RUN_ERROR)
              | (1 << INT_CHAIN));
   localparam logic [MAX_CTRL-1:0] CTRL_PRESENT = MAX_CTRL'((1 << NUM_CTRL) - 1);
-
-  // The fuse load is not built, so repair_ready_o rises a fixed time after
-  // reset with every collar's update stage at its reset value.
-  localparam int unsigned READY_DELAY = 4;
-  localparam int unsigned READY_W = 3;
+  localparam logic [REG_DATA_W-1:0] FUSE_PROGRAM = 32'h1;
 
   typedef enum logic [1:0] {
     REGS_IDLE   = 2'd0,
@@ -102,7 +109,7 @@ module sno_hub_regs #(
   logic        [  NUM_CTRL-1:0] start_mask_q;
   logic                         abort_q;
   logic        [  NUM_CTRL-1:0] abort_mask_q;
-  logic        [   READY_W-1:0] ready_count_q;
+  logic                         program_q;
 
   // ==========================================================================
   // Decode
@@ -120,6 +127,7 @@ module sno_hub_regs #(
   logic                         take_table;
   logic do_start, do_abort, do_budget, do_timeout, do_watchdog;
   logic do_int_clear, do_int_enable;
+  logic do_program;
 
   // The page is decoded by the router and the source by the lock checks
   logic unused_request;
@@ -144,6 +152,7 @@ module sno_hub_regs #(
     do_watchdog   = 1'b0;
     do_int_clear  = 1'b0;
     do_int_enable = 1'b0;
+    do_program    = 1'b0;
 
     if (is_repair) begin
       if (!repair_in_range) status = ST_DECODE;
@@ -165,6 +174,7 @@ module sno_hub_regs #(
           if (write) begin
             if ((wmask & ~CTRL_PRESENT) != '0) status = ST_ILLEGAL;
             else if ((NUM_CTRL'(wmask) & running_i) != '0) status = ST_BUSY;
+            else if (!fuse_loaded_i) status = ST_BUSY;
             else do_start = 1'b1;
           end
         end
@@ -231,13 +241,24 @@ module sno_hub_regs #(
           if (write) status = ST_ILLEGAL;
         end
 
-        // Programming and readback need the fuse unit, which this build
-        // lacks, so a FUSE_CTRL write is refused and the status reads zero.
+        // Readback (bit 1) is not built and is refused with the reserved bits
         HUB_FUSE_CTRL: begin
+          if (write) begin
+            if ((wdata & ~FUSE_PROGRAM) != '0 || (wdata[0] && !HAS_FUSE)) status = ST_ILLEGAL;
+            else if (wdata[0] && (fuse_busy_i || !fuse_loaded_i)) status = ST_BUSY;
+            else do_program = wdata[0];
+          end
+        end
+
+        HUB_FUSE_STATUS: begin
+          rdata[3:0] = fuse_error_i;
+          rdata[4]   = fuse_busy_i;
+          rdata[5]   = fuse_loaded_i;
           if (write) status = ST_ILLEGAL;
         end
 
-        HUB_FUSE_STATUS, HUB_FUSE_WARN: begin
+        HUB_FUSE_WARN: begin
+          rdata = fuse_warn_i;
           if (write) status = ST_ILLEGAL;
         end
 
@@ -335,6 +356,8 @@ module sno_hub_regs #(
     int_set[INT_WATCHDOG]    = watchdog_event_i;
     int_set[INT_RUN_DONE]    = run_done_event_i;
     int_set[INT_RUN_ERROR]   = run_error_event_i;
+    int_set[INT_FUSE]        = fuse_event_i;
+    int_set[INT_CHAIN]       = chain_event_i;
   end
 
   // A source that fires in the cycle of a W1C write stays set
@@ -349,10 +372,13 @@ module sno_hub_regs #(
       start_mask_q      <= '0;
       abort_q           <= 1'b0;
       abort_mask_q      <= '0;
+      program_q         <= 1'b0;
     end else begin
-      start_q <= 1'b0;
-      abort_q <= 1'b0;
+      start_q   <= 1'b0;
+      abort_q   <= 1'b0;
+      program_q <= 1'b0;
       if (req_valid_i && (state_q == REGS_IDLE)) begin
+        if (do_program) program_q <= 1'b1;
         if (do_start) begin
           start_q      <= 1'b1;
           start_mask_q <= NUM_CTRL'(wmask);
@@ -375,20 +401,6 @@ module sno_hub_regs #(
   end
 
   // ==========================================================================
-  // Repair ready
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      ready_count_q  <= '0;
-      repair_ready_o <= 1'b0;
-    end else if (!repair_ready_o) begin
-      ready_count_q <= ready_count_q + 1'b1;
-      if (ready_count_q == READY_W'(READY_DELAY - 1)) repair_ready_o <= 1'b1;
-    end
-  end
-
-  // ==========================================================================
   // Outputs
   // ==========================================================================
 
@@ -401,6 +413,8 @@ module sno_hub_regs #(
   assign budget_o          = budget_q;
   assign quiesce_timeout_o = quiesce_timeout_q;
   assign watchdog_o        = watchdog_q;
+  assign fuse_program_o    = program_q;
+  assign repair_ready_o    = fuse_loaded_i;
   assign irq_o             = |(int_status_q & int_enable_q);
   assign error_o           = |(int_status_q & INT_ERROR_MASK);
 

@@ -22,10 +22,23 @@ module sno_repair_table #(
     output logic                                regs_rvalid_o,
     output sno_pkg::sno_repair_t                regs_rdata_o,
 
-    // Write
+    // Fuse unit read, served last. The defaults leave it idle in a build
+    // without a fuse unit.
+    input  logic                                fuse_req_i = 1'b0,
+    input  logic                 [TABLE_AW-1:0] fuse_raddr_i = '0,
+    output logic                                fuse_gnt_o,
+    output logic                                fuse_rvalid_o,
+    output sno_pkg::sno_repair_t                fuse_rdata_o,
+
+    // Scheduler write
     input logic                                we_i,
     input logic                 [TABLE_AW-1:0] waddr_i,
-    input sno_pkg::sno_repair_t                wdata_i
+    input sno_pkg::sno_repair_t                wdata_i,
+
+    // Fuse unit write, only before the repair is ready
+    input logic                                fuse_we_i = 1'b0,
+    input logic                 [TABLE_AW-1:0] fuse_waddr_i = '0,
+    input sno_pkg::sno_repair_t                fuse_wdata_i = '0
 );
 
   import sno_pkg::*;
@@ -44,19 +57,31 @@ module sno_repair_table #(
   logic                          bypass_q;
   sno_repair_t                   bypass_data_q;
   logic                          regs_rvalid_q;
+  logic                          fuse_rvalid_q;
   sno_repair_t                   rdata;
+  logic                          we;
+  logic        [   TABLE_AW-1:0] waddr;
+  sno_repair_t                   wdata;
 
-  assign re    = sched_re_i || regs_req_i;
-  assign raddr = sched_re_i ? sched_raddr_i : regs_raddr_i;
+  always_comb begin
+    re    = sched_re_i || regs_req_i || fuse_req_i;
+    raddr = fuse_raddr_i;
+    if (sched_re_i) raddr = sched_raddr_i;
+    else if (regs_req_i) raddr = regs_raddr_i;
+  end
+
+  assign we    = we_i || fuse_we_i;
+  assign waddr = fuse_we_i ? fuse_waddr_i : waddr_i;
+  assign wdata = fuse_we_i ? fuse_wdata_i : wdata_i;
 
   sno_ram_1r1w #(
       .DEPTH(NUM_COLLARS),
       .WIDTH(REPAIR_W)
   ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (we_i),
-      .waddr_i(waddr_i),
-      .wdata_i(wdata_i),
+      .we_i   (we),
+      .waddr_i(waddr),
+      .wdata_i(wdata),
       .re_i   (re),
       .raddr_i(raddr),
       .rdata_o(ram_rdata)
@@ -75,14 +100,16 @@ module sno_repair_table #(
       bypass_q       <= 1'b0;
       bypass_data_q  <= '0;
       regs_rvalid_q  <= 1'b0;
+      fuse_rvalid_q  <= 1'b0;
     end else begin
-      if (we_i) written_q[waddr_i] <= 1'b1;
+      if (we) written_q[waddr] <= 1'b1;
       if (re) begin
         read_written_q <= written_q[raddr];
-        bypass_q       <= we_i && (waddr_i == raddr);
-        bypass_data_q  <= wdata_i;
+        bypass_q       <= we && (waddr == raddr);
+        bypass_data_q  <= wdata;
       end
       regs_rvalid_q <= regs_gnt_o;
+      fuse_rvalid_q <= fuse_gnt_o;
     end
   end
 
@@ -96,6 +123,9 @@ module sno_repair_table #(
   assign regs_rdata_o  = rdata;
   assign regs_gnt_o    = regs_req_i && !sched_re_i;
   assign regs_rvalid_o = regs_rvalid_q;
+  assign fuse_rdata_o  = rdata;
+  assign fuse_gnt_o    = fuse_req_i && !sched_re_i && !regs_req_i;
+  assign fuse_rvalid_o = fuse_rvalid_q;
 
   // ==========================================================================
   // Assertions
@@ -107,8 +137,12 @@ module sno_repair_table #(
   else $error("repair table read of entry %0d", raddr);
 
   a_waddr_range :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) we_i |-> (int'(waddr_i) < NUM_COLLARS))
-  else $error("repair table write of entry %0d", waddr_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) we |-> (int'(waddr) < NUM_COLLARS))
+  else $error("repair table write of entry %0d", waddr);
+
+  a_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !(we_i && fuse_we_i))
+  else $error("scheduler and fuse unit write the repair table in one cycle");
 `endif
 
 endmodule

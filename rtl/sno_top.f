@@ -18,6 +18,10 @@ rtl/sno_sched_quiesce.sv
 rtl/sno_sched.sv
 rtl/sno_hub_regs.sv
 rtl/sno_repair_table.sv
+rtl/sno_fuse_load.sv
+rtl/sno_fuse_prog.sv
+rtl/sno_fuse_chain.sv
+rtl/sno_fuse.sv
 rtl/sno_hub.sv
 rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv

@@ -1,0 +1,408 @@
+// ============================================================================
+// sno_fuse.sv : fuse controller and repair chain load
+// ============================================================================
+
+module sno_fuse #(
+    parameter sno_pkg::sno_cfg_t CFG = sno_pkg::SNO_CFG_DEFAULT,
+    parameter type otp_req_t = sno_pkg::sno_otp_req_t,
+    parameter type otp_rsp_t = sno_pkg::sno_otp_rsp_t,
+    localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl),
+    localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? sno_pkg::clog2(NUM_COLLARS) : 1
+) (
+    input logic clk_i,
+    input logic rst_n_i,
+
+    // OTP and repair chain
+    output otp_req_t otp_req_o,
+    input  otp_rsp_t otp_rsp_i,
+    output logic     chain_o,
+    input  logic     chain_i,
+    output logic     chain_shift_o,
+    output logic     chain_update_o,
+
+    // Repair table
+    output logic                                table_req_o,
+    output logic                 [TABLE_AW-1:0] table_raddr_o,
+    input  logic                                table_gnt_i,
+    input  logic                                table_rvalid_i,
+    input  sno_pkg::sno_repair_t                table_rdata_i,
+    output logic                                table_we_o,
+    output logic                 [TABLE_AW-1:0] table_waddr_o,
+    output sno_pkg::sno_repair_t                table_wdata_o,
+
+    // Registers
+    input  logic                                     program_i,
+    output sno_pkg::sno_err_e                        error_o,
+    output logic                                     busy_o,
+    output logic                                     loaded_o,
+    output logic              [sno_pkg::COUNT_W-1:0] warn_count_o,
+    output logic                                     fuse_event_o,
+    output logic                                     chain_event_o
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int unsigned SLOT_W = OTP_ADDR_W - 3;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned SPARES_W = CHAIN_W - 1;
+  localparam int unsigned SPARE_ROWS = int'(CFG.spare_rows);
+  localparam int unsigned SPARE_COLS = int'(CFG.spare_cols);
+
+  typedef enum logic [2:0] {
+    FUSE_START   = 3'd0,
+    FUSE_LOAD    = 3'd1,
+    FUSE_CHAIN   = 3'd2,
+    FUSE_TABLE   = 3'd3,
+    FUSE_IDLE    = 3'd4,
+    FUSE_SCAN    = 3'd5,
+    FUSE_COMPARE = 3'd6,
+    FUSE_PROGRAM = 3'd7
+  } fuse_state_e;
+
+  function automatic logic allocated(sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows,
+                                     sno_spare_col_t [MAX_SPARE_COLS-1:0] cols);
+    logic any;
+    any = 1'b0;
+    for (int spare = 0; spare < int'(SPARE_ROWS); spare++) begin
+      if (rows[spare].state != SPARE_FREE) any = 1'b1;
+    end
+    for (int spare = 0; spare < int'(SPARE_COLS); spare++) begin
+      if (cols[spare].state != SPARE_FREE) any = 1'b1;
+    end
+    return any;
+  endfunction
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+
+  fuse_state_e                   state_q;
+  logic        [       SLOT_W:0] next_slot_q;
+  logic        [   TABLE_AW-1:0] index_q;
+  logic                          pass_read_q;
+  logic        [   TABLE_AW-1:0] pass_index_q;
+  logic                          chain_ok_q;
+  logic                          loaded_q;
+  sno_err_e                      error_q;
+  logic        [    COUNT_W-1:0] warn_q;
+  logic        [   SPARES_W-1:0] spares_q;
+
+  logic                          load_start;
+  logic                          record_valid;
+  logic        [   TABLE_AW-1:0] record_collar;
+  logic        [   SPARES_W-1:0] record_spares;
+  logic        [            1:0] bad_copies;
+  logic                          load_fuse_error;
+  logic                          load_done;
+  logic        [       SLOT_W:0] load_next_slot;
+  otp_req_t                      load_otp_req;
+
+  logic                          chain_start;
+  logic                          chain_fetch;
+  logic        [   TABLE_AW-1:0] chain_index;
+  logic        [    CHAIN_W-1:0] chain_entry;
+  logic                          chain_done;
+  logic                          chain_error;
+
+  logic                          prog_start;
+  logic                          prog_done;
+  logic                          prog_verified;
+  logic                          prog_used;
+  otp_req_t                      prog_otp_req;
+
+  logic                          shadow_we;
+  logic        [   TABLE_AW-1:0] shadow_waddr;
+  logic        [   SPARES_W-1:0] shadow_wdata;
+  logic                          shadow_re;
+  logic        [   TABLE_AW-1:0] shadow_raddr;
+  logic        [   SPARES_W-1:0] shadow_rdata;
+  logic        [NUM_COLLARS-1:0] fused_q;
+  logic                          fused_read_q;
+
+  logic                          needs_record;
+  logic                          otp_full;
+
+  assign load_start = (state_q == FUSE_START);
+  assign chain_start = (state_q == FUSE_LOAD) && load_done;
+  assign otp_full = (next_slot_q == (SLOT_W + 1)'(SLOTS));
+
+  // A record is owed when the entry is repairable with spares in use and
+  // differs from the last record in the OTP for that collar
+  assign needs_record = (table_rdata_i.status == BIRA_REPAIRABLE) && allocated(
+      table_rdata_i.rows, table_rdata_i.cols
+  ) && (!fused_read_q || (shadow_rdata != {table_rdata_i.cols, table_rdata_i.rows}));
+  assign prog_start = (state_q == FUSE_COMPARE) && table_rvalid_i && needs_record && !otp_full;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q      <= FUSE_START;
+      next_slot_q  <= '0;
+      index_q      <= '0;
+      pass_read_q  <= 1'b0;
+      pass_index_q <= '0;
+      chain_ok_q   <= 1'b0;
+      loaded_q     <= 1'b0;
+      error_q      <= ERR_NONE;
+      warn_q       <= '0;
+      spares_q     <= '0;
+      fused_q      <= '0;
+    end else begin
+      pass_read_q <= 1'b0;
+
+      // Load results
+      if (record_valid) fused_q[record_collar] <= 1'b1;
+      if (warn_q + COUNT_W'(bad_copies) >= warn_q) warn_q <= warn_q + COUNT_W'(bad_copies);
+      else warn_q <= '1;
+      if (load_fuse_error) error_q <= ERR_FUSE;
+
+      unique case (state_q)
+        FUSE_START: state_q <= FUSE_LOAD;
+
+        FUSE_LOAD: begin
+          if (load_done) begin
+            state_q     <= FUSE_CHAIN;
+            next_slot_q <= load_next_slot;
+          end
+        end
+
+        FUSE_CHAIN: begin
+          if (chain_done) begin
+            state_q      <= FUSE_TABLE;
+            chain_ok_q   <= !chain_error;
+            pass_index_q <= '0;
+            if (chain_error) error_q <= ERR_CHAIN;
+          end
+        end
+
+        // Fill the table, with applied set only when the chain has updated
+        FUSE_TABLE: begin
+          pass_read_q  <= 1'b1;
+          pass_index_q <= pass_index_q + 1'b1;
+          if (int'(pass_index_q) == NUM_COLLARS - 1) state_q <= FUSE_IDLE;
+        end
+
+        // The last table write lands in the first idle cycle
+        FUSE_IDLE: begin
+          loaded_q <= 1'b1;
+          if (program_i) begin
+            state_q <= FUSE_SCAN;
+            index_q <= '0;
+            error_q <= ERR_NONE;
+          end
+        end
+
+        FUSE_SCAN: begin
+          if (table_gnt_i) state_q <= FUSE_COMPARE;
+        end
+
+        FUSE_COMPARE: begin
+          if (table_rvalid_i) begin
+            spares_q <= {table_rdata_i.cols, table_rdata_i.rows};
+            if (needs_record && otp_full) begin
+              state_q <= FUSE_IDLE;
+              error_q <= ERR_OTP_FULL;
+            end else if (needs_record) begin
+              state_q <= FUSE_PROGRAM;
+            end else if (int'(index_q) == NUM_COLLARS - 1) begin
+              state_q <= FUSE_IDLE;
+            end else begin
+              state_q <= FUSE_SCAN;
+              index_q <= index_q + 1'b1;
+            end
+          end
+        end
+
+        // A failed slot that still reads blank is used again next time, so
+        // that the loader never meets a blank slot ahead of a record.
+        FUSE_PROGRAM: begin
+          if (prog_done) begin
+            if (prog_used) next_slot_q <= next_slot_q + 1'b1;
+            if (prog_verified) begin
+              fused_q[index_q] <= 1'b1;
+              if (int'(index_q) == NUM_COLLARS - 1) begin
+                state_q <= FUSE_IDLE;
+              end else begin
+                state_q <= FUSE_SCAN;
+                index_q <= index_q + 1'b1;
+              end
+            end else begin
+              state_q <= FUSE_IDLE;
+              error_q <= ERR_PROGRAM_VERIFY;
+            end
+          end
+        end
+
+        default: state_q <= FUSE_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Record reader, writer and chain
+  // ==========================================================================
+
+  sno_fuse_load #(
+      .CFG      (CFG),
+      .otp_req_t(otp_req_t),
+      .otp_rsp_t(otp_rsp_t)
+  ) u_load (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .start_i        (load_start),
+      .otp_req_o      (load_otp_req),
+      .otp_rsp_i      (otp_rsp_i),
+      .record_valid_o (record_valid),
+      .record_collar_o(record_collar),
+      .record_spares_o(record_spares),
+      .bad_copies_o   (bad_copies),
+      .fuse_error_o   (load_fuse_error),
+      .done_o         (load_done),
+      .next_slot_o    (load_next_slot)
+  );
+
+  sno_fuse_prog #(
+      .otp_req_t(otp_req_t),
+      .otp_rsp_t(otp_rsp_t)
+  ) u_prog (
+      .clk_i     (clk_i),
+      .rst_n_i   (rst_n_i),
+      .start_i   (prog_start),
+      .slot_i    (next_slot_q[SLOT_W-1:0]),
+      .collar_i  (GCOLLAR_W'(index_q)),
+      .entry_i   (table_rdata_i),
+      .otp_req_o (prog_otp_req),
+      .otp_rsp_i (otp_rsp_i),
+      .done_o    (prog_done),
+      .verified_o(prog_verified),
+      .used_o    (prog_used)
+  );
+
+  sno_fuse_chain #(
+      .CFG(CFG)
+  ) u_chain (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .start_i       (chain_start),
+      .entry_req_o   (chain_fetch),
+      .entry_index_o (chain_index),
+      .entry_i       (chain_entry),
+      .chain_o       (chain_o),
+      .chain_i       (chain_i),
+      .chain_shift_o (chain_shift_o),
+      .chain_update_o(chain_update_o),
+      .done_o        (chain_done),
+      .error_o       (chain_error)
+  );
+
+  assign otp_req_o   = (state_q == FUSE_PROGRAM) ? prog_otp_req : load_otp_req;
+  assign chain_entry = fused_read_q ? {1'b1, shadow_rdata} : '0;
+
+  // ==========================================================================
+  // Fused records
+  // ==========================================================================
+
+  // Spares of the last good record of each collar. The RAM holds no reset,
+  // so fused_q qualifies every read.
+  always_comb begin
+    shadow_re    = 1'b0;
+    shadow_raddr = '0;
+    unique case (state_q)
+      FUSE_CHAIN: begin
+        shadow_re    = chain_fetch;
+        shadow_raddr = chain_index;
+      end
+      FUSE_TABLE: begin
+        shadow_re    = 1'b1;
+        shadow_raddr = pass_index_q;
+      end
+      FUSE_SCAN: begin
+        shadow_re    = table_gnt_i;
+        shadow_raddr = index_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign shadow_we    = record_valid || (prog_done && prog_verified);
+  assign shadow_waddr = record_valid ? record_collar : index_q;
+  assign shadow_wdata = record_valid ? record_spares : spares_q;
+
+  sno_ram_1r1w #(
+      .DEPTH(NUM_COLLARS),
+      .WIDTH(SPARES_W)
+  ) u_shadow (
+      .clk_i  (clk_i),
+      .we_i   (shadow_we),
+      .waddr_i(shadow_waddr),
+      .wdata_i(shadow_wdata),
+      .re_i   (shadow_re),
+      .raddr_i(shadow_raddr),
+      .rdata_o(shadow_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      fused_read_q <= 1'b0;
+    end else if (shadow_re) begin
+      fused_read_q <= fused_q[shadow_raddr];
+    end
+  end
+
+  // ==========================================================================
+  // Repair table
+  // ==========================================================================
+
+  always_comb begin
+    table_wdata_o                            = '0;
+    table_wdata_o.status                     = BIRA_REPAIRABLE;
+    table_wdata_o.applied                    = chain_ok_q;
+    {table_wdata_o.cols, table_wdata_o.rows} = shadow_rdata;
+  end
+
+  assign table_we_o    = pass_read_q && fused_read_q;
+  assign table_waddr_o = TABLE_AW'(pass_index_q - 1'b1);
+  assign table_req_o   = (state_q == FUSE_SCAN);
+  assign table_raddr_o = index_q;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign error_o       = error_q;
+  assign busy_o        = (state_q != FUSE_IDLE);
+  assign loaded_o      = loaded_q;
+  assign warn_count_o  = warn_q;
+  assign fuse_event_o  = load_fuse_error;
+  assign chain_event_o = chain_done && chain_error;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_program_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) program_i |-> (state_q == FUSE_IDLE))
+  else $error("fuse program command while busy");
+
+  a_table_written_before_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !loaded_q)
+  else $error("repair table written by the fuse unit after the load");
+
+  a_one_otp_user :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !(load_otp_req.req && prog_otp_req.req))
+  else $error("reader and writer both request the OTP");
+
+  a_loaded_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) loaded_q |=> loaded_q)
+  else $error("loaded flag fell");
+
+  a_slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) prog_start |-> int'(next_slot_q) < SLOTS)
+  else $error("record written past the last slot");
+`endif
+
+endmodule
