@@ -77,23 +77,23 @@ module tb_collar_bench #(
     word_t data;
   } read_t;
 
-  word_t         mask;
-  word_t         shadow       [DEPTH];
-  read_t         reads        [$];
-  int            cycle;
-  int            errors;
-  int            last_fn_read;
-  bit            own_gnt_model;
-  sno_mem_port_t test_a_next;
-  sno_mem_port_t test_b_next;
-  bit            test_read_next;
-  bit            test_read_b_next;
-  sno_red_t      red_model;
-  logic [CHAIN_W-1:0] chain_model;
-  int            fn_reads_checked;
-  int            test_reads_checked;
-  int            grants_seen;
-  int            drain_waits;
+  word_t                       mask;
+  word_t                       shadow             [DEPTH];
+  read_t                       reads              [    $];
+  int                          cycle;
+  int                          errors;
+  int                          last_fn_read;
+  bit                          own_gnt_model;
+  sno_mem_port_t               test_a_next;
+  sno_mem_port_t               test_b_next;
+  bit                          test_read_next;
+  bit                          test_read_b_next;
+  sno_red_t                    red_model;
+  logic          [CHAIN_W-1:0] chain_model;
+  int                          fn_reads_checked;
+  int                          test_reads_checked;
+  int                          grants_seen;
+  int                          drain_waits;
 
   function automatic void fail(string message);
     errors++;
@@ -149,15 +149,16 @@ module tb_collar_bench #(
     sno_fn_req_t request;
     request.a = fn_port_random(percent);
     request.b = fn_port_random(percent);
-    if (request.a.addr == request.b.addr) request.b.addr = ADDR_W'((int'(request.a.addr) + 1) % DEPTH);
+    if (request.a.addr == request.b.addr)
+      request.b.addr = ADDR_W'((int'(request.a.addr) + 1) % DEPTH);
     return request;
   endfunction
 
   // A read that port a or the two-port write side would take
   function automatic sno_fn_req_t fn_read_a();
     sno_fn_req_t request;
-    request       = '0;
-    request.a.req = 1'b1;
+    request        = '0;
+    request.a.req  = 1'b1;
     request.a.addr = random_addr();
     return request;
   endfunction
@@ -179,17 +180,18 @@ module tb_collar_bench #(
     request = tbus_idle(1'b1, LOCAL);
     op_pattern.draw(GEOM);
     pair_pattern.draw(GEOM);
-    op_word        = op_pattern.word(GEOM);
-    pair_word      = pair_pattern.word(GEOM);
-    request.op.en  = $urandom_range(0, 9) < 8;
-    request.op.we  = 1'($urandom);
+    op_word         = op_pattern.word(GEOM);
+    pair_word       = pair_pattern.word(GEOM);
+    request.op.en   = $urandom_range(0, 9) < 8;
+    request.op.we   = 1'($urandom);
     request.op.addr = random_addr();
     request.op.desc = op_pattern.desc();
-    request.main_b = IS_DP ? 1'($urandom) : 1'b0;
+    request.main_b  = IS_DP ? 1'($urandom) : 1'b0;
     if (!IS_SP && request.op.en && !request.op.we && $urandom_range(0, 1) == 1) begin
-      request.pair.en   = 1'b1;
-      request.pair.we   = 1'b1;
-      request.pair.addr = ADDR_W'((int'(request.op.addr) + 1 + $urandom_range(0, DEPTH - 2)) % DEPTH);
+      request.pair.en = 1'b1;
+      request.pair.we = 1'b1;
+      request.pair.addr =
+          ADDR_W'((int'(request.op.addr) + 1 + $urandom_range(0, DEPTH - 2)) % DEPTH);
       request.pair.desc = pair_pattern.desc();
     end
     return request;
@@ -238,7 +240,8 @@ module tb_collar_bench #(
     blocked  = own_here || own_gnt_model;
     gnt_a    = fn_in.a.req && !blocked && (IS_SP || IS_DP || !fn_in.a.we);
     gnt_b    = fn_in.b.req && !blocked && (IS_DP || (IS_2P && fn_in.b.we));
-    if (tbus_rsp.own_gnt !== own_gnt_model) fail($sformatf("own_gnt %b, expected %b", tbus_rsp.own_gnt, own_gnt_model));
+    if (tbus_rsp.own_gnt !== own_gnt_model)
+      fail($sformatf("own_gnt %b, expected %b", tbus_rsp.own_gnt, own_gnt_model));
     if (fn_rsp.gnt_a !== gnt_a || fn_rsp.gnt_b !== gnt_b)
       fail($sformatf("grants %b%b, expected %b%b", fn_rsp.gnt_a, fn_rsp.gnt_b, gnt_a, gnt_b));
     grants_seen += int'(gnt_a) + int'(gnt_b);
@@ -262,7 +265,8 @@ module tb_collar_bench #(
     end
     if (mem_req.a !== port_a) fail($sformatf("port a %p, expected %p", mem_req.a, port_a));
     if (mem_req.b !== port_b) fail($sformatf("port b %p, expected %p", mem_req.b, port_b));
-    if (mem_req.red !== red_model) fail($sformatf("redundancy pins %p, expected %p", mem_req.red, red_model));
+    if (mem_req.red !== red_model)
+      fail($sformatf("redundancy pins %p, expected %p", mem_req.red, red_model));
 
     // Read data due now
     if (reads.size() != 0 && reads[0].due < cycle) fail("a read was never checked");
@@ -275,37 +279,57 @@ module tb_collar_bench #(
           test_due = 1'b1;
           test_reads_checked++;
           if (tbus_rsp.rvalid !== 1'b1 || tbus_rsp.rdata !== read.data)
-            fail($sformatf("test read data %h valid %b, expected %h", tbus_rsp.rdata, tbus_rsp.rvalid, read.data));
+            fail($sformatf(
+                 "test read data %h valid %b, expected %h",
+                 tbus_rsp.rdata,
+                 tbus_rsp.rvalid,
+                 read.data
+                 ));
         end else begin
           fn_reads_checked++;
           if ((read.port_b ? fn_rsp.rdata_b : fn_rsp.rdata_a) !== read.data)
-            fail($sformatf("functional read on port %s gave %h, expected %h", read.port_b ? "b" : "a",
-                           read.port_b ? fn_rsp.rdata_b : fn_rsp.rdata_a, read.data));
+            fail($sformatf(
+                 "functional read on port %s gave %h, expected %h",
+                 read.port_b ? "b" : "a",
+                 read.port_b ? fn_rsp.rdata_b : fn_rsp.rdata_a,
+                 read.data
+                 ));
         end
       end
       if (!test_due && (tbus_rsp.rvalid !== 1'b0 || tbus_rsp.rdata !== '0))
-        fail($sformatf("test bus data %h valid %b with no read due", tbus_rsp.rdata, tbus_rsp.rvalid));
+        fail($sformatf("test bus data %h valid %b with no read due", tbus_rsp.rdata, tbus_rsp.rvalid
+             ));
     end
 
     // Reads issued now, then writes
     if (port_a.en && !port_a.we) begin
-      read = '{due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0), test: own_gnt_model, port_b: 1'b0,
-               data: shadow[port_a.addr]};
+      read = '{
+          due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0),
+          test: own_gnt_model,
+          port_b: 1'b0,
+          data: shadow[port_a.addr]
+      };
       reads.push_back(read);
       if (!own_gnt_model) last_fn_read = cycle;
     end
     if (port_b.en && !port_b.we) begin
-      read = '{due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0), test: own_gnt_model, port_b: 1'b1,
-               data: shadow[port_b.addr]};
+      read = '{
+          due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0),
+          test: own_gnt_model,
+          port_b: 1'b1,
+          data: shadow[port_b.addr]
+      };
       reads.push_back(read);
       if (!own_gnt_model) last_fn_read = cycle;
     end
-    if (port_a.en && port_a.we) shadow[port_a.addr] = (shadow[port_a.addr] & ~port_a.bwe) | (port_a.wdata & port_a.bwe);
-    if (port_b.en && port_b.we) shadow[port_b.addr] = (shadow[port_b.addr] & ~port_b.bwe) | (port_b.wdata & port_b.bwe);
+    if (port_a.en && port_a.we)
+      shadow[port_a.addr] = (shadow[port_a.addr] & ~port_a.bwe) | (port_a.wdata & port_a.bwe);
+    if (port_b.en && port_b.we)
+      shadow[port_b.addr] = (shadow[port_b.addr] & ~port_b.bwe) | (port_b.wdata & port_b.bwe);
 
     // Test operation for the next cycle, taken only while granted
-    test_a_next      = '0;
-    test_b_next      = '0;
+    test_a_next = '0;
+    test_b_next = '0;
     if (own_here && own_gnt_model) begin
       bit read_op;
       read_op = tbus_in.op.en && !tbus_in.op.we;
@@ -313,7 +337,8 @@ module tb_collar_bench #(
         test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
       end else if (IS_2P) begin
         test_a_next = expect_port(read_op, 1'b0, tbus_in.op.addr, op_word);
-        if (tbus_in.op.en && tbus_in.op.we) test_b_next = expect_port(1'b1, 1'b1, tbus_in.op.addr, op_word);
+        if (tbus_in.op.en && tbus_in.op.we)
+          test_b_next = expect_port(1'b1, 1'b1, tbus_in.op.addr, op_word);
         else test_b_next = expect_port(tbus_in.pair.en, 1'b1, tbus_in.pair.addr, pair_word);
       end else if (tbus_in.main_b) begin
         test_b_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
@@ -332,7 +357,8 @@ module tb_collar_bench #(
     if (own_here && tbus_in.repair_we) red_model = decode_repair(tbus_in.repair[CHAIN_W-1:0]);
     else if (update) red_model = decode_repair(chain_model);
     if (shift) begin
-      if (chain_out !== chain_model[0]) fail($sformatf("chain out %b, expected %b", chain_out, chain_model[0]));
+      if (chain_out !== chain_model[0])
+        fail($sformatf("chain out %b, expected %b", chain_out, chain_model[0]));
       chain_model = {chain_bit, chain_model[CHAIN_W-1:1]};
     end
     cycle++;
@@ -381,8 +407,8 @@ module tb_collar_bench #(
   endtask
 
   task automatic repair_checks();
-    logic [CHAIN_W-1:0] word;
-    sno_tbus_req_t      request;
+    logic          [CHAIN_W-1:0] word;
+    sno_tbus_req_t               request;
     for (int pass = 0; pass < 3; pass++) begin
       for (int unsigned chunk = 0; chunk < CHAIN_W; chunk += 16) word[chunk+:16] = 16'($urandom);
       for (int unsigned index = 0; index < CHAIN_W; index++) begin
@@ -464,11 +490,16 @@ module tb_collar_bench #(
     functional(20, 70, 1'b0, LOCAL);
 
     if (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0))
-      fail($sformatf("too little checked: %0d functional reads, %0d test reads, %0d drain waits",
-                     fn_reads_checked, test_reads_checked, drain_waits));
-    $display("collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d grants, %0d drain cycles, %0d errors",
-             GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked, test_reads_checked,
-             grants_seen, drain_waits, errors);
+      fail($sformatf(
+           "too little checked: %0d functional reads, %0d test reads, %0d drain waits",
+           fn_reads_checked,
+           test_reads_checked,
+           drain_waits
+           ));
+    $display(
+        "collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d grants, %0d drain cycles, %0d errors",
+        GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked,
+        test_reads_checked, grants_seen, drain_waits, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

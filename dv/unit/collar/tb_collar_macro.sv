@@ -53,11 +53,16 @@ module tb_collar_macro #(
   // ==========================================================================
 
   always @(posedge clk_i) begin
-    if (req_i.a.en && 32'(req_i.a.addr) >= DEPTH) $error("macro: port a address %0d out of range", req_i.a.addr);
-    if (req_i.b.en && 32'(req_i.b.addr) >= DEPTH) $error("macro: port b address %0d out of range", req_i.b.addr);
-    if (GEOM.port_type == PORT_SP && req_i.b != '0) $error("macro: single-port collar drives port b");
-    if (GEOM.port_type == PORT_2P && req_i.a.en && req_i.a.we) $error("macro: write on the read port");
-    if (GEOM.port_type == PORT_2P && req_i.b.en && !req_i.b.we) $error("macro: read on the write port");
+    if (req_i.a.en && 32'(req_i.a.addr) >= DEPTH)
+      $error("macro: port a address %0d out of range", req_i.a.addr);
+    if (req_i.b.en && 32'(req_i.b.addr) >= DEPTH)
+      $error("macro: port b address %0d out of range", req_i.b.addr);
+    if (GEOM.port_type == PORT_SP && req_i.b != '0)
+      $error("macro: single-port collar drives port b");
+    if (GEOM.port_type == PORT_2P && req_i.a.en && req_i.a.we)
+      $error("macro: write on the read port");
+    if (GEOM.port_type == PORT_2P && req_i.b.en && !req_i.b.we)
+      $error("macro: read on the write port");
     if (req_i.a.en && req_i.b.en && (req_i.a.we || req_i.b.we) && req_i.a.addr == req_i.b.addr)
       $error("macro: ports a and b meet on word %0d with a write", req_i.a.addr);
   end

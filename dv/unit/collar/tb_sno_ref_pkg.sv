@@ -30,7 +30,8 @@ package tb_sno_ref_pkg;
     q    = row[0];
     word = '0;
     for (int unsigned b = 0; b < int'(geom.width); b++) begin
-      if (geom.mirror && scramble && b < int'(geom.width) / 2) column = b * mux + (mux - 1 - position);
+      if (geom.mirror && scramble && b < int'(geom.width) / 2)
+        column = b * mux + (mux - 1 - position);
       else column = b * mux + position;
       p = column[0];
       case (bg)
@@ -62,12 +63,12 @@ package tb_sno_ref_pkg;
   // A random descriptor with the row and position it stands for. Drawn with
   // $urandom, because one is needed per operation.
   class pattern;
-    bit [2:0]  bg_code;
-    bit [3:0]  intra_k;
+    bit [ 2:0] bg_code;
+    bit [ 3:0] intra_k;
     bit        invert;
     bit        scramble;
     bit [11:0] row;
-    bit [3:0]  position;
+    bit [ 3:0] position;
 
     function void draw(sno_collar_cfg_t geom);
       bg_code  = 3'($urandom_range(0, 5));
