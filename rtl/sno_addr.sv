@@ -127,6 +127,10 @@ module sno_addr #(
       row_q   <= '0;
       col_q   <= '0;
       sweep_q <= '0;
+    end else if (load_i) begin
+      row_q   <= '0;
+      col_q   <= '0;
+      sweep_q <= '0;
     end else if (start_i) begin
       row_q   <= start_down_i ? geometry_q.rows_m1 : '0;
       col_q   <= start_down_i ? geometry_q.mux_m1 : '0;

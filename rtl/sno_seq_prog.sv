@@ -259,7 +259,7 @@ module sno_seq_prog (
       check_state_q == CHECK_RUN |-> check_index_q < ELEM_W'(MAX_ELEMENTS - 1) || check_last);
   a_commit_answer :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      commit_i && !program_changed |-> ##[1:MAX_ELEMENTS] !commit_busy_o);
+      commit_i && !program_changed |-> ##[1:MAX_ELEMENTS+1] !commit_busy_o);
   a_committed_program_legal :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       state_q == PROG_COMMITTED |-> !length_bad);

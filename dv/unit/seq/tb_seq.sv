@@ -1,0 +1,907 @@
+// ============================================================================
+// tb_seq.sv : sequencer, address and background unit testbench
+// ============================================================================
+
+module tb_seq;
+
+  import sno_pkg::*;
+  import tb_seq_pkg::*;
+
+  localparam sno_cfg_t CFG = SNO_CFG_DEFAULT;
+  localparam int unsigned IDX = 0;
+  localparam longint unsigned WATCHDOG_CYCLES = 20_000_000;
+  localparam int unsigned START_LATENCY = 3;
+  localparam int unsigned COMMIT_LIMIT = REG_RSP_MAX - 4;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycles;
+  int unsigned     errors;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  initial cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == WATCHDOG_CYCLES)
+      $fatal(1, "FAIL tb_seq: watchdog expired after %0d cycles", cycles);
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                           prog_we;
+  logic            [         3:0] prog_index;
+  logic            [        31:0] prog_wdata;
+  logic                           prog_word_ok;
+  logic            [        31:0] prog_rdata;
+  logic                           pair_we;
+  logic            [         3:0] pair_index;
+  logic            [        31:0] pair_wdata;
+  logic                           pair_word_ok;
+  logic            [        31:0] pair_rdata;
+  logic            [         4:0] prog_len;
+  logic                           prog_len_we;
+  logic            [         4:0] pair_count;
+  logic                           commit;
+  logic                           commit_busy;
+  sno_prog_state_e                prog_state;
+  sno_reject_e                    reject;
+  logic                           needs_program;
+  logic                           collar_start;
+  logic            [COLLAR_W-1:0] collar;
+  logic                           scramble_en;
+  logic                           hold;
+  logic                           abort;
+  sno_seq_op_t                    op;
+  logic            [  ADDR_W-1:0] op_sweep;
+  logic                           done;
+  logic                           busy;
+  logic                           pair_na;
+  logic                           interact_na;
+  logic            [  PAIR_W-1:0] resume_pair;
+  logic            [  ELEM_W-1:0] resume_element;
+  logic            [REPEAT_W-1:0] resume_repeat;
+  logic            [ OPIDX_W-1:0] resume_op;
+  logic            [  ADDR_W-1:0] resume_sweep;
+
+  sno_seq #(
+      .CFG(CFG),
+      .IDX(IDX)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_n_i         (rst_n),
+      .prog_we_i       (prog_we),
+      .prog_index_i    (prog_index),
+      .prog_wdata_i    (prog_wdata),
+      .prog_word_ok_o  (prog_word_ok),
+      .prog_rdata_o    (prog_rdata),
+      .pair_we_i       (pair_we),
+      .pair_index_i    (pair_index),
+      .pair_wdata_i    (pair_wdata),
+      .pair_word_ok_o  (pair_word_ok),
+      .pair_rdata_o    (pair_rdata),
+      .prog_len_i      (prog_len),
+      .prog_len_we_i   (prog_len_we),
+      .pair_count_i    (pair_count),
+      .commit_i        (commit),
+      .commit_busy_o   (commit_busy),
+      .prog_state_o    (prog_state),
+      .reject_o        (reject),
+      .needs_program_o (needs_program),
+      .collar_start_i  (collar_start),
+      .collar_i        (collar),
+      .scramble_en_i   (scramble_en),
+      .hold_i          (hold),
+      .abort_i         (abort),
+      .op_o            (op),
+      .op_sweep_o      (op_sweep),
+      .done_o          (done),
+      .busy_o          (busy),
+      .pair_na_o       (pair_na),
+      .interact_na_o   (interact_na),
+      .resume_pair_o   (resume_pair),
+      .resume_element_o(resume_element),
+      .resume_repeat_o (resume_repeat),
+      .resume_op_o     (resume_op),
+      .resume_sweep_o  (resume_sweep)
+  );
+
+  // Background expander, driven directly
+  sno_desc_t               bg_desc;
+  logic      [WIDTH_W-1:0] bg_width;
+  logic                    bg_mirror;
+  logic      [ DATA_W-1:0] bg_data;
+
+  sno_bg u_bg (
+      .desc_i  (bg_desc),
+      .width_i (bg_width),
+      .mirror_i(bg_mirror),
+      .data_o  (bg_data)
+  );
+
+  // ==========================================================================
+  // Gap check
+  // ==========================================================================
+
+  // Set by the monitor for each cycle between the first and the last
+  // operation of a pair list, with whether an idle cycle is expected there.
+  logic in_list;
+  logic gap_allowed;
+
+  a_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n) in_list && !op.valid |-> gap_allowed)
+  else $error("tb_seq: idle cycle inside a pair list where no pause or hold was expected");
+
+  // ==========================================================================
+  // Register shadow
+  // ==========================================================================
+
+  logic [31:0] prog_shadow[MAX_ELEMENTS];
+  logic [31:0] pair_shadow[MAX_PAIRS];
+
+  function automatic void fail(string text);
+    errors++;
+    $error("tb_seq: %s", text);
+  endfunction
+
+  task automatic reset_dut();
+    prog_we      = 1'b0;
+    prog_index   = '0;
+    prog_wdata   = '0;
+    pair_we      = 1'b0;
+    pair_index   = '0;
+    pair_wdata   = '0;
+    prog_len     = '0;
+    prog_len_we  = 1'b0;
+    pair_count   = 5'd1;
+    commit       = 1'b0;
+    collar_start = 1'b0;
+    collar       = '0;
+    scramble_en  = 1'b1;
+    hold         = 1'b0;
+    abort        = 1'b0;
+    in_list      = 1'b0;
+    gap_allowed  = 1'b0;
+    rst_n        = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    foreach (prog_shadow[e]) prog_shadow[e] = '0;
+    foreach (pair_shadow[p]) pair_shadow[p] = '0;
+    pair_shadow[0] = 32'(ALG_MATS_PLUS);
+  endtask
+
+  // Register block behavior: write only when the word is legal
+  task automatic write_prog(int unsigned index, logic [31:0] word, bit expect_ok);
+    prog_index = 4'(index);
+    prog_wdata = word;
+    #1;
+    if (prog_word_ok !== expect_ok) begin
+      fail($sformatf("PROG word %08h legal=%0b, expected %0b", word, prog_word_ok, expect_ok));
+    end
+    prog_we = prog_word_ok;
+    @(negedge clk);
+    prog_we = 1'b0;
+    if (prog_word_ok) prog_shadow[index] = word;
+  endtask
+
+  task automatic write_pair(int unsigned index, logic [31:0] word, bit expect_ok);
+    pair_index = 4'(index);
+    pair_wdata = word;
+    #1;
+    if (pair_word_ok !== expect_ok) begin
+      fail($sformatf("PAIR word %08h legal=%0b, expected %0b", word, pair_word_ok, expect_ok));
+    end
+    pair_we = pair_word_ok;
+    @(negedge clk);
+    pair_we = 1'b0;
+    if (pair_word_ok) pair_shadow[index] = word;
+  endtask
+
+  task automatic write_prog_len(int unsigned length);
+    prog_len    = 5'(length);
+    prog_len_we = 1'b1;
+    @(negedge clk);
+    prog_len_we = 1'b0;
+  endtask
+
+  task automatic load_program(seq_program generator);
+    for (int e = 0; e < int'(generator.length); e++) write_prog(e, generator.words[e], 1'b1);
+    write_prog_len(generator.length);
+  endtask
+
+  task automatic run_commit(sno_prog_state_e expect_state, sno_reject_e expect_reason);
+    int unsigned waited;
+    commit = 1'b1;
+    #1;
+    if (!commit_busy) fail("commit_busy low in the cycle of the commit pulse");
+    @(negedge clk);
+    commit = 1'b0;
+    waited = 1;
+    while (commit_busy) begin
+      @(negedge clk);
+      waited++;
+      if (waited > COMMIT_LIMIT) begin
+        fail($sformatf("commit still busy after %0d cycles", waited));
+        break;
+      end
+    end
+    if (prog_state !== expect_state || reject !== expect_reason) begin
+      fail($sformatf(
+           "commit gave %s/%s, expected %s/%s",
+           prog_state.name(),
+           reject.name(),
+           expect_state.name(),
+           expect_reason.name()
+           ));
+    end
+  endtask
+
+  // ==========================================================================
+  // Collar run against the reference
+  // ==========================================================================
+
+  seq_reference reference = new();
+
+  // Features seen, so a random test that missed one fails
+  int unsigned  cover_pair_write;
+  int unsigned  cover_pause;
+  int unsigned  cover_hold;
+  int unsigned  cover_repeat;
+  int unsigned  cover_col_fast;
+  int unsigned  cover_down;
+  int unsigned  cover_interact_na;
+  int unsigned  cover_main_b;
+
+  // Operations of the last run, kept when capture is set
+  bit           capture;
+  sno_seq_op_t  captured_op       [$];
+  int unsigned  captured_sweep    [$];
+
+  // hold_rate: one cycle in hold_rate gets hold, 0 for none
+  task automatic run_collar(int unsigned local_index, bit scramble, int unsigned hold_rate,
+                            output int unsigned ops_seen);
+    seq_geometry geometry;
+    seq_item_t   item;
+    int unsigned position;
+    int unsigned first_cycle;
+    bit          hold_before;
+    string       text;
+    geometry = new(CFG.collar[collar_index(IDX, local_index, CFG)]);
+    reference.build(geometry, scramble, pair_shadow, int'(pair_count), prog_shadow, int'(prog_len));
+    ops_seen = 0;
+    captured_op.delete();
+    captured_sweep.delete();
+    if (reference.interact_na) cover_interact_na++;
+
+    collar       = COLLAR_W'(local_index);
+    scramble_en  = scramble;
+    collar_start = 1'b1;
+    @(negedge clk);
+    collar_start = 1'b0;
+
+    // Start latency
+    first_cycle  = 1;
+    while (!op.valid && !done && first_cycle <= START_LATENCY + 2) begin
+      if (!busy && !done) fail("busy low between start and the first operation");
+      @(negedge clk);
+      first_cycle++;
+    end
+    if (reference.items.size() != 0 && first_cycle != START_LATENCY) begin
+      fail($sformatf(
+           "first operation %0d cycles after start, expected %0d", first_cycle, START_LATENCY));
+    end
+
+    // Item by item
+    position    = 0;
+    hold_before = 1'b0;
+    in_list     = reference.items.size() != 0;
+    while (position < reference.items.size()) begin
+      if (hold_before) begin
+        gap_allowed = 1'b1;
+        if (op.valid)
+          fail($sformatf("operation issued in the cycle after hold (item %0d)", position));
+        item = reference.items[position];
+        cover_hold++;
+        if (!item.gap && (resume_pair !== item.op.pair || resume_element !== item.op.element ||
+                          resume_repeat !== REPEAT_W'(item.repeat_index) ||
+                          resume_op !== item.op.op || resume_sweep !== ADDR_W'(item.sweep))) begin
+          fail($sformatf(
+               "resume point %0d/%0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d/%0d",
+               resume_pair,
+               resume_element,
+               resume_repeat,
+               resume_op,
+               resume_sweep,
+               item.op.pair,
+               item.op.element,
+               item.repeat_index,
+               item.op.op,
+               item.sweep
+               ));
+        end
+      end else begin
+        item        = reference.items[position];
+        gap_allowed = item.gap;
+        position++;
+        if (item.gap) begin
+          cover_pause++;
+          if (op.valid)
+            fail($sformatf("operation issued in a pause cycle (item %0d)", position - 1));
+        end else begin
+          if (op.pair_en) cover_pair_write++;
+          if (item.repeat_index != 0) cover_repeat++;
+          if (op.main_b) cover_main_b++;
+          if (pair_shadow[op.pair][12]) cover_col_fast++;
+          if (position > 1 && !reference.items[position-2].gap &&
+              reference.items[position-2].op.element == item.op.element &&
+              reference.items[position-2].sweep == item.sweep + 1) begin
+            cover_down++;
+          end
+          if (capture) begin
+            captured_op.push_back(op);
+            captured_sweep.push_back(op_sweep);
+          end
+          text = op_mismatch(op, item.op);
+          if (op_sweep !== ADDR_W'(item.sweep)) text = {text, " sweep"};
+          if (text != "") begin
+            fail($sformatf(
+                 "item %0d pair %0d element %0d op %0d sweep %0d: mismatch in%s (seen we %0b addr %0d row %0d col %0d pair_en %0b pair_addr %0d desc %h/%h, expected we %0b addr %0d row %0d col %0d pair_en %0b pair_addr %0d desc %h/%h)",
+                 position - 1,
+                 item.op.pair,
+                 item.op.element,
+                 item.op.op,
+                 item.sweep,
+                 text,
+                 op.we,
+                 op.addr,
+                 op.row,
+                 op.col,
+                 op.pair_en,
+                 op.pair_addr,
+                 op.desc,
+                 op.pair_desc,
+                 item.op.we,
+                 item.op.addr,
+                 item.op.row,
+                 item.op.col,
+                 item.op.pair_en,
+                 item.op.pair_addr,
+                 item.op.desc,
+                 item.op.pair_desc
+                 ));
+            if (errors > 10) $fatal(1, "FAIL tb_seq: too many mismatches");
+          end
+          ops_seen++;
+        end
+      end
+      hold_before = 1'b0;
+      if (hold_rate != 0 && position < reference.items.size()) begin
+        hold_before = $urandom_range(0, hold_rate - 1) == 0;
+      end
+      hold = hold_before;
+      @(negedge clk);
+    end
+    hold        = 1'b0;
+    in_list     = 1'b0;
+    gap_allowed = 1'b0;
+
+    // Completion
+    if (op.valid) fail("operation issued after the last one");
+    if (!done) fail("done low in the cycle after the last operation");
+    if (busy) fail("busy high after the last operation");
+    if (pair_na !== reference.pair_na)
+      fail($sformatf("pair_na %0b, expected %0b", pair_na, reference.pair_na));
+    if (interact_na !== reference.interact_na) begin
+      fail($sformatf("interact_na %0b, expected %0b", interact_na, reference.interact_na));
+    end
+    repeat (2) begin
+      @(negedge clk);
+      if (op.valid || !done) fail("done not held or operation issued after done");
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  function automatic logic [31:0] pair_word(int unsigned alg, int unsigned bg, int unsigned k,
+                                            bit col_fast, bit main_b);
+    return 32'(alg) | (32'(bg) << 4) | (32'(k) << 8) | (32'(col_fast) << 12) | (32'(main_b) << 13);
+  endfunction
+
+  task automatic check_captured(int unsigned index, int unsigned element, int unsigned op_index,
+                                int unsigned sweep, int unsigned row, int unsigned col,
+                                int unsigned addr);
+    sno_seq_op_t seen;
+    seen = captured_op[index];
+    if (seen.element != ELEM_W'(element) || seen.op != OPIDX_W'(op_index) ||
+        captured_sweep[index] != ADDR_W'(sweep) || seen.row != ROW_W'(row) ||
+        seen.col != COL_W'(col) || seen.addr != ADDR_W'(addr)) begin
+      fail($sformatf(
+           "operation %0d: element %0d op %0d sweep %0d row %0d col %0d addr %0d, expected %0d %0d %0d %0d %0d %0d",
+           index,
+           seen.element,
+           seen.op,
+           captured_sweep[index],
+           seen.row,
+           seen.col,
+           seen.addr,
+           element,
+           op_index,
+           sweep,
+           row,
+           col,
+           addr
+           ));
+    end
+  endtask
+
+  // Built-in algorithms on several geometries; the op count of one pair is cost x depth.
+  task automatic test_builtin();
+    int unsigned collars[$] = '{0, 1, 4, 3, 5, 8, 15, 11};
+    int unsigned seen;
+    int unsigned depth;
+    int unsigned bg;
+    for (int alg = 1; alg <= 3; alg++) begin
+      foreach (collars[n]) begin
+        bg = $urandom_range(0, 5);
+        write_pair(0, pair_word(alg, bg, $urandom_range(0, 8), $urandom_range(0, 1), 1'b0), 1'b1);
+        pair_count = 5'd1;
+        run_collar(collars[n], $urandom_range(0, 3) != 0, 0, seen);
+        depth = int'(CFG.collar[collar_index(IDX, collars[n], CFG)].depth);
+        if (seen != builtin_cost(alg) * depth) begin
+          fail($sformatf(
+               "alg %0d collar %0d: %0d operations, expected %0d",
+               alg,
+               collars[n],
+               seen,
+               builtin_cost(
+                   alg
+               ) * depth
+               ));
+        end
+      end
+    end
+
+    // The 1,536-word collar in every order, with scrambling on and off
+    for (int order = 0; order < 2; order++) begin
+      for (int scramble = 0; scramble < 2; scramble++) begin
+        write_pair(0, pair_word(2, 1, 0, 1'(order), 1'b0), 1'b1);
+        run_collar(0, 1'(scramble), 0, seen);
+        if (seen != 10 * 1536) fail($sformatf("March C- on collar 0: %0d operations", seen));
+      end
+    end
+    // Direction change on the 1,536-word collar (rows 384, mux 4), worked by
+    // hand from the sweep table: index 1535 is row 383, position 3.
+    write_pair(0, pair_word(1, 0, 0, 1'b0, 1'b0), 1'b1);
+    capture = 1'b1;
+    run_collar(0, 1'b0, 0, seen);
+    capture = 1'b0;
+    if (captured_op.size() != 5 * 1536) fail("MATS+ capture on collar 0 has the wrong length");
+    else begin
+      check_captured(4607, 1, 1, 1535, 383, 3, 1535);
+      check_captured(4608, 2, 0, 1535, 383, 3, 1535);
+      check_captured(4610, 2, 0, 1534, 382, 3, 382 * 4 + 3);
+      check_captured(4608 + 2 * 384, 2, 0, 1535 - 384, 383, 2, 383 * 4 + 2);
+      check_captured(5 * 1536 - 1, 2, 1, 0, 0, 0, 0);
+      if (!captured_op[5*1536-1].last) fail("last not set on the final MATS+ operation");
+    end
+    $display("tb_seq: built-in algorithms done, %0d errors", errors);
+  endtask
+
+  // Pair lists: every background, intra-word k, orders, main port B on every port type
+  task automatic test_pairs();
+    int unsigned seen;
+    int unsigned collars[$] = '{6, 2, 14, 13, 12, 9};
+    for (int trial = 0; trial < 6; trial++) begin
+      pair_count = 5'(2 + $urandom_range(0, 3));
+      for (int p = 0; p < int'(pair_count); p++) begin
+        write_pair(p, pair_word(
+                   $urandom_range(
+                       1, 3
+                   ),
+                   $urandom_range(
+                       0, 5
+                   ),
+                   $urandom_range(
+                       0, 8
+                   ),
+                   $urandom_range(
+                       0, 1
+                   ),
+                   $urandom_range(
+                       0, 2) == 0
+                   ), 1'b1);
+      end
+      run_collar(collars[trial], $urandom_range(0, 1), 0, seen);
+    end
+
+    // Every pair main port B on a single-port collar
+    pair_count = 5'd2;
+    write_pair(0, pair_word(1, 0, 0, 1'b0, 1'b1), 1'b1);
+    write_pair(1, pair_word(2, 1, 0, 1'b0, 1'b1), 1'b1);
+    run_collar(6, 1'b1, 0, seen);
+    if (seen != 0 || !pair_na) fail("pairs on port B of a single-port collar were not skipped");
+    $display("tb_seq: pair lists done, %0d errors", errors);
+  endtask
+
+  // User programs with repeat, pause and interaction on SP, 2P and DP collars
+  task automatic test_user(int unsigned trials, int unsigned hold_rate);
+    seq_program generator;
+    int unsigned seen;
+    int unsigned collars[$] = '{6, 15, 8, 13, 10, 14, 9, 5, 3, 2};
+    int unsigned local_index;
+    generator = new();
+    for (int trial = 0; trial < int'(trials); trial++) begin
+      generator.randomize_program(6, 1'b1);
+      load_program(generator);
+      run_commit(PROG_COMMITTED, REJECT_NONE);
+      pair_count = 5'(1 + $urandom_range(0, 2));
+      for (int p = 0; p < int'(pair_count); p++) begin
+        write_pair(p, pair_word(
+                   $urandom_range(
+                       0, 2
+                   ) == 0 ? $urandom_range(
+                       1, 2
+                   ) : 0,
+                   $urandom_range(
+                       0, 5
+                   ),
+                   $urandom_range(
+                       0, 8
+                   ),
+                   $urandom_range(
+                       0, 1
+                   ),
+                   $urandom_range(
+                       0, 3) == 0
+                   ), 1'b1);
+      end
+      if (!needs_program && (pair_shadow[0][2:0] == 0)) fail("needs_program low with a user pair");
+      local_index = collars[$urandom_range(0, collars.size()-1)];
+      run_collar(local_index, $urandom_range(0, 1), hold_rate, seen);
+    end
+    $display("tb_seq: user programs done, %0d errors", errors);
+  endtask
+
+  // Pause, repeat and interaction in one program, held often
+  task automatic hold_program(int unsigned local_index);
+    seq_program  generator;
+    int unsigned seen;
+    generator = new();
+    generator.words[0] = generator.march_word(2, 1'b0, 1, '{2});
+    generator.words[1] = generator.pause_word(5);
+    generator.words[2] = generator.march_word(1, 1'b1, 3, '{0, 3, 1, 2});
+    generator.words[3] = generator.pause_word(1);
+    generator.words[4] = generator.pause_word(2);
+    generator.words[5] = generator.march_word(0, 1'b1, 1, '{0, 3, 1});
+    generator.length = 6;
+    load_program(generator);
+    run_commit(PROG_COMMITTED, REJECT_NONE);
+    pair_count = 5'd2;
+    write_pair(0, pair_word(0, 1, 0, 1'b1, 1'b0), 1'b1);
+    write_pair(1, pair_word(0, 5, 3, 1'b0, 1'b1), 1'b1);
+    run_collar(local_index, 1'b1, 5, seen);
+  endtask
+
+  // Hold in the middle of elements, including pauses and repeats
+  task automatic test_hold();
+    int unsigned seen;
+    write_pair(0, pair_word(3, 1, 0, 1'b0, 1'b0), 1'b1);
+    pair_count = 5'd1;
+    run_collar(3, 1'b1, 17, seen);
+    if (seen != 22 * 256) fail($sformatf("March SS with hold: %0d operations", seen));
+    write_pair(0, pair_word(2, 2, 0, 1'b1, 1'b0), 1'b1);
+    run_collar(15, 1'b1, 3, seen);
+    hold_program(13);
+    hold_program(6);
+    hold_program(5);
+    test_user(6, 9);
+    $display("tb_seq: hold and resume done, %0d errors", errors);
+  endtask
+
+  // Abort in the middle of a run, then a clean run
+  task automatic test_abort();
+    int unsigned seen;
+    write_pair(0, pair_word(2, 0, 0, 1'b0, 1'b0), 1'b1);
+    pair_count   = 5'd1;
+    collar       = 4'd2;
+    collar_start = 1'b1;
+    @(negedge clk);
+    collar_start = 1'b0;
+    repeat (100) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    repeat (3) begin
+      if (op.valid || done || busy) fail("operation, done or busy after abort");
+      @(negedge clk);
+    end
+    run_collar(2, 1'b1, 0, seen);
+    $display("tb_seq: abort done, %0d errors", errors);
+  endtask
+
+  // Loader: legality, commit reasons and state changes
+  task automatic test_loader();
+    seq_program generator;
+    logic [31:0] word;
+    logic [31:0] legal_march;
+    logic [31:0] legal_pause;
+    int unsigned waited;
+    generator   = new();
+    legal_march = generator.march_word(0, 1'b0, 1, '{2});
+    legal_pause = generator.pause_word(10);
+
+    // Reset values
+    for (int p = 0; p < int'(MAX_PAIRS); p++) begin
+      pair_index = 4'(p);
+      #1;
+      if (pair_rdata !== (p == 0 ? 32'h1 : 32'h0))
+        fail($sformatf("PAIR[%0d] reset %08h", p, pair_rdata));
+    end
+    for (int e = 0; e < int'(MAX_ELEMENTS); e++) begin
+      prog_index = 4'(e);
+      #1;
+      if (prog_rdata !== '0) fail($sformatf("PROG[%0d] reset %08h", e, prog_rdata));
+    end
+    if (prog_state !== PROG_EMPTY || reject !== REJECT_NONE) fail("generator state after reset");
+    if (needs_program) fail("needs_program after reset");
+
+    // Reserved element encodings
+    write_prog(0, legal_march, 1'b1);
+    write_prog(0, legal_march & 32'h3FFF_FFFF, 1'b0);
+    write_prog(0, legal_march | 32'hC000_0000, 1'b0);
+    write_prog(0, legal_march | 32'h3000_0000, 1'b0);
+    for (int b = 16; b < 20; b++) write_prog(0, legal_march | (32'h1 << b), 1'b0);
+    write_prog(0, legal_pause, 1'b1);
+    for (int b = 24; b < 30; b++) write_prog(0, legal_pause | (32'h1 << b), 1'b0);
+    write_prog(1, legal_march | 32'h2000_0000 | 32'h0800_0000 | 32'h07F0_FFFF, 1'b1);
+    prog_index = 4'd0;
+    #1;
+    if (prog_rdata !== legal_pause) fail("an illegal PROG word changed the store");
+
+    // The store refuses an illegal word even when the write strobe is high.
+    prog_index = 4'd0;
+    prog_wdata = 32'h0;
+    prog_we    = 1'b1;
+    @(negedge clk);
+    prog_we = 1'b0;
+    #1;
+    if (prog_rdata !== legal_pause) fail("the store took an illegal word");
+
+    // Reserved pair encodings
+    for (int alg = 0; alg < 8; alg++) write_pair(1, pair_word(alg, 0, 0, 0, 0), alg <= 3);
+    for (int bg = 0; bg < 8; bg++) write_pair(1, pair_word(1, bg, 0, 0, 0), bg <= 5);
+    for (int k = 0; k < 16; k++) write_pair(1, pair_word(1, 5, k, 0, 0), k <= 8);
+    write_pair(1, pair_word(1, 0, 0, 1, 1), 1'b1);
+    write_pair(1, 32'h8, 1'b0);
+    write_pair(1, 32'h80, 1'b0);
+    for (int b = 14; b < 32; b++) write_pair(1, 32'h1 | (32'h1 << b), 1'b0);
+
+    // LENGTH comes first
+    write_prog(0, 32'h8000_0000, 1'b1);
+    write_prog_len(0);
+    run_commit(PROG_REJECTED, REJECT_LENGTH);
+    for (int length = 17; length < 32; length += 7) begin
+      write_prog_len(length);
+      run_commit(PROG_REJECTED, REJECT_LENGTH);
+    end
+
+    // FIRST: a pause, a read first
+    write_prog_len(1);
+    run_commit(PROG_REJECTED, REJECT_FIRST);
+    write_prog(0, generator.march_word(0, 1'b0, 1, '{0, 2}), 1'b1);
+    run_commit(PROG_REJECTED, REJECT_FIRST);
+
+    // READ_VALUE within a pass, across elements, and only on the second pass
+    write_prog(0, generator.march_word(0, 1'b0, 1, '{2, 1}), 1'b1);
+    run_commit(PROG_REJECTED, REJECT_READ_VALUE);
+    write_prog(0, generator.march_word(0, 1'b0, 1, '{3}), 1'b1);
+    write_prog(1, legal_pause, 1'b1);
+    write_prog(2, generator.march_word(1, 1'b0, 1, '{0, 2}), 1'b1);
+    write_prog_len(3);
+    run_commit(PROG_REJECTED, REJECT_READ_VALUE);
+    write_prog(0, generator.march_word(0, 1'b0, 1, '{2}), 1'b1);
+    write_prog(1, generator.march_word(0, 1'b0, 2, '{0, 3}), 1'b1);
+    write_prog_len(2);
+    run_commit(PROG_REJECTED, REJECT_READ_VALUE);
+    write_prog(1, generator.march_word(0, 1'b0, 1, '{0, 3}), 1'b1);
+    run_commit(PROG_COMMITTED, REJECT_NONE);
+    write_prog_len(1);
+    write_prog(0, generator.march_word(0, 1'b0, 16, '{2, 0, 3, 1}), 1'b1);
+    if (prog_state !== PROG_EMPTY) fail("PROG write did not make the generator EMPTY");
+    run_commit(PROG_COMMITTED, REJECT_NONE);
+
+    // A reserved word left from reset inside the generator
+    reset_dut();
+    write_prog(0, legal_march, 1'b1);
+    write_prog_len(2);
+    run_commit(PROG_REJECTED, REJECT_WORD);
+
+    // Random programs, legal and with one read flipped
+    for (int trial = 0; trial < 40; trial++) begin
+      generator.randomize_program(16, 1'b1);
+      load_program(generator);
+      if (prog_state !== PROG_EMPTY) fail("PROG_LEN write did not make the generator EMPTY");
+      run_commit(PROG_COMMITTED, REJECT_NONE);
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        int unsigned e;
+        int unsigned k;
+        e    = $urandom_range(0, generator.length - 1);
+        word = generator.words[e];
+        if (word[31:30] != 2'd1) continue;
+        k = $urandom_range(0, int'(word[22:20]));
+        if (word[2*k+1]) continue;
+        word[2*k] = !word[2*k];
+        generator.words[e] = word;
+        write_prog(e, word, 1'b1);
+        if (read_value_ok(generator.words, generator.length))
+          run_commit(PROG_COMMITTED, REJECT_NONE);
+        else run_commit(PROG_REJECTED, REJECT_READ_VALUE);
+        break;
+      end
+    end
+
+    // PROG_LEN write during a commit abandons it.
+    generator.randomize_program(16, 1'b0);
+    load_program(generator);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    write_prog_len(generator.length);
+    waited = 0;
+    while (commit_busy && waited < 4) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (commit_busy || prog_state !== PROG_EMPTY) fail("PROG_LEN write did not cancel the commit");
+
+    // needs_program follows the pairs in use
+    pair_count = 5'd2;
+    write_pair(0, pair_word(1, 0, 0, 0, 0), 1'b1);
+    write_pair(1, pair_word(2, 0, 0, 0, 0), 1'b1);
+    write_pair(2, pair_word(0, 0, 0, 0, 0), 1'b1);
+    #1;
+    if (needs_program) fail("needs_program with no user pair in use");
+    pair_count = 5'd3;
+    #1;
+    if (!needs_program) fail("needs_program low with pair 2 a user generator");
+    $display("tb_seq: loader done, %0d errors", errors);
+  endtask
+
+  // Background expander against the table
+  function automatic logic expected_bit(sno_desc_t desc, int unsigned width, bit mirror,
+                                        int unsigned mux, int unsigned position, int unsigned row,
+                                        int unsigned b);
+    int unsigned column;
+    bit          p;
+    bit          q;
+    bit          value;
+    if (b >= width) return 1'b0;
+    column = b * mux + position;
+    if (mirror && desc.mirror_en && b < width / 2) column = b * mux + (mux - 1 - position);
+    p = column % 2;
+    q = row % 2;
+    case (int'(desc.bg))
+      0: value = 0;
+      1: value = q ^ p;
+      2: value = !(q ^ p);
+      3: value = q;
+      4: value = p;
+      5: value = desc.intra_k == 0 ? 1'b0 : 1'((b >> (desc.intra_k - 1)) & 1);
+      default: value = 0;
+    endcase
+    return value ^ desc.invert;
+  endfunction
+
+  task automatic test_bg();
+    int unsigned widths   [$] = '{8, 9, 64, 144};
+    int unsigned muxes    [$] = '{4, 8, 16};
+    int unsigned mux;
+    int unsigned position;
+    int unsigned row;
+    int unsigned checked;
+    logic        expected;
+    checked = 0;
+    foreach (widths[w]) begin
+      for (int mirror = 0; mirror < 2; mirror++) begin
+        for (int bg = 0; bg < 8; bg++) begin
+          for (int k = 0; k <= int'(INTRA_MAX); k++) begin
+            if (bg != 5 && k > 0) break;
+            for (int trial = 0; trial < 8; trial++) begin
+              mux                = muxes[$urandom_range(0, 2)];
+              position           = $urandom_range(0, mux - 1);
+              row                = $urandom_range(0, 4095);
+              bg_desc            = '0;
+              bg_desc.bg         = sno_bg_e'(bg);
+              bg_desc.intra_k    = 4'(k);
+              bg_desc.row_parity = row[0];
+              bg_desc.col_parity = position[0];
+              bg_desc.invert     = trial[0];
+              bg_desc.mirror_en  = trial[1];
+              bg_width           = WIDTH_W'(widths[w]);
+              bg_mirror          = 1'(mirror);
+              #1;
+              for (int b = 0; b < int'(DATA_W); b++) begin
+                expected = expected_bit(bg_desc, widths[w], 1'(mirror), mux, position, row, b);
+                if (bg_data[b] !== expected) begin
+                  fail($sformatf(
+                       "background %0d k %0d width %0d mirror %0d/%0d bit %0d: %b, expected %b",
+                       bg,
+                       k,
+                       widths[w],
+                       mirror,
+                       bg_desc.mirror_en,
+                       b,
+                       bg_data[b],
+                       expected
+                       ));
+                end
+              end
+              checked++;
+            end
+          end
+        end
+      end
+    end
+    $display("tb_seq: background expander done, %0d words, %0d errors", checked, errors);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string test;
+    errors            = 0;
+    capture           = 1'b0;
+    cover_pair_write  = 0;
+    cover_pause       = 0;
+    cover_hold        = 0;
+    cover_repeat      = 0;
+    cover_col_fast    = 0;
+    cover_down        = 0;
+    cover_interact_na = 0;
+    cover_main_b      = 0;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    bg_desc   = '0;
+    bg_width  = '0;
+    bg_mirror = 1'b0;
+    reset_dut();
+    if (test == "all" || test == "bg") test_bg();
+    if (test == "all" || test == "loader") begin
+      test_loader();
+      reset_dut();
+    end
+    if (test == "all" || test == "builtin") test_builtin();
+    if (test == "all" || test == "pairs") test_pairs();
+    if (test == "all" || test == "user") test_user(16, 0);
+    if (test == "all" || test == "hold") test_hold();
+    if (test == "all" || test == "abort") test_abort();
+    $display(
+        "tb_seq: seen %0d paired writes, %0d pause cycles, %0d hold cycles, %0d repeat ops, %0d column-fast ops, %0d down steps, %0d port B ops, %0d interact_na runs",
+        cover_pair_write, cover_pause, cover_hold, cover_repeat, cover_col_fast, cover_down,
+        cover_main_b, cover_interact_na);
+    if (test == "all" || test == "user" || test == "hold") begin
+      if (cover_pair_write == 0 || cover_pause == 0 || cover_repeat == 0 || cover_interact_na == 0) begin
+        fail("user programs missed paired writes, pauses, repeats or interact_na");
+      end
+    end
+    if ((test == "all" || test == "hold") && cover_hold == 0) fail("no hold cycle was applied");
+    if ((test == "all" || test == "builtin") && (cover_col_fast == 0 || cover_down == 0)) begin
+      fail("built-in runs missed column-fast or down sweeps");
+    end
+    if (errors == 0) $display("PASS tb_seq %s: %0d cycles", test, cycles);
+    else $fatal(1, "FAIL tb_seq %s: %0d errors", test, errors);
+    $finish;
+  end
+
+endmodule
