@@ -61,9 +61,10 @@ module tb_collar_bench #(
   tb_collar_macro #(
       .GEOM(GEOM)
   ) u_macro (
-      .clk_i(clk),
-      .req_i(mem_req),
-      .rsp_o(mem_rsp)
+      .clk_i  (clk),
+      .rst_n_i(rst_n),
+      .req_i  (mem_req),
+      .rsp_o  (mem_rsp)
   );
 
   // ==========================================================================

@@ -6,6 +6,7 @@ module tb_collar_macro #(
     parameter sno_pkg::sno_collar_cfg_t GEOM = sno_pkg::SNO_CFG_DEFAULT.collar[0]
 ) (
     input  logic                  clk_i,
+    input  logic                  rst_n_i,
     input  sno_pkg::sno_mem_req_t req_i,
     output sno_pkg::sno_mem_rsp_t rsp_o
 );
@@ -52,7 +53,13 @@ module tb_collar_macro #(
   // Port use
   // ==========================================================================
 
+  // Flops that start from random values are not cleared before the first
+  // clock edge in reset, so the port is ignored while reset is low.
   always @(posedge clk_i) begin
+    if (rst_n_i) check_use();
+  end
+
+  task automatic check_use();
     if (req_i.a.en && 32'(req_i.a.addr) >= DEPTH)
       $error("macro: port a address %0d out of range", req_i.a.addr);
     if (req_i.b.en && 32'(req_i.b.addr) >= DEPTH)
@@ -65,33 +72,36 @@ module tb_collar_macro #(
       $error("macro: read on the write port");
     if (req_i.a.en && req_i.b.en && (req_i.a.we || req_i.b.we) && req_i.a.addr == req_i.b.addr)
       $error("macro: ports a and b meet on word %0d with a write", req_i.a.addr);
-  end
+  endtask
 
   // ==========================================================================
   // Array: reads see the word before this cycle's writes
   // ==========================================================================
 
+  // Every update is nonblocking, so the collar samples the read data of this
+  // cycle whatever order the processes run in.
+
   always @(posedge clk_i) begin
     for (int stage = int'(LATENCY) - 1; stage > 0; stage--) begin
-      pipe_a[stage]  = pipe_a[stage-1];
-      pipe_b[stage]  = pipe_b[stage-1];
-      valid_a[stage] = valid_a[stage-1];
-      valid_b[stage] = valid_b[stage-1];
+      pipe_a[stage]  <= pipe_a[stage-1];
+      pipe_b[stage]  <= pipe_b[stage-1];
+      valid_a[stage] <= valid_a[stage-1];
+      valid_b[stage] <= valid_b[stage-1];
     end
-    valid_a[0] = req_i.a.en && !req_i.a.we && 32'(req_i.a.addr) < DEPTH;
-    valid_b[0] = req_i.b.en && !req_i.b.we && 32'(req_i.b.addr) < DEPTH;
-    pipe_a[0]  = valid_a[0] ? memory[int'(req_i.a.addr)] : '0;
-    pipe_b[0]  = valid_b[0] ? memory[int'(req_i.b.addr)] : '0;
-    if (req_i.a.en && req_i.a.we && 32'(req_i.a.addr) < DEPTH) begin
-      memory[int'(req_i.a.addr)] = (memory[int'(req_i.a.addr)] & ~(req_i.a.bwe & stored_mask)) |
+    valid_a[0] <= req_i.a.en && !req_i.a.we && 32'(req_i.a.addr) < DEPTH;
+    valid_b[0] <= req_i.b.en && !req_i.b.we && 32'(req_i.b.addr) < DEPTH;
+    pipe_a[0]  <= (req_i.a.en && !req_i.a.we && 32'(req_i.a.addr) < DEPTH) ? memory[int'(req_i.a.addr)] : '0;
+    pipe_b[0]  <= (req_i.b.en && !req_i.b.we && 32'(req_i.b.addr) < DEPTH) ? memory[int'(req_i.b.addr)] : '0;
+    if (rst_n_i && req_i.a.en && req_i.a.we && 32'(req_i.a.addr) < DEPTH) begin
+      memory[int'(req_i.a.addr)] <= (memory[int'(req_i.a.addr)] & ~(req_i.a.bwe & stored_mask)) |
           (req_i.a.wdata & req_i.a.bwe & stored_mask);
     end
-    if (req_i.b.en && req_i.b.we && 32'(req_i.b.addr) < DEPTH) begin
-      memory[int'(req_i.b.addr)] = (memory[int'(req_i.b.addr)] & ~(req_i.b.bwe & stored_mask)) |
+    if (rst_n_i && req_i.b.en && req_i.b.we && 32'(req_i.b.addr) < DEPTH) begin
+      memory[int'(req_i.b.addr)] <= (memory[int'(req_i.b.addr)] & ~(req_i.b.bwe & stored_mask)) |
           (req_i.b.wdata & req_i.b.bwe & stored_mask);
     end
-    noise_a = noise();
-    noise_b = noise();
+    noise_a <= noise();
+    noise_b <= noise();
   end
 
   // Read data is undefined outside its cycle, so noise is driven there.
