@@ -577,6 +577,8 @@ Reason Name         Rule
 2      FIRST        Element 0 is a March element whose operation 0 is a write
 3      READ_VALUE   Every read expects the value the preceding operations
                     leave in the cell, through every pass of every element
+4      WORD         Every word below PROG_LEN is a March element or a pause
+                    (a word still at its reset value is not)
 ====== ============ =========================================================
 
 A program that passes is COMMITTED. A write to PROG, PROG_LEN or a
@@ -862,6 +864,8 @@ Operation order
 For each element, the addresses are visited in sweep order. At each
 address the operation list is run repeat_m1+1 times, each operation in
 turn. A pause element issues nothing for its length and then continues.
+A pause after the last March element of a program is not run, because no
+read could observe it.
 The operations of one collar follow each other on consecutive cycles with
 no idle cycle at an element, direction or pair change. Pauses are the only
 gaps.
