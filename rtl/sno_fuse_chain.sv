@@ -64,7 +64,7 @@ module sno_fuse_chain #(
   // Entries go out from the last collar down to collar 0, twice, because the
   // first bits shifted end up farthest from the unit.
   logic      [TABLE_AW-1:0] fetch_index_q;
-  logic      [  TABLE_AW:0] fetch_left_q;
+  logic      [TABLE_AW+1:0] fetch_left_q;
   logic                     pending_q;
   logic      [ CHAIN_W-1:0] next_q;
   logic                     next_valid_q;
@@ -132,7 +132,7 @@ module sno_fuse_chain #(
           if (start_i) begin
             tx_state_q    <= TX_MARKER;
             fetch_index_q <= TABLE_AW'(NUM_COLLARS - 1);
-            fetch_left_q  <= (TABLE_AW + 1)'(2 * NUM_COLLARS);
+            fetch_left_q  <= (TABLE_AW + 2)'(2 * NUM_COLLARS);
             field_q       <= '0;
             crc_tx_q      <= CRC_INIT;
           end

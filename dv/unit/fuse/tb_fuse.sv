@@ -1,0 +1,375 @@
+// ============================================================================
+// tb_fuse.sv : fuse controller unit testbench
+// ============================================================================
+
+module tb_fuse;
+
+  import sno_pkg::*;
+  import tb_fuse_pkg::*;
+
+  localparam int unsigned TABLE_AW = clog2(TB_COLLARS);
+  localparam longint WATCHDOG_CYCLES = 12_000_000;
+  localparam int unsigned LOAD_BUDGET = 666_000;
+  localparam longint LOAD_TIMEOUT = 200_000;
+  localparam int unsigned RANDOM_RUNS = 200;
+
+  typedef enum int {
+    CHAIN_GOOD   = 0,
+    CHAIN_STUCK0 = 1,
+    CHAIN_STUCK1 = 2,
+    CHAIN_LONG   = 3,
+    CHAIN_SHORT  = 4
+  } chain_mode_e;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int unsigned failures;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL tb_fuse: watchdog after %0d cycles", cycle);
+  end
+
+  function automatic void fail(string text);
+    failures++;
+    $error("%s", text);
+  endfunction
+
+  // ==========================================================================
+  // Design, repair table, OTP and collar chain
+  // ==========================================================================
+
+  sno_otp_req_t                otp_req;
+  sno_otp_rsp_t                otp_rsp;
+  logic                        chain_out;
+  logic                        chain_return;
+  logic                        chain_shift;
+  logic                        chain_update;
+  logic         [TB_COLLARS:0] chain;
+
+  logic                        fuse_table_req;
+  logic         [TABLE_AW-1:0] fuse_table_raddr;
+  logic                        fuse_table_gnt;
+  logic                        fuse_table_rvalid;
+  sno_repair_t                 fuse_table_rdata;
+  logic                        fuse_table_we;
+  logic         [TABLE_AW-1:0] fuse_table_waddr;
+  sno_repair_t                 fuse_table_wdata;
+
+  logic                        program_cmd;
+  sno_err_e                    fuse_error;
+  logic                        fuse_busy;
+  logic                        fuse_loaded;
+  logic         [ COUNT_W-1:0] fuse_warn;
+  logic                        fuse_event;
+  logic                        chain_event;
+
+  logic                        tb_re;
+  logic         [TABLE_AW-1:0] tb_raddr;
+  sno_repair_t                 tb_rdata;
+  logic                        tb_we;
+  logic         [TABLE_AW-1:0] tb_waddr;
+  sno_repair_t                 tb_wdata;
+  logic                        regs_gnt;
+  logic                        regs_rvalid;
+  sno_repair_t                 regs_rdata;
+
+  sno_fuse #(
+      .CFG(TB_CFG)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_n_i       (rst_n),
+      .otp_req_o     (otp_req),
+      .otp_rsp_i     (otp_rsp),
+      .chain_o       (chain_out),
+      .chain_i       (chain_return),
+      .chain_shift_o (chain_shift),
+      .chain_update_o(chain_update),
+      .table_req_o   (fuse_table_req),
+      .table_raddr_o (fuse_table_raddr),
+      .table_gnt_i   (fuse_table_gnt),
+      .table_rvalid_i(fuse_table_rvalid),
+      .table_rdata_i (fuse_table_rdata),
+      .table_we_o    (fuse_table_we),
+      .table_waddr_o (fuse_table_waddr),
+      .table_wdata_o (fuse_table_wdata),
+      .program_i     (program_cmd),
+      .error_o       (fuse_error),
+      .busy_o        (fuse_busy),
+      .loaded_o      (fuse_loaded),
+      .warn_count_o  (fuse_warn),
+      .fuse_event_o  (fuse_event),
+      .chain_event_o (chain_event)
+  );
+
+  // The testbench takes the scheduler's place on the table
+  sno_repair_table #(
+      .CFG(TB_CFG)
+  ) u_table (
+      .clk_i        (clk),
+      .rst_n_i      (rst_n),
+      .sched_re_i   (tb_re),
+      .sched_raddr_i(tb_raddr),
+      .sched_rdata_o(tb_rdata),
+      .regs_req_i   (1'b0),
+      .regs_raddr_i ('0),
+      .regs_gnt_o   (regs_gnt),
+      .regs_rvalid_o(regs_rvalid),
+      .regs_rdata_o (regs_rdata),
+      .fuse_req_i   (fuse_table_req),
+      .fuse_raddr_i (fuse_table_raddr),
+      .fuse_gnt_o   (fuse_table_gnt),
+      .fuse_rvalid_o(fuse_table_rvalid),
+      .fuse_rdata_o (fuse_table_rdata),
+      .we_i         (tb_we),
+      .waddr_i      (tb_waddr),
+      .wdata_i      (tb_wdata),
+      .fuse_we_i    (fuse_table_we),
+      .fuse_waddr_i (fuse_table_waddr),
+      .fuse_wdata_i (fuse_table_wdata)
+  );
+
+  tb_fuse_otp u_otp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (otp_req),
+      .rsp  (otp_rsp)
+  );
+
+  logic [CHAIN_W-1:0] stage_update [TB_COLLARS];
+  logic [CHAIN_W-1:0] preset_value [TB_COLLARS];
+  logic               preset_load;
+  logic               last_stage_bit1;
+
+  assign chain[0] = chain_out;
+
+  for (genvar g = 0; g < int'(TB_COLLARS); g++) begin : g_stage
+    sno_red_t red;
+
+    sno_collar_repair #(
+        .CFG(TB_CFG)
+    ) u_repair (
+        .clk_i         (clk),
+        .rst_n_i       (rst_n),
+        .chain_i       (chain[g]),
+        .chain_o       (chain[g+1]),
+        .chain_shift_i (chain_shift),
+        .chain_update_i(chain_update),
+        .load_i        (preset_load),
+        .repair_i      (preset_value[g]),
+        .red_o         (red)
+    );
+
+    assign stage_update[g] = u_repair.update_q;
+  end
+
+  assign last_stage_bit1 = g_stage[TB_COLLARS-1].u_repair.shift_q[1];
+
+  // Chain faults on the return path
+  chain_mode_e chain_mode;
+  logic        extra_stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) extra_stage_q <= 1'b0;
+    else if (chain_shift) extra_stage_q <= chain[TB_COLLARS];
+  end
+
+  always_comb begin
+    unique case (chain_mode)
+      CHAIN_STUCK0: chain_return = 1'b0;
+      CHAIN_STUCK1: chain_return = 1'b1;
+      CHAIN_LONG:   chain_return = extra_stage_q;
+      CHAIN_SHORT:  chain_return = last_stage_bit1;
+      default:      chain_return = chain[TB_COLLARS];
+    endcase
+  end
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  int unsigned update_pulses;
+  int unsigned fuse_events;
+  int unsigned chain_events;
+
+  always @(posedge clk) begin
+    if (rst_n && chain_update) update_pulses++;
+    if (rst_n && fuse_event) fuse_events++;
+    if (rst_n && chain_event) chain_events++;
+  end
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  task automatic otp_write_image(fuse_image image);
+    foreach (image.words[i]) u_otp.words[i] = image.words[i];
+  endtask
+
+  task automatic otp_read_image(fuse_image image);
+    foreach (image.words[i]) image.words[i] = u_otp.words[i];
+  endtask
+
+  // Reset with the image in the OTP, then wait for the load. The update
+  // stages are preset through their test bus load, so that a refused chain
+  // update shows as stages that kept the preset.
+  task automatic power_up(fuse_image image, chain_mode_e mode, output int unsigned cycles);
+    longint start;
+    rst_n = 1'b0;
+    chain_mode = mode;
+    program_cmd = 1'b0;
+    tb_re = 1'b0;
+    tb_we = 1'b0;
+    repeat (3) @(posedge clk);
+    otp_write_image(image);
+    foreach (u_otp.programs[i]) u_otp.programs[i] = 0;
+    update_pulses = 0;
+    fuse_events   = 0;
+    chain_events  = 0;
+    foreach (preset_value[g]) begin
+      for (int i = 0; i < int'(CHAIN_W); i += 32) preset_value[g][i+:32] = $urandom;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    start = cycle;
+    preset_load = 1'b1;
+    @(negedge clk);
+    preset_load = 1'b0;
+    while (!fuse_loaded && cycle - start < LOAD_TIMEOUT) @(posedge clk);
+    cycles = int'(cycle - start);
+    if (!fuse_loaded) fail("load did not finish");
+    @(negedge clk);
+  endtask
+
+  task automatic read_entry(int index, output sno_repair_t entry);
+    @(negedge clk);
+    tb_re    = 1'b1;
+    tb_raddr = TABLE_AW'(index);
+    @(negedge clk);
+    tb_re = 1'b0;
+    entry = tb_rdata;
+  endtask
+
+  task automatic write_entry(int index, sno_repair_t entry);
+    @(negedge clk);
+    tb_we    = 1'b1;
+    tb_waddr = TABLE_AW'(index);
+    tb_wdata = entry;
+    @(negedge clk);
+    tb_we = 1'b0;
+  endtask
+
+  task automatic program_otp();
+    longint start;
+    @(negedge clk);
+    if (fuse_busy || !fuse_loaded) fail("program command while busy");
+    program_cmd = 1'b1;
+    @(negedge clk);
+    program_cmd = 1'b0;
+    start = cycle;
+    while (fuse_busy && cycle - start < 400_000) @(posedge clk);
+    if (fuse_busy) fail("programming did not finish");
+    @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  task automatic check_load(string name, fuse_expect expect_load, bit chain_ok);
+    sno_repair_t entry;
+    sno_err_e    code;
+    code = chain_ok ? ((expect_load.errors != 0) ? ERR_FUSE : ERR_NONE) : ERR_CHAIN;
+    if (!chain_ok) expect_load.chain_failed();
+    for (int i = 0; i < int'(TB_COLLARS); i++) begin
+      logic [CHAIN_W-1:0] stage;
+      read_entry(i, entry);
+      if (entry != expect_load.table_entry[i]) begin
+        fail($sformatf("%s: table %0d is %h, expected %h", name, i, entry,
+                       expect_load.table_entry[i]));
+      end
+      if (!chain_ok) stage = preset_value[i];
+      else if (expect_load.fused[i]) stage = expect_load.table_entry[i][CHAIN_W-1:0];
+      else stage = '0;
+      if (stage_update[i] !== stage) begin
+        fail($sformatf("%s: update stage %0d is %h, expected %h", name, i, stage_update[i],
+                       stage));
+      end
+    end
+    if (fuse_warn != expect_load.warnings) begin
+      fail($sformatf("%s: FUSE_WARN %0d, expected %0d", name, fuse_warn, expect_load.warnings));
+    end
+    if (fuse_error != code) begin
+      fail($sformatf("%s: error %s, expected %s", name, fuse_error.name(), code.name()));
+    end
+    if (fuse_events != expect_load.errors) begin
+      fail($sformatf("%s: %0d fuse events, expected %0d", name, fuse_events, expect_load.errors));
+    end
+    if (chain_events != (chain_ok ? 0 : 1) || update_pulses != (chain_ok ? 1 : 0)) begin
+      fail($sformatf("%s: %0d chain events and %0d updates", name, chain_events, update_pulses));
+    end
+    if (fuse_busy) fail($sformatf("%s: busy after the load", name));
+  endtask
+
+  task automatic check_image(string name, fuse_image expected);
+    for (int i = 0; i < int'(OTP_WORDS); i++) begin
+      if (u_otp.words[i] !== expected.words[i]) begin
+        fail($sformatf("%s: OTP word %0d is %h, expected %h", name, i, u_otp.words[i],
+                       expected.words[i]));
+      end
+    end
+  endtask
+
+  // Power up with the image and check the load against the model
+  task automatic load_and_check(string name, fuse_image image, chain_mode_e mode = CHAIN_GOOD);
+    fuse_expect  expect_load;
+    int unsigned cycles;
+    expect_load = new();
+    expect_load.load(image);
+    power_up(image, mode, cycles);
+    check_load(name, expect_load, mode == CHAIN_GOOD);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tb_fuse_tests.svh"
+
+  initial begin
+    rst_n       = 1'b0;
+    cycle       = 0;
+    failures    = 0;
+    chain_mode  = CHAIN_GOOD;
+    program_cmd = 1'b0;
+    tb_re       = 1'b0;
+    tb_raddr    = '0;
+    tb_we       = 1'b0;
+    tb_waddr    = '0;
+    tb_wdata    = '0;
+    preset_load = 1'b0;
+
+    test_empty();
+    test_records();
+    test_supersede();
+    test_one_bad_copy();
+    test_both_bad();
+    test_copies_differ();
+    test_copy_a_blank();
+    test_chain_faults();
+    test_program();
+    test_program_verify();
+    test_otp_full();
+    test_random_damage();
+    test_load_time();
+
+    if (failures == 0) $display("PASS tb_fuse");
+    else $fatal(1, "FAIL tb_fuse: %0d checks failed", failures);
+    $finish;
+  end
+
+endmodule
