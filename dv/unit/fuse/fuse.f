@@ -4,6 +4,7 @@ rtl/sno_fuse_load.sv
 rtl/sno_fuse_prog.sv
 rtl/sno_fuse_chain.sv
 rtl/sno_fuse.sv
+rtl/sno_hub_regs.sv
 rtl/sno_repair_table.sv
 rtl/sno_collar_repair.sv
 +incdir+dv/unit/fuse

@@ -106,6 +106,64 @@ module tb_fuse;
       .chain_event_o (chain_event)
   );
 
+  // Hub registers, driven by the testbench as the access unit would
+  logic                        reg_valid;
+  sno_acc_req_t                reg_req;
+  logic                        reg_rsp_valid;
+  sno_acc_rsp_t                reg_rsp;
+  logic                        regs_table_req;
+  logic         [TABLE_AW-1:0] regs_table_raddr;
+  logic                        run_start;
+  logic                        irq;
+  logic                        error_any;
+  logic                        repair_ready;
+
+  sno_hub_regs #(
+      .CFG     (TB_CFG),
+      .HAS_FUSE(1'b1)
+  ) u_regs (
+      .clk_i            (clk),
+      .rst_n_i          (rst_n),
+      .req_valid_i      (reg_valid),
+      .req_i            (reg_req),
+      .rsp_valid_o      (reg_rsp_valid),
+      .rsp_o            (reg_rsp),
+      .run_start_o      (run_start),
+      .run_start_mask_o (),
+      .run_abort_o      (),
+      .run_abort_mask_o (),
+      .budget_o         (),
+      .quiesce_timeout_o(),
+      .watchdog_o       (),
+      .running_i        ('0),
+      .done_i           ('0),
+      .error_i          ('0),
+      .weight_sum_i     ('0),
+      .watchdog_event_i (1'b0),
+      .run_done_event_i (1'b0),
+      .run_error_event_i(1'b0),
+      .retry_count_i    ('0),
+      .link_count_i     ('0),
+      .drop_count_i     ('0),
+      .link_error_i     (1'b0),
+      .lock_forced_i    ('0),
+      .table_req_o      (regs_table_req),
+      .table_raddr_o    (regs_table_raddr),
+      .table_gnt_i      (regs_gnt),
+      .table_rvalid_i   (regs_rvalid),
+      .table_rdata_i    (regs_rdata),
+      .fuse_program_o   (program_cmd),
+      .fuse_error_i     (fuse_error),
+      .fuse_busy_i      (fuse_busy),
+      .fuse_loaded_i    (fuse_loaded),
+      .fuse_warn_i      (fuse_warn),
+      .fuse_event_i     (fuse_event),
+      .chain_event_i    (chain_event),
+      .irq_o            (irq),
+      .error_o          (error_any),
+      .repair_ready_o   (repair_ready)
+  );
+
   // The testbench takes the scheduler's place on the table
   sno_repair_table #(
       .CFG(TB_CFG)
@@ -115,8 +173,8 @@ module tb_fuse;
       .sched_re_i   (tb_re),
       .sched_raddr_i(tb_raddr),
       .sched_rdata_o(tb_rdata),
-      .regs_req_i   (1'b0),
-      .regs_raddr_i ('0),
+      .regs_req_i   (regs_table_req),
+      .regs_raddr_i (regs_table_raddr),
       .regs_gnt_o   (regs_gnt),
       .regs_rvalid_o(regs_rvalid),
       .regs_rdata_o (regs_rdata),
@@ -214,6 +272,32 @@ module tb_fuse;
     foreach (image.words[i]) image.words[i] = u_otp.words[i];
   endtask
 
+  task automatic reg_access(bit write, logic [11:0] offset, logic [31:0] wdata,
+                            output sno_status_e status, output logic [31:0] rdata);
+    @(negedge clk);
+    reg_valid     = 1'b1;
+    reg_req       = '0;
+    reg_req.addr  = {4'h0, offset};
+    reg_req.write = write;
+    reg_req.wdata = wdata;
+    @(negedge clk);
+    reg_valid = 1'b0;
+    while (!reg_rsp_valid) @(negedge clk);
+    status = reg_rsp.status;
+    rdata  = reg_rsp.rdata;
+  endtask
+
+  task automatic reg_check(string name, bit write, logic [11:0] offset, logic [31:0] wdata,
+                           sno_status_e status, logic [31:0] rdata = '0);
+    sno_status_e got_status;
+    logic [31:0] got_data;
+    reg_access(write, offset, wdata, got_status, got_data);
+    if (got_status != status || (!write && got_data != rdata)) begin
+      fail($sformatf("%s: %s %03h gave %s %h, expected %s %h", name, write ? "write" : "read",
+                     offset, got_status.name(), got_data, status.name(), rdata));
+    end
+  endtask
+
   // Reset with the image in the OTP, then wait for the load. The update
   // stages are preset through their test bus load, so that a refused chain
   // update shows as stages that kept the preset.
@@ -221,7 +305,6 @@ module tb_fuse;
     longint start;
     rst_n = 1'b0;
     chain_mode = mode;
-    program_cmd = 1'b0;
     tb_re = 1'b0;
     tb_we = 1'b0;
     repeat (3) @(posedge clk);
@@ -239,6 +322,12 @@ module tb_fuse;
     preset_load = 1'b1;
     @(negedge clk);
     preset_load = 1'b0;
+
+    // Register rules while the load runs
+    reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h1, ST_BUSY);
+    reg_check("during load", 1'b0, HUB_FUSE_STATUS, '0, ST_OK, 32'h10);
+    reg_check("during load", 1'b1, HUB_RUN_START, 32'h1, ST_BUSY);
+    if (repair_ready !== 1'b0) fail("repair_ready high during the load");
     while (!fuse_loaded && cycle - start < LOAD_TIMEOUT) @(posedge clk);
     cycles = int'(cycle - start);
     if (!fuse_loaded) fail("load did not finish");
@@ -263,17 +352,19 @@ module tb_fuse;
     tb_we = 1'b0;
   endtask
 
+  // Program through FUSE_CTRL and poll FUSE_STATUS until it is not busy
   task automatic program_otp();
-    longint start;
-    @(negedge clk);
-    if (fuse_busy || !fuse_loaded) fail("program command while busy");
-    program_cmd = 1'b1;
-    @(negedge clk);
-    program_cmd = 1'b0;
+    longint      start;
+    sno_status_e status;
+    logic [31:0] data;
+    reg_check("program", 1'b1, HUB_FUSE_CTRL, 32'h1, ST_OK);
+    reg_check("program", 1'b1, HUB_FUSE_CTRL, 32'h1, ST_BUSY);
     start = cycle;
-    while (fuse_busy && cycle - start < 400_000) @(posedge clk);
-    if (fuse_busy) fail("programming did not finish");
-    @(negedge clk);
+    do begin
+      reg_access(1'b0, HUB_FUSE_STATUS, '0, status, data);
+    end while (data[4] && cycle - start < 400_000);
+    if (data[4]) fail("programming did not finish");
+    if (data[5] != 1'b1 || data[3:0] != fuse_error) fail($sformatf("FUSE_STATUS %h", data));
   endtask
 
   // ==========================================================================
@@ -313,6 +404,17 @@ module tb_fuse;
       fail($sformatf("%s: %0d chain events and %0d updates", name, chain_events, update_pulses));
     end
     if (fuse_busy) fail($sformatf("%s: busy after the load", name));
+
+    // The same results through the hub registers
+    reg_check(name, 1'b0, HUB_FUSE_STATUS, '0, ST_OK, {26'h0, 1'b1, 1'b0, code});
+    reg_check(name, 1'b0, HUB_FUSE_WARN, '0, ST_OK, expect_load.warnings);
+    reg_check(name, 1'b0, HUB_INT_STATUS, '0, ST_OK,
+              32'(((expect_load.errors != 0) << INT_FUSE) | ((!chain_ok) << INT_CHAIN)));
+    reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h2, ST_ILLEGAL);
+    reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h0, ST_OK);
+    reg_check(name, 1'b1, HUB_INT_STATUS, '1, ST_OK);
+    if (repair_ready !== 1'b1) fail($sformatf("%s: repair_ready low after the load", name));
+    if (error_any !== 1'b0) fail($sformatf("%s: error output still set after clearing", name));
   endtask
 
   task automatic check_image(string name, fuse_image expected);
@@ -345,13 +447,14 @@ module tb_fuse;
     cycle       = 0;
     failures    = 0;
     chain_mode  = CHAIN_GOOD;
-    program_cmd = 1'b0;
     tb_re       = 1'b0;
     tb_raddr    = '0;
     tb_we       = 1'b0;
     tb_waddr    = '0;
     tb_wdata    = '0;
     preset_load = 1'b0;
+    reg_valid   = 1'b0;
+    reg_req     = '0;
 
     test_empty();
     test_records();

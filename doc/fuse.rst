@@ -1,0 +1,298 @@
+..
+   ===========================================================================
+   fuse.rst : fuse controller datasheet
+   ===========================================================================
+
+==========================
+Fuse Controller (sno_fuse)
+==========================
+
+.. sectnum::
+
+Design
+======
+
+sno_fuse keeps the repair of every collar in an OTP macro and brings it back
+at power-up. It sits in the hub between the OTP word port, the repair table
+and the repair chain. After the core reset it reads the repair records from
+the OTP, checks both copies of each, shifts the result into the collars over
+the repair chain, fills the repair table and then raises repair_ready_o. On a
+FUSE_CTRL program command it appends a record for every table entry that the
+OTP does not yet hold.
+
+The unit is built from four parts. sno_fuse_load reads and checks records,
+sno_fuse_chain streams and checks the repair chain, sno_fuse_prog writes one
+record with read-back verify, and sno_fuse sequences them. sno_fuse also keeps
+the spares of the last good record of each collar in a RAM (behind
+sno_ram_1r1w) with a valid flag per collar in flops. The chain is loaded from
+that RAM, and programming compares the table against it, so neither needs the
+OTP a second time.
+
+Ports
+=====
+
+The ports of sno_fuse are listed below. N is the number of collars and A is
+``clog2(N)``.
+
+================ ===== =============== ==========================================
+Port             Dir   Type            Description
+================ ===== =============== ==========================================
+clk_i            in    logic           Core clock
+rst_n_i          in    logic           Core reset, active low, asynchronous
+otp_req_o        out   otp_req_t       OTP word request
+otp_rsp_i        in    otp_rsp_t       OTP word response
+chain_o          out   logic           Repair chain serial out, to collar 0
+chain_i          in    logic           Repair chain return, from collar N−1
+chain_shift_o    out   logic           Shift every chain stage this cycle
+chain_update_o   out   logic           Copy every shift stage to its update stage
+table_req_o      out   logic           Repair table read request
+table_raddr_o    out   A               Entry to read
+table_gnt_i      in    logic           Read taken this cycle
+table_rvalid_i   in    logic           Read data valid
+table_rdata_i    in    sno_repair_t    Read data
+table_we_o       out   logic           Repair table write, only before loaded_o
+table_waddr_o    out   A               Entry to write
+table_wdata_o    out   sno_repair_t    Write data
+program_i        in    logic           Program command pulse, taken when idle
+error_o          out   sno_err_e       Last error code
+busy_o           out   logic           Loading or programming
+loaded_o         out   logic           Power-up load finished
+warn_count_o     out   COUNT_W         Bad copies seen, saturating
+fuse_event_o     out   logic           Pulse per record ignored (FUSE)
+chain_event_o    out   logic           Pulse when the chain check fails (CHAIN)
+================ ===== =============== ==========================================
+
+The OTP port follows the rules of the interface specification. A request is
+held until its one-cycle acknowledge, and the next request may start in the
+cycle of the acknowledge.
+
+OTP record format
+=================
+
+The OTP holds 1,024 words of 32 bits, split into two halves of 128 slots. Copy
+A of slot s takes words 4s to 4s+3 and copy B takes words 512+4s to 512+4s+3,
+so a local defect in the array cannot reach both copies. A record is written
+to both copies of one slot, and slots are filled in ascending order.
+
+The words of one copy are listed below. Words 0 to 2 use the layout of the
+REPAIR registers.
+
+====== ======== ===============================================================
+Word   Bits     Field
+====== ======== ===============================================================
+0      13:0     Spare row 0: 11:0 row, 13:12 state (0 FREE, 1 USED, 2 BAD)
+0      29:16    Spare row 1
+1      13:0     Spare row 2
+1      29:16    Spare row 3
+2      9:0      Spare column 0: 7:0 IO, 9:8 state
+2      25:16    Spare column 1
+3      15:0     CRC-16
+3      22:16    Collar, global index
+3      31:24    Record mark, 0x5A
+====== ======== ===============================================================
+
+Bits not listed are zero. The CRC is CRC-16/CCITT (polynomial 0x1021, initial
+value 0xFFFF, no reflection, no final XOR) over words 0, 1 and 2 and then bits
+31:16 of word 3, each word most significant bit first. Because the CRC sits
+last, a whole copy run through the same CRC leaves a remainder of zero, which
+is how the loader checks it. The record mark makes a written copy never
+blank.
+
+A copy is good when its CRC remainder is zero, its mark is 0x5A, its collar is
+below N, no spare has state 3, and every spare beyond ``CFG.spare_rows`` and
+``CFG.spare_cols`` is FREE. A copy is blank when all four words are zero. A
+slot is blank only when both copies are blank.
+
+Power-up load
+=============
+
+The load starts in the first cycle after the core reset. Slots are read from
+slot 0 upward, copy A words 0 to 3 and then copy B words 0 to 3, until the
+first blank slot or the end of the OTP. Each slot that is not blank ends in
+one of the outcomes listed below.
+
+=========================== ======================= ============ ===========
+Copies                      Record                  FUSE_WARN    FUSE error
+=========================== ======================= ============ ===========
+Both good and equal         Used                    \+0          No
+Both good, any word differs Ignored                 \+0          Yes
+One good, other bad         Good copy used          \+1          No
+One good, other blank       Good copy used          \+1          No
+Both bad (or bad and blank) Ignored                 \+2          Yes
+=========================== ======================= ============ ===========
+
+A used record replaces any earlier record of the same collar. A FUSE error
+pulses fuse_event_o, which sets INT_FUSE, and sets the error code to FUSE.
+FUSE_WARN counts bad copies and saturates at 2^32−1. Reading goes on after an
+ignored record, so a damaged slot never hides the records behind it.
+
+After the chain load each collar with a used record gets the table entry
+{status REPAIRABLE, applied, spares of the record}, where applied is set only
+when the chain check passed. Other entries keep their reset value (all spares
+FREE, status NONE).
+
+Repair chain load
+=================
+
+The chain runs from chain_o through the shift stage of every collar, collar 0
+first, and returns on chain_i. With L = N × CHAIN_W it is L flops long. The
+unit shifts the stream listed below, one bit per cycle, with chain_o and
+chain_shift_o both registered.
+
+============ ========= ===============================================================
+Segment      Bits      Content
+============ ========= ===============================================================
+Marker       16        0xA5C3, bit 0 first
+Data         L         Collar N−1 down to collar 0, each CHAIN_W bits, bit 0 first
+CRC          16        CRC-16/CCITT of the data bits in shift order, bit 15 first
+Data again   L         The same data
+============ ========= ===============================================================
+
+The data word of a collar is {applied, columns, rows} of its entry, which is
+{1, spares} for a collar with a used record and zero otherwise. Sending the
+last collar first leaves collar k holding its own word, least significant bit
+at bit 0, when the stream ends.
+
+The bits leaving the chain are checked while the stream goes on. The first L
+are the old contents and are skipped. Then the marker must return exactly,
+and the returned CRC must equal both the CRC computed over the returned data
+and the CRC that was sent. The last checked bit returns with the last shift,
+because the second copy of the data is L bits long. chain_update_o pulses once,
+two cycles after the last shift, only when every check passed.
+
+A failed check pulses chain_event_o, which sets INT_CHAIN, and sets the error
+code to CHAIN. The update stages keep their contents, so every memory runs
+without its fused repair, and the table entries show the fused spares with
+applied clear. A chain stuck at 0 or 1, or one bit longer or shorter than L,
+always fails the check. The integrator should then keep the functional
+clients away from every memory whose REPAIR entry shows a USED spare, and can
+retry the load with a core reset. A test run does not apply those spares,
+because BIRA counts an unapplied USED spare as covering its line.
+
+chain_shift_o and chain_update_o each drive every stage of every collar (4,928
+flops in the default build), so synthesis must buffer them as a tree. Both
+leave the unit from a flop.
+
+Programming
+===========
+
+A program command scans the table from collar 0 to collar N−1. A record is
+owed for a collar when its entry has status REPAIRABLE, at least one spare of
+the build that is not FREE, and spares that differ from the last good record
+of that collar (or no record at all). The applied flag and the status are not
+compared. Each owed record goes into the next free slot. The slot number
+continues from the first blank slot that the power-up load found.
+
+A record is written word by word, copy A words 0 to 3 and then copy B words 0
+to 3. Every word is programmed and then read back. A word that reads back
+different is programmed again, at most twice, so a word gets at most three
+program requests. The other words of the record are still written, so that
+one good copy can still carry it.
+
+The outcomes of a program command are listed below.
+
+=============================== ================ =============================================
+Event                           Error code       Then
+=============================== ================ =============================================
+All owed records verified       NONE             Idle
+A word still differs            PROGRAM_VERIFY   Stop. The record is owed again next time
+No slot left for an owed record OTP_FULL         Stop. Earlier records of the scan are kept
+=============================== ================ =============================================
+
+After PROGRAM_VERIFY the slot counts as used if any of its words reads back
+non-zero. A slot that still reads blank in both copies is used again by the
+next command, so the loader never meets a blank slot ahead of a record.
+Programming assumes that the slots after the first blank slot are blank. A
+word that already holds other bits fails its verify unless those bits are a
+subset of the record word.
+
+A core reset during programming can leave a partly written record. The next
+load reports it as a bad copy or as a FUSE error, and the next program
+command writes the record again if no good copy of it survived.
+
+Registers
+=========
+
+The hub page fields of the unit are listed below.
+
+============= ====== ===================================================================
+Register      Access Behaviour
+============= ====== ===================================================================
+FUSE_CTRL     W      Write 1 starts programming. BUSY while busy or before the load ends.
+                     A value with bit 1 (readback) or any other bit set is ILLEGAL.
+                     Write 0 does nothing
+FUSE_STATUS   R      3:0 last error code, 4 busy, 5 loaded
+FUSE_WARN     R      Bad copies seen since the core reset
+============= ====== ===================================================================
+
+The error code is NONE after reset, FUSE when the load ignored a record, and
+CHAIN when the chain check failed (CHAIN replaces FUSE). A program command
+clears it to NONE when it starts. Busy is set from reset until the load ends
+and while programming. Loaded rises when the load ends, with or without an
+error, stays set until the next core reset, and drives repair_ready_o.
+RUN_START is BUSY until loaded is set, so no test runs while the chain loads.
+
+Readback is not built. A collar cannot capture its update stage into its
+shift stage, and the shift stages still hold the data of the power-up load,
+not a repair written since over the test bus, so shifting them out would not
+show what drives the macro. A FUSE_CTRL write with bit 1 set is refused as
+ILLEGAL.
+
+Timing
+======
+
+One OTP read takes the OTP latency plus one cycle. A slot takes eight reads
+and one decision cycle. The chain takes 2L + 32 shifts. The measured load
+times of the default build (64 collars, L = 4,928) with an OTP latency of 4
+are listed below.
+
+=================== ======== ====================
+OTP contents        Cycles   Limit
+=================== ======== ====================
+Blank               9,999    666,000 (2 ms)
+All 128 slots used  15,206   666,000 (2 ms)
+=================== ======== ====================
+
+The CRC of a record advances one word per cycle and the chain CRC one bit per
+cycle.
+
+Verification
+============
+
+The unit testbench (dv/unit/fuse, top tb_fuse) connects sno_fuse to the real
+repair table, the hub registers and a chain of N sno_collar_repair stages of
+the default build. Programming is started through FUSE_CTRL, and the results
+are read back through FUSE_STATUS, FUSE_WARN and INT_STATUS as well as at the
+ports. Its OTP model sets stuck bits per word and can vary its latency. A
+reference model in testbench classes encodes records with a bit-serial CRC and
+derives the expected table, FUSE_WARN and FUSE errors of each load from the
+OTP image. Every load checks every table entry, every update stage, the error code,
+the warning count, the event pulses and the interrupt bits. During every
+load it checks that FUSE_CTRL and RUN_START are BUSY, FUSE_STATUS shows busy
+and repair_ready_o is low. The update stages are preset
+with random values through their test bus load after each reset, so a refused
+update shows. The tests are listed below.
+
+======================= =============================================================
+Test                    Case
+======================= =============================================================
+empty                   Blank OTP, eight reads, chain load of zeros
+records                 Five collars including 0 and N−1
+supersede               A later record of a collar replaces the earlier one
+one bad copy            Copy A of one record and copy B of another damaged
+both bad                Record ignored, earlier record of the collar kept, FUSE
+copies differ           Two good copies that differ, FUSE
+copy A blank            Not a blank slot, the records after it are loaded
+chain faults            Stuck at 0 and 1, one bit long and short, CHAIN, no update
+program                 Changed, new, unrepairable and spare-free entries, exact
+                        OTP image, no rewrite on a second command, reload
+program verify          Stuck word programmed three times, PROGRAM_VERIFY, the
+                        record goes to the next slot, a blank failed slot is reused
+OTP full                127 slots used, one record fits and the next is OTP_FULL
+random damage           200 power-ups with random records, bit flips, blank copies,
+                        differing copies and varying OTP latency
+load time               Blank and full OTP, printed and checked against 2 ms
+======================= =============================================================
+
+The testbench passes in the simulator with seeds 1 to 5, also from a random
+start state of sno_fuse, and in Verilator.
