@@ -17,6 +17,7 @@ ELAB_BLACKBOX ?=
 RECORD        ?= 0
 
 include tools/flow.mk
+include dv/unit/access/openocd/openocd.mk
 
 # The shipped builds are sno_top and every other rtl/*.f named after a module,
 # which is its top. Lists without such a module are parts of a build.
@@ -25,7 +26,7 @@ BUILD_TOPS   := $(shell for list in rtl/*.f; do top=$$(basename $$list .f); \
 BUILDS       ?= sno_top $(filter-out sno_top,$(BUILD_TOPS))
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test model mutants format-check synth pnr versions clean FORCE
+.PHONY: ci lint elab test coverage model mutants format-check synth pnr versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -34,7 +35,7 @@ RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools
 # Every check runs even after one fails, so one run reports them all. The
 # tests go last because their summary is the closing line of the run.
 MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
-CI_TARGETS    = lint elab $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) test
+CI_TARGETS    = lint elab $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd test
 
 ci:
 	@status=0; \
@@ -128,10 +129,12 @@ $(BUILD)/tests.mk: $(TEST_LIST)
 
 ifeq ($(TEST_SIM),verilator)
 VERILATOR_TEST_FLAGS ?=
+VERILATOR_TEST_SOURCES ?=
 TEST_BUILD    = mkdir -p $(BUILD)/vtest/$(1) && verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) \
-                --top-module $($(1).top) -f $($(1).list) -Mdir $(BUILD)/vtest/$(1) -o sim
+                --top-module $($(1).top) -f $($(1).list) $(VERILATOR_TEST_SOURCES) -Mdir $(BUILD)/vtest/$(1) -o sim
 TEST_RUN      = $(BUILD)/vtest/$(1)/sim +verilator+seed+$($(1).seed) \
-                $(if $($(1).init),+verilator+rand+reset+2) $($(1).args)
+                $(if $($(1).init),+verilator+rand+reset+2) \
+                +verilator+coverage+file+$(BUILD)/vtest/$(1)/coverage.dat $($(1).args)
 else
 TEST_BUILD    = $(call SIM_BUILD,$($(1).list),$($(1).top))
 TEST_RUN      = $(call SIM_RUN,$($(1).list),$($(1).top),$($(1).seed),$($(1).init),$($(1).args))
@@ -179,6 +182,41 @@ test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 	[ $$failed -eq 0 ]
 
 # ============================================================================
+# Coverage
+# ============================================================================
+
+# The tests run under Verilator with the cover point modules bound in. The
+# catalog is sno_top built the same way and run for no cycles, so that code
+# and cover points that no test reaches still count as missed. Only tests
+# that pass are merged.
+COV_BUILD     ?= $(BUILD)/coverage
+COV_FLAGS     := --coverage-line --coverage-user
+COV_SOURCES   := -f dv/cov/cov.f
+COV_CATALOG   := $(COV_BUILD)/catalog
+
+# The catalog runs no cycles, so its C++ is compiled without optimization.
+COV_CATALOG_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+coverage: $(BUILD)/tests.mk
+	@rm -f $(COV_BUILD)/vtest/*/coverage.dat
+	@status=0; start=$$(date +%s); \
+	$(MAKE) -k -j$(JOBS) --no-print-directory BUILD=$(COV_BUILD) COV_BUILD=$(COV_BUILD) TEST_SIM=verilator \
+	  VERILATOR_TEST_FLAGS="$(COV_FLAGS)" VERILATOR_TEST_SOURCES="$(COV_SOURCES)" \
+	  test $(COV_CATALOG)/coverage.dat || status=1; \
+	python3 dv/cov/report.py --build $(COV_BUILD) --catalog $(COV_CATALOG)/coverage.dat \
+	  --exclusions dv/cov/exclusions.txt $(TESTS) || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+$(COV_CATALOG)/coverage.dat: rtl/sno_top.f $(RTL_INPUTS) $(wildcard dv/cov/*.sv dv/cov/*.f)
+	@mkdir -p $(@D)
+	@verilator --binary --timing --assert -Wno-fatal -j 4 -MAKEFLAGS "$(COV_CATALOG_OPT)" $(COV_FLAGS) \
+	  --top-module sno_top -f rtl/sno_top.f $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  || { tail -n 20 $(@D)/build.log; echo "coverage: catalog build FAILED ($(@D)/build.log)"; exit 1; }
+	@$(@D)/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 \
+	  || { rm -f $@; cat $(@D)/run.log; echo "coverage: catalog run FAILED"; exit 1; }
+
+# ============================================================================
 # Synthesis
 # ============================================================================
 
@@ -218,6 +256,48 @@ for name in cells registers area $(addprefix slack_,$(2)); do \
 done; \
 [ $$status -eq 0 ] && echo "synth: clean" || { echo "synth: FAILED"; exit 1; }
 endef
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# Outside CI. The full build is past 40,000 cells, so layout runs on the
+# reduced build of syn/sno_top_small.sv (1 controller of 2 collars) under the
+# same SDC. The run fails on an unrouted net, a router DRC violation, negative
+# setup or hold slack at either corner, or a routed netlist that is not proved
+# equal to the RTL.
+PNR_TOP       := sno_top_small
+PNR_SOURCES   := rtl/sno_top.f syn/$(PNR_TOP).sv
+PNR_CLOCKS    := clk_i tck_i
+PNR_DIR       := $(BUILD)/pnr
+PNR_REPORTS   := $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)/base
+PNR_RESULTS   := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
+
+pnr:
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
+	@echo "pnr: synthesis of $(PNR_TOP), log in $(PNR_DIR)/synth/synth.log"
+	@$(call SYNTH_RUN,$(PNR_SOURCES),$(PNR_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(PNR_DIR)/synth) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/synth.log; echo "pnr: FAILED in synthesis"; exit 1; }
+	@$(call SYNTH_CHECK,$(PNR_DIR)/synth,$(SYNTH_CLOCKS))
+	@echo "pnr: layout, log in $(PNR_DIR)/layout.log"
+	@$(call LAYOUT_RUN,syn/config.mk,$(PNR_DIR)/flow,$(PNR_DIR)/synth/$(PNR_TOP).v,$(SYNTH_SDC)) \
+	  > $(PNR_DIR)/layout.log 2>&1 || { tail -n 20 $(PNR_DIR)/layout.log; echo "pnr: FAILED in layout"; exit 1; }
+	@status=0; signoff=$(PNR_REPORTS)/signoff.txt; \
+	for name in setup_WC hold_WC setup_BC hold_BC unrouted_nets; do \
+	  value=$$(awk -v name=$$name '$$1 == name { print $$2 }' $$signoff 2>/dev/null); \
+	  if ! [[ "$$value" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then echo "pnr: $$name not found"; status=1; \
+	  elif [[ $$name == unrouted_nets && $$value != 0 ]] || [[ "$$value" == -* ]]; then \
+	    printf '  %-16s %12s  FAIL\n' $$name $$value; status=1; \
+	  else printf '  %-16s %12s\n' $$name $$value; fi; \
+	done; \
+	drc=$(PNR_REPORTS)/5_route_drc.rpt; \
+	if [ ! -f $$drc ]; then echo "pnr: no router DRC report"; status=1; \
+	elif [ -s $$drc ]; then echo "pnr: router DRC violations in $$drc"; status=1; \
+	else printf '  %-16s %12s\n' route_drc 0; fi; \
+	echo "pnr: equivalence of the routed netlist, log in $(PNR_DIR)/equiv/run.log"; \
+	if $(call EQUIV_RUN,$(PNR_DIR)/equiv,$(PNR_TOP),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_CLOCKS),$(PNR_SOURCES)); \
+	then echo "  equivalence      proved"; else echo "  equivalence      FAIL"; status=1; fi; \
+	[ $$status -eq 0 ] && echo "pnr: clean" || { echo "pnr: FAILED"; exit 1; }
 
 # ============================================================================
 # Reference model, mutants and formatting

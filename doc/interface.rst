@@ -447,7 +447,8 @@ Offset Name              Access Reset       Fields
 0x054  NET_LINK          R      0           Accesses ended with LINK
 0x058  NET_DROP          R      0           Flits or packets dropped by the
                                             master
-0x060  FUSE_CTRL         W      0           0 program, 1 readback
+0x060  FUSE_CTRL         W      0           0 program, 1 readback (not built,
+                                            ILLEGAL)
 0x064  FUSE_STATUS       R      0           3:0 error code, 4 busy, 5 loaded
 0x068  FUSE_WARN         R      0           Bad fuse copies seen
 0x400  REPAIR[i]         R      0           Repair table entry i, four words at
@@ -455,8 +456,10 @@ Offset Name              Access Reset       Fields
                                             11.3
 ====== ================= ====== =========== =====================================
 
-A write to RUN_START with a controller already running in the mask is
-BUSY and starts nothing. A write to BUDGET while any controller runs is
+A write to RUN_START with a controller already running in the mask, or
+before repair_ready_o has risen, is BUSY and starts nothing. A FUSE_CTRL
+write of 1 while FUSE_STATUS busy is set or loaded is clear is BUSY, a
+value with any other bit set is ILLEGAL, and a write of 0 does nothing. A write to BUDGET while any controller runs is
 BUSY. RUN_STATUS running bit n is set by RUN_START and cleared when
 controller n sends DONE, which also sets done bit n and, when its session
 error is not NONE, error bit n. RUN_START clears the done and error bits of
@@ -987,7 +990,12 @@ Word   Bits     Field
 3      2:1      status (``sno_bira_e``)
 ====== ======== ==============================================================
 
-Entries reset to all spares FREE. A non-diagnostic collar result replaces
+Entries reset to all spares FREE. At power-up the fuse controller reads
+the repair records from the OTP, fills the table and loads the collars over
+the repair chain, and repair_ready_o rises when it has finished. The record
+format, the rules for the two copies of a record, the chain stream and
+programming are given in the fuse controller datasheet (doc/fuse.rst).
+A non-diagnostic collar result replaces
 the entry of its collar. BIRA names a row by the row address driven to the
 macro, so the entry is the same whether scrambling is on or off. The rules
 below govern how an entry changes.

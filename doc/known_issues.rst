@@ -13,14 +13,12 @@ are not in this release. Each has its reason.
 =================================== ==========================================================
 Feature                             State in this release
 =================================== ==========================================================
-Redundancy analysis (sno_bira)      Not built. Every collar result carries BIRA status NONE
-                                    and the repair entry it was granted with, so no spare is
-                                    ever allocated and no verify pass runs.
-Fuse controller (sno_fuse)          Not built. The repair table resets to all spares FREE,
-                                    the OTP port stays idle, FUSE_CTRL writes are ILLEGAL and
-                                    repair_ready_o rises a fixed few cycles after reset.
-Repair chain load and readback      Not built. The collars have their shift and update
-                                    stages, but the hub never shifts the chain.
+Repair readback                     Not built. FUSE_CTRL bit 1 is ILLEGAL, because the
+                                    collars cannot capture their update stage.
+Recovery after a chain failure      After CHAIN the table shows the fused spares with
+                                    applied clear, and a test run does not apply them. The
+                                    integrator must keep clients off those memories or reset
+                                    to retry the load.
 Diagnosis modes                     Not built. Stop-on-nth-fail, resume, restart-from-address
                                     and the repeat-read filter are refused: a nonzero write to
                                     DIAG_STOP, DIAG_CTRL, RESTART_ELEM or RESTART_ADDR is
