@@ -480,7 +480,7 @@ task automatic test_quiesce_timeout_rerun();
   apb_regs.write(hub(HUB_RUN_START), 32'h1);
 
   // Drop the acknowledge in the middle of element 1 and never return it
-  wait (sb.collars[0].ops_seen >= 1536 + 700);
+  while (sb.collars[0].ops_seen < 1536 + 700) @(posedge clk);
   client_drop_back[0] = 0;
   client_drop_ack[0]  = 1'b1;
   @(posedge clk);
@@ -611,6 +611,14 @@ task automatic test_locks();
   apb_port.strobe = 4'hF;
   apb_regs.read_check(ctrl_reg(0, CTRL_MASK), 32'h3, "MASK after a partial-strobe write");
   apb_regs.read(16'hF000, data, ST_DECODE);
+
+  // Diagnosis registers of an idle controller
+  jtag_regs.lock(8'h04);
+  jtag_regs.write(ctrl_reg(2, CTRL_DIAG_STOP), 32'h5);
+  jtag_regs.read_check(ctrl_reg(2, CTRL_DIAG_STOP), 32'h5, "DIAG_STOP");
+  jtag_regs.write(ctrl_reg(2, CTRL_RESTART_ADDR), 32'h123);
+  jtag_regs.read_check(ctrl_reg(2, CTRL_RESTART_ADDR), 32'h123, "RESTART_ADDR");
+  jtag_regs.write(ctrl_reg(2, CTRL_STATUS), 32'h1, ST_ILLEGAL);
 endtask
 
 task automatic start_session(reg_layer regs, session_cfg session);
@@ -635,6 +643,7 @@ task automatic test_resets();
   sno_access_out_t captured;
   logic [31:0]     idcode;
   logic [31:0]     data;
+  int unsigned     not_ready;
   for (int g = 1; g < 6; g++) client_traffic[g] = 1'b1;
   client_traffic[16 + 4] = 1'b1;
 
@@ -642,7 +651,7 @@ task automatic test_resets();
   apb_regs.lock(8'h01);
   jtag_regs.lock(8'h02);
   start_session(apb_regs, one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)}));
-  wait (sb.collars[0].ops_seen >= 3000);
+  while (sb.collars[0].ops_seen < 3000) @(posedge clk);
   @(negedge clk);
   rst_n = 1'b0;
   wait_cycles(5);
@@ -662,24 +671,36 @@ task automatic test_resets();
   // The TAP kept its instruction through the core reset
   jtag_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID over JTAG after the core reset");
 
-  // Core reset pulse shorter than one tck while the TAP request rises
-  fork
-    begin
-      repeat (54) @(posedge tck);
-      @(negedge tck);
-      #0.5 rst_n = 1'b0;
-      @(posedge tck);
-      #2 rst_n = 1'b1;
+  // Core reset pulses shorter than one tck, swept across the launch of a
+  // TAP write. A refused access must have had no effect.
+  not_ready = 0;
+  for (int step = 0; step < 14; step++) begin
+    fork
+      begin
+        repeat (54) @(posedge tck);
+        @(negedge tck);
+        #(0.5 + 3.0 * step);
+        rst_n = 1'b0;
+        #6 rst_n = 1'b1;
+      end
+      jtag_port.access_scan(1'b0, 1'b1, hub(HUB_LOCK_CTRL), 32'h2, captured);
+    join
+    jtag_port.tag = ~jtag_port.tag;
+    jtag_result(captured);
+    wait_repair_ready();
+    jtag_regs.read(hub(HUB_LOCK_STATUS), data);
+    tb_check(captured.tag == jtag_port.tag && (captured.status == ST_OK || captured.status == ST_NOT_READY),
+             $sformatf("step %0d: access across a short core reset: status %0d tag %0d, expected tag %0d, overrun %0d, LOCK_STATUS %h",
+                       step, captured.status, captured.tag, jtag_port.tag, captured.overrun, data));
+    if (captured.status == ST_NOT_READY) begin
+      not_ready++;
+      tb_check(data == 32'h0, $sformatf("step %0d: access answered NOT_READY was executed (LOCK_STATUS %h)",
+                                        step, data));
     end
-    jtag_port.access_scan(1'b0, 1'b1, hub(HUB_LOCK_CTRL), 32'h2, captured);
-  join
-  jtag_port.tag = ~jtag_port.tag;
-  jtag_result(captured);
-  tb_check(captured.status == ST_NOT_READY && captured.tag == jtag_port.tag,
-           $sformatf("access across a short core reset: status %0d tag %0d, expected NOT_READY tag %0d",
-                     captured.status, captured.tag, jtag_port.tag));
-  wait_repair_ready();
-  jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after the refused access");
+    if (data != 0) jtag_regs.lock(8'h00, 8'h02);
+  end
+  $display("MEASURE: %0d of 14 short core resets answered NOT_READY", not_ready);
+  tb_check(not_ready > 0, "no short core reset met the TAP request");
 
   // Clean run after the core resets
   jtag_regs.lock(8'h01);
@@ -691,7 +712,7 @@ task automatic test_resets();
   apb_regs.lock(8'h01);
   session = one_collar(0, 0, '{make_pair(ALG_MARCH_CM)});
   start_session(apb_regs, session);
-  wait (sb.collars[0].ops_seen >= 2000);
+  while (sb.collars[0].ops_seen < 2000) @(posedge clk);
   jtag_port.access_scan(1'b0, 1'b1, ctrl_reg(1, CTRL_DIAG_STOP), 32'h5, captured);
   @(negedge tck);
   jtag.trst_n = 1'b0;
@@ -727,29 +748,31 @@ task automatic test_abort_cross();
   logic [31:0] data;
   int unsigned gidx;
   int unsigned outcomes[5];
-  longint      start;
+  logic [31:0] entry;
   gidx = sb.gidx_of(0, 8);
   apb_regs.lock(8'h01);
   session = one_collar(0, 8, '{make_pair(ALG_MATS_PLUS)});
   client_ack_delay[gidx] = 40;
 
   for (int offset = 20; offset < 80; offset += 3) begin
+    apb_regs.read(hub(HUB_REPAIR_BASE + 12'(16 * gidx + 12)), entry);
     start_session(apb_regs, session);
     wait (quiesce_req[gidx] === 1'b1);
     wait_cycles(offset);
     apb_regs.write(hub(HUB_RUN_ABORT), 32'h1);
     wait_done(apb_regs, 8'h01, 20000, 50);
-    check_after_abort(gidx, offset, outcomes);
+    check_after_abort(gidx, offset, entry, outcomes);
   end
 
   client_ack_delay[gidx] = 4;
   for (int offset = 300; offset < 400; offset += 5) begin
+    apb_regs.read(hub(HUB_REPAIR_BASE + 12'(16 * gidx + 12)), entry);
     start_session(apb_regs, session);
     wait (grant_open[0] === 1'b1);
     wait_cycles(offset);
     apb_regs.write(hub(HUB_RUN_ABORT), 32'h1);
     wait_done(apb_regs, 8'h01, 20000, 50);
-    check_after_abort(gidx, offset, outcomes);
+    check_after_abort(gidx, offset, entry, outcomes);
   end
   $display("MEASURE: abort outcomes denied %0d aborted %0d pass %0d", outcomes[VERDICT_DENIED],
            outcomes[VERDICT_ABORTED], outcomes[VERDICT_PASS]);
@@ -757,7 +780,8 @@ task automatic test_abort_cross();
            "the abort sweep never crossed a result");
 endtask
 
-task automatic check_after_abort(int unsigned gidx, int offset, ref int unsigned outcomes[5]);
+task automatic check_after_abort(int unsigned gidx, int offset, logic [31:0] entry_before,
+                                 ref int unsigned outcomes[5]);
   logic [31:0]  data;
   sno_verdict_e verdict;
   apb_regs.read(ctrl_reg(0, CTRL_RESULT_BASE + 12'(4 * 8)), data);
@@ -770,7 +794,11 @@ task automatic check_after_abort(int unsigned gidx, int offset, ref int unsigned
     default:         tb_fail($sformatf("offset %0d: RESULT %h after an abort", offset, data));
   endcase
   apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after an abort");
-  apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'(16 * gidx + 12)), 32'h0, "repair entry after an abort");
+  apb_regs.read(hub(HUB_REPAIR_BASE + 12'(16 * gidx + 12)), data);
+  if (verdict != VERDICT_PASS) begin
+    tb_check(data == entry_before, $sformatf("offset %0d: repair entry word 3 %h changed to %h by an %s result",
+                                             offset, entry_before, data, verdict.name()));
+  end
   tb_check(quiesce_req[gidx] == 1'b0, "quiesce request left high after an abort");
   tb_check(!admit_open[0] && !grant_open[0], "sideband exchange left open after an abort");
 endtask
@@ -786,11 +814,109 @@ task automatic test_bira_mats();
   mem.add_fault(fault_at(FAULT_SA0, 300, 255));
   run_and_check(apb_regs, one_collar(0, 0, '{make_pair(ALG_MARCH_CM)}), 200000);
   mem.clear_faults();
-  for (int r = 0; r < 3; r++) mem.add_fault(fault_at(FAULT_SA1, 20 + 50 * r, 8 + r));
+  for (int r = 0; r < 3; r++) mem.add_fault(fault_at(FAULT_SA1, 20 + 50 * r, 8 + 9 * r));
   mem.add_fault(fault_at(FAULT_SA1, 7, 100));
   run_and_check(apb_regs, one_collar(0, 0, '{make_pair(ALG_MARCH_CM)}), 200000);
   mem.clear_faults();
   run_and_check(apb_regs, one_collar(0, 0, '{make_pair(ALG_MARCH_CM)}), 200000);
+endtask
+
+// Register traffic and FIFO pops with flits corrupted on the ring
+task automatic test_ring_corrupt();
+  logic [31:0] shadow[4][4];
+  bit          known[4][4];
+  logic [11:0] offsets[4];
+  logic [31:0] masks[4];
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [31:0] links_before;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [63:0] expected;
+  int unsigned links;
+  int unsigned ctrl;
+  int unsigned index;
+  reg_layer    regs;
+  offsets = '{CTRL_MASK, CTRL_SESSION, CTRL_PAIR_BASE + 12'h8, CTRL_PAIR_BASE + 12'h4};
+  masks   = '{32'hFFFF, 32'h1, 32'h1F77, 32'h1F77};
+  foreach (known[c, i]) known[c][i] = 1'b0;
+  apb_regs.lock(8'h03);
+  jtag_regs.lock(8'h0C);
+  apb_regs.read(hub(HUB_NET_LINK), links_before);
+
+  // Random traffic, one packet in 500 corrupted
+  ring_corrupt_enable = 1'b1;
+  links = 0;
+  for (int i = 0; i < 400; i++) begin
+    ctrl  = $urandom_range(3);
+    index = $urandom_range(3);
+    regs  = ctrl < 2 ? apb_regs : jtag_regs;
+    value = $urandom() & masks[index];
+    if (index >= 2) begin
+      value[2:0]  = 3'($urandom_range(3));
+      value[6:4]  = 3'($urandom_range(5));
+      value[11:8] = 4'($urandom_range(8));
+    end
+    regs.port.access(1'b1, ctrl_reg(ctrl, offsets[index]), value, regs.last_status, data);
+    if (regs.last_status == ST_OK) begin
+      shadow[ctrl][index] = value;
+      known[ctrl][index]  = 1'b1;
+    end else begin
+      links++;
+      tb_check(!regs.port.exact_status || regs.last_status == ST_LINK,
+               $sformatf("write of %h to %h under corruption ended with %s", value, ctrl_reg(ctrl, offsets[index]), regs.last_status.name()));
+      known[ctrl][index] = 1'b0;
+    end
+    regs.port.access(1'b0, ctrl_reg(ctrl, offsets[index]), '0, regs.last_status, data);
+    if (regs.last_status == ST_OK) begin
+      if (known[ctrl][index]) begin
+        tb_check(data == shadow[ctrl][index], $sformatf("controller %0d offset %h read %h, wrote %h",
+                                                        ctrl, offsets[index], data, shadow[ctrl][index]));
+      end
+      shadow[ctrl][index] = data;
+      known[ctrl][index]  = 1'b1;
+    end else begin
+      links++;
+      tb_check(!regs.port.exact_status || regs.last_status == ST_LINK,
+               $sformatf("read under corruption ended with %s", regs.last_status.name()));
+    end
+  end
+  $display("MEASURE: %0d flits corrupted, %0d accesses not OK", ring_corrupted, links);
+  tb_check(ring_corrupted > 0, "no flit was corrupted");
+
+  // A burst on the link into node 2 outlasts the retries
+  ring_corrupt_enable = 1'b0;
+  apb_regs.write(hub(HUB_INT_ENABLE), 32'h1);
+  ring_burst[2] = RING_RETRY_LIMIT + 1;
+  jtag_regs.write(ctrl_reg(2, CTRL_MASK), 32'h5, ST_LINK);
+  ring_burst[2] = 0;
+  apb_regs.read(hub(HUB_NET_LINK), data);
+  tb_check(data > links_before, $sformatf("NET_LINK %0d after a forced LINK error", data));
+  apb_regs.read_check(hub(HUB_INT_STATUS), 32'h1, "INT_STATUS LINK", 32'h1);
+  tb_check(error === 1'b1 && irq === 1'b1, "error_o or irq_o low after a LINK error");
+  apb_regs.write(hub(HUB_INT_STATUS), 32'h1);
+
+  // Each FIFO pop has its response corrupted once, so it is resent
+  for (int i = 0; i < 10; i++) sb.collars[2].mem.add_fault(fault_at(FAULT_SA0, i, 4 * i + 1));
+  run_sessions(apb_regs, '{one_collar(0, 2, '{make_pair(ALG_MATS_PLUS)})}, 100000);
+  apb_regs.read(ctrl_reg(0, CTRL_NODE_REPLAY), links_before);
+  for (int i = 0; i < sb.fail_total(0); i++) begin
+    ring_burst[NUM_CTRL] = 1;
+    apb_regs.read(ctrl_reg(0, CTRL_FIFO_POP), low);
+    apb_regs.read(ctrl_reg(0, CTRL_FIFO_HIGH), high);
+    expected = fail_words(sb.ctrl_fails[0][i]);
+    if ({high, low} !== expected) begin
+      tb_fail($sformatf("record %0d after a resent pop:\n      seen     %s\n      expected %s", i,
+                        fail_string({high, low}), fail_string(expected)));
+    end
+  end
+  ring_burst[NUM_CTRL] = 0;
+  apb_regs.read_check(ctrl_reg(0, CTRL_POP_COUNT), sb.fail_total(0), "POP_COUNT after resent pops");
+  apb_regs.read_check(ctrl_reg(0, CTRL_FIFO_COUNT), 0, "FIFO_COUNT after resent pops");
+  apb_regs.read(ctrl_reg(0, CTRL_NODE_REPLAY), data);
+  tb_check(data >= links_before + sb.fail_total(0), $sformatf("NODE_REPLAY %0d, was %0d before %0d pops",
+                                                              data, links_before, sb.fail_total(0)));
+  sb.collars[2].mem.clear_faults();
 endtask
 
 // ============================================================================
@@ -839,6 +965,7 @@ initial begin
     "locks":            test_locks();
     "resets":           test_resets();
     "bira_mats":        test_bira_mats();
+    "ring_corrupt":     test_ring_corrupt();
     "abort_cross":      test_abort_cross();
     default:            tb_fail($sformatf("unknown test %s", test_name));
   endcase

@@ -246,6 +246,61 @@ module tb_top;
   end
 
   // ==========================================================================
+  // Ring corruption
+  // ==========================================================================
+
+  // The whole ring_hop vector is forced for one clk edge because a part of a
+  // variable cannot be forced. Only the chosen hop differs from its driver.
+  bit          ring_corrupt_enable;
+  int unsigned ring_corrupt_rate = 500;
+  int unsigned ring_burst     [NUM_CTRL+1];
+  bit          corrupt_packet [NUM_CTRL+1];
+  int unsigned corrupt_flit   [NUM_CTRL+1];
+  int unsigned flit_index     [NUM_CTRL+1];
+  int unsigned ring_corrupted;
+
+  initial begin
+    ring_corrupt_enable = 1'b0;
+    ring_corrupted      = 0;
+    foreach (ring_burst[i]) begin
+      ring_burst[i]     = 0;
+      corrupt_packet[i] = 1'b0;
+      flit_index[i]     = 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    sno_flit_t [NUM_CTRL:0] hops;
+    bit                     hit;
+    hops = dut.ring_hop;
+    hit  = 1'b0;
+    for (int i = 0; i <= NUM_CTRL; i++) begin
+      if (hops[i].valid && hops[i].sop) begin
+        flit_index[i] = 0;
+        if (ring_burst[i] != 0) begin
+          ring_burst[i]--;
+          corrupt_packet[i] = 1'b1;
+        end else begin
+          corrupt_packet[i] = ring_corrupt_enable && $urandom_range(ring_corrupt_rate - 1) == 0;
+        end
+        corrupt_flit[i] = $urandom_range(2);
+      end
+      if (hops[i].valid && corrupt_packet[i] && flit_index[i] == corrupt_flit[i]) begin
+        hops[i].data      = hops[i].data ^ 16'(1 << $urandom_range(15));
+        corrupt_packet[i] = 1'b0;
+        hit               = 1'b1;
+        ring_corrupted++;
+      end
+      if (hops[i].valid) flit_index[i]++;
+    end
+    if (hit) begin
+      force dut.ring_hop = hops;
+      @(posedge clk);
+      #0.2 release dut.ring_hop;
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
