@@ -50,8 +50,9 @@ SYNTH_LIB_FILES   := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
                        SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE    := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# The repair table (64 x 79 bits) is over the 4,096-bit limit and the RAM
-# wrapper has no macro mapping yet, so the limit is raised to keep it in flops.
+# The repair table and the fuse shadow of the default build are over 4,096
+# bits, and the RAM wrapper has no macro mapping yet, so the limit is raised
+# to keep them in flops.
 SYNTH_MEMORY_BITS ?= 8192
 
 # $(call SYNTH_RUN,sources,top,sdc,clocks,out)
@@ -65,6 +66,22 @@ SYNTH_RUN          = gatesyn tools/synth.tcl top=$(2) sources="$(1)" sdc=$(3) \
 # read and registers or ports without timing. The second set fails the run.
 SYNTH_FINDING     := \[(SV-22[67]|WIR-00[134]|SDC-00[236])\]
 SYNTH_FAULT       := \[(SV-22[67]|WIR-003|SDC-00[23])\]
+
+# ============================================================================
+# Layout and equivalence
+# ============================================================================
+
+LAYOUT_TOOL       := laypnr
+EQUIV_TOOL        := eqcheck
+
+# $(call LAYOUT_RUN,config,work,netlist,sdc)
+# The stock OpenROAD flow up to the final reports, with laypnr in place of
+# openroad. Reports land in work/reports/asap7/<design>/base.
+LAYOUT_RUN         = tools/layout.sh $(1) $(2) $(3) $(4) finish
+
+# $(call EQUIV_RUN,work,top,netlist,stages,clock ports,sources)
+# Exits 0 only when the netlist is proved equal to the RTL.
+EQUIV_RUN          = tools/equiv.sh $(1) $(2) $(3) $(4) "$(5)" "$(SYNTH_LIB_FILES)" $(6)
 
 # ============================================================================
 # Versions
