@@ -924,7 +924,8 @@ endtask
 // ============================================================================
 
 initial begin
-  rst_n       = 1'b0;
+  // Reset falls after time zero, so that a random start state sees an edge
+  rst_n       = 1'b1;
   por_run     = 1'b0;
   cycle       = 0;
   junk_word   = {DATA_W{1'b1}};
@@ -950,6 +951,7 @@ initial begin
   jtag_regs = new(jtag_port);
   apb_regs  = new(apb_port);
 
+  #0.5;
   reset_all();
   $display("INFO: test %s starts at cycle %0d", test_name, cycle);
   case (test_name)
