@@ -26,20 +26,32 @@ foreach name {top sources sdc out libs clocks} {
 set top $option(top)
 set out $option(out)
 
-# File list: one path a line, with // and # comments
+# File list: one path a line, with // and # comments, nested -f lists and
+# +define+ and +incdir+ words
+set defines {}
+set includes {}
 proc read_file_list {path} {
+  global defines includes
   set channel [open $path r]
   set files {}
   foreach line [split [read $channel] \n] {
     regsub {(//|#).*$} $line {} line
-    set line [string trim $line]
-    if {$line eq ""} {
-      continue
+    foreach word $line {
+      if {[regexp {^-[fF]$} $word]} {
+        set nested 1
+      } elseif {[info exists nested]} {
+        unset nested
+        lappend files {*}[read_file_list $word]
+      } elseif {[string match +define+* $word]} {
+        lappend defines {*}[lrange [split $word +] 2 end]
+      } elseif {[string match +incdir+* $word]} {
+        lappend includes {*}[lrange [split $word +] 2 end]
+      } elseif {[string match {[-+]*} $word]} {
+        error "synth.tcl: $path: option $word is not taken in a file list"
+      } else {
+        lappend files $word
+      }
     }
-    if {[string match {[-+]*} $line]} {
-      error "synth.tcl: $path: options are not taken in a file list ($line)"
-    }
-    lappend files $line
   }
   close $channel
   return $files
@@ -75,7 +87,14 @@ foreach source $option(sources) {
     lappend files $source
   }
 }
-read_rtl -top $top {*}$files
+set options {}
+foreach define [lsearch -all -inline -not $defines {}] {
+  lappend options -define $define
+}
+foreach include [lsearch -all -inline -not $includes {}] {
+  lappend options -include $include
+}
+read_rtl -top $top {*}$options {*}$files
 read_sdc $option(sdc)
 
 # ============================================================================
