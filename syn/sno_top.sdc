@@ -46,6 +46,10 @@ set_output_delay -clock tck -min [expr 0.05 * $jtag_period] $jtag_outputs
 # Resets
 # ============================================================================
 
-# rst_n_i and trst_n_i get no input delay, so they are not timed. Both are
-# asserted asynchronously and released through synchronizers, and the reset
-# nets are not buffered before placement.
+# Both resets are asserted asynchronously. rst_n_i reaches only its
+# synchronizer, and trst_n_i also clears the TAP flops directly, so its
+# release is timed against tck (recovery and removal).
+set_input_delay  -clock clk -max [expr 0.30 * $core_period] [get_ports rst_n_i]
+set_input_delay  -clock clk -min [expr 0.05 * $core_period] [get_ports rst_n_i]
+set_input_delay  -clock tck -max [expr 0.30 * $jtag_period] [get_ports trst_n_i]
+set_input_delay  -clock tck -min [expr 0.05 * $jtag_period] [get_ports trst_n_i]

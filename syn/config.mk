@@ -1,0 +1,40 @@
+# ============================================================================
+# config.mk : layout of the reduced build on ASAP7
+# ============================================================================
+
+# The netlist comes from synthesis (SYNTH_NETLIST_FILES, set by make pnr).
+
+export SYN_DIR            := $(abspath $(dir $(DESIGN_CONFIG)))
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = sno_top_small
+export DESIGN_NICKNAME     = sno_top_small
+export SDC_FILE            = $(SYN_DIR)/sno_top.sdc
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+# Setup is signed off at WC and hold at both.
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+# About 3,900 port bits set the die edge more than the cell area does.
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.55
+
+# ============================================================================
+# Timing repair and reports
+# ============================================================================
+
+export SETUP_SLACK_MARGIN  = 0
+export HOLD_SLACK_MARGIN   = 10
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

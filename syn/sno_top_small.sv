@@ -1,0 +1,88 @@
+// ============================================================================
+// sno_top_small.sv : one controller of two collars for layout
+// ============================================================================
+
+// The full build is past the cell count that the layout flow takes in one
+// piece, so layout runs on this configuration. It keeps every unit, and its
+// two collars are the deepest single-port and the widest dual-port memories
+// of controller 1 in the default build.
+module sno_top_small
+  import sno_pkg::*;
+#(
+    localparam int unsigned NUM_COLLARS = 2
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_n_i,
+    input  logic                           tck_i,
+    input  logic                           trst_n_i,
+    input  logic                           tms_i,
+    input  logic                           tdi_i,
+    output logic                           tdo_o,
+    output logic                           tdo_en_o,
+    input  sno_apb_req_t                   apb_req_i,
+    output sno_apb_rsp_t                   apb_rsp_o,
+    output sno_otp_req_t                   otp_req_o,
+    input  sno_otp_rsp_t                   otp_rsp_i,
+    input  logic                           por_run_i,
+    output logic                           irq_o,
+    output logic                           busy_o,
+    output logic                           error_o,
+    output logic                           repair_ready_o,
+    input  sno_fn_req_t  [NUM_COLLARS-1:0] fn_req_i,
+    output sno_fn_rsp_t  [NUM_COLLARS-1:0] fn_rsp_o,
+    output logic         [NUM_COLLARS-1:0] quiesce_req_o,
+    input  logic         [NUM_COLLARS-1:0] quiesce_ack_i,
+    output sno_mem_req_t [NUM_COLLARS-1:0] mem_req_o,
+    input  sno_mem_rsp_t [NUM_COLLARS-1:0] mem_rsp_i
+);
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  function automatic sno_cfg_t small_cfg();
+    sno_cfg_t cfg;
+    cfg                  = SNO_CFG_DEFAULT;
+    cfg.num_ctrl         = 4'd1;
+    cfg.collars_per_ctrl = 5'(NUM_COLLARS);
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.collar[0] = default_collar(1, 0);
+    cfg.collar[1] = default_collar(1, 1);
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t SMALL_CFG = small_cfg();
+
+  // ==========================================================================
+  // Top
+  // ==========================================================================
+
+  sno_top #(
+      .CFG(SMALL_CFG)
+  ) u_top (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .tck_i         (tck_i),
+      .trst_n_i      (trst_n_i),
+      .tms_i         (tms_i),
+      .tdi_i         (tdi_i),
+      .tdo_o         (tdo_o),
+      .tdo_en_o      (tdo_en_o),
+      .apb_req_i     (apb_req_i),
+      .apb_rsp_o     (apb_rsp_o),
+      .otp_req_o     (otp_req_o),
+      .otp_rsp_i     (otp_rsp_i),
+      .por_run_i     (por_run_i),
+      .irq_o         (irq_o),
+      .busy_o        (busy_o),
+      .error_o       (error_o),
+      .repair_ready_o(repair_ready_o),
+      .fn_req_i      (fn_req_i),
+      .fn_rsp_o      (fn_rsp_o),
+      .quiesce_req_o (quiesce_req_o),
+      .quiesce_ack_i (quiesce_ack_i),
+      .mem_req_o     (mem_req_o),
+      .mem_rsp_i     (mem_rsp_i)
+  );
+
+endmodule
