@@ -360,7 +360,7 @@ module sno_ctrl_run
             state_q <= RUN_DRAIN;
           end else if (bira_done_i) begin
             if (bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
-                passes_q < 3'(VERIFY_PASSES)) begin
+                ({1'b0, passes_q} + 4'd1) <= 4'(VERIFY_PASSES)) begin
               // New spares go into the collar and the pair list runs again
               work_q         <= bira_repair_i;
               work_q.applied <= 1'b1;

@@ -80,51 +80,51 @@ module sno_fuse #(
   // Sequencing
   // ==========================================================================
 
-  fuse_state_e                   state_q;
-  logic        [       SLOT_W:0] next_slot_q;
-  logic        [   TABLE_AW-1:0] index_q;
-  logic                          pass_read_q;
-  logic        [   TABLE_AW-1:0] pass_index_q;
-  logic                          chain_ok_q;
-  logic                          loaded_q;
-  sno_err_e                      error_q;
-  logic        [    COUNT_W-1:0] warn_q;
-  logic        [   SPARES_W-1:0] spares_q;
+  fuse_state_e                       state_q;
+  logic        [           SLOT_W:0] next_slot_q;
+  logic        [       TABLE_AW-1:0] index_q;
+  logic                              pass_read_q;
+  logic        [       TABLE_AW-1:0] pass_index_q;
+  logic                              chain_ok_q;
+  logic                              loaded_q;
+  sno_err_e                          error_q;
+  logic        [        COUNT_W-1:0] warn_q;
+  logic        [       SPARES_W-1:0] spares_q;
 
-  logic                          load_start;
-  logic                          record_valid;
-  logic        [   TABLE_AW-1:0] record_collar;
-  logic        [   SPARES_W-1:0] record_spares;
-  logic        [            1:0] bad_copies;
-  logic                          load_fuse_error;
-  logic                          load_done;
-  logic        [       SLOT_W:0] load_next_slot;
-  otp_req_t                      load_otp_req;
+  logic                              load_start;
+  logic                              record_valid;
+  logic        [       TABLE_AW-1:0] record_collar;
+  logic        [       SPARES_W-1:0] record_spares;
+  logic        [                1:0] bad_copies;
+  logic                              load_fuse_error;
+  logic                              load_done;
+  logic        [           SLOT_W:0] load_next_slot;
+  otp_req_t                          load_otp_req;
 
-  logic                          chain_start;
-  logic                          chain_fetch;
-  logic        [   TABLE_AW-1:0] chain_index;
-  logic        [    CHAIN_W-1:0] chain_entry;
-  logic                          chain_done;
-  logic                          chain_error;
+  logic                              chain_start;
+  logic                              chain_fetch;
+  logic        [       TABLE_AW-1:0] chain_index;
+  logic        [        CHAIN_W-1:0] chain_entry;
+  logic                              chain_done;
+  logic                              chain_error;
 
-  logic                          prog_start;
-  logic                          prog_done;
-  logic                          prog_verified;
-  logic                          prog_used;
-  otp_req_t                      prog_otp_req;
+  logic                              prog_start;
+  logic                              prog_done;
+  logic                              prog_verified;
+  logic                              prog_used;
+  otp_req_t                          prog_otp_req;
 
-  logic                          shadow_we;
-  logic        [   TABLE_AW-1:0] shadow_waddr;
-  logic        [   SPARES_W-1:0] shadow_wdata;
-  logic                          shadow_re;
-  logic        [   TABLE_AW-1:0] shadow_raddr;
-  logic        [   SPARES_W-1:0] shadow_rdata;
-  logic        [NUM_COLLARS-1:0] fused_q;
-  logic                          fused_read_q;
+  logic                              shadow_we;
+  logic        [       TABLE_AW-1:0] shadow_waddr;
+  logic        [       SPARES_W-1:0] shadow_wdata;
+  logic                              shadow_re;
+  logic        [       TABLE_AW-1:0] shadow_raddr;
+  logic        [       SPARES_W-1:0] shadow_rdata;
+  logic        [(1 << TABLE_AW)-1:0] fused_q;
+  logic                              fused_read_q;
 
-  logic                          needs_record;
-  logic                          otp_full;
+  logic                              needs_record;
+  logic                              otp_full;
 
   assign load_start = (state_q == FUSE_START);
   assign chain_start = (state_q == FUSE_LOAD) && load_done;

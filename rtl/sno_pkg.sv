@@ -274,6 +274,85 @@ package sno_pkg;
   localparam sno_cfg_t SNO_CFG_DEFAULT = default_cfg();
 
   // ==========================================================================
+  // Sweep builds
+  // ==========================================================================
+
+  // Depth, width and latency extremes with the largest spare counts
+  function automatic sno_cfg_t edge_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd2;
+    cfg.collars_per_ctrl = 5'd3;
+    cfg.ring_stages      = 2'd0;
+    cfg.spare_rows       = 3'd4;
+    cfg.spare_cols       = 2'd2;
+    cfg.fail_list        = 5'd16;
+    cfg.collar[0]        = collar_entry(PORT_SP, 64, 8, 1, 4, perm_identity(), 1'b0, 1);
+    cfg.collar[1]        = collar_entry(PORT_DP, 16384, 144, 3, 16, perm_reverse(10), 1'b1, 8);
+    cfg.collar[2]        = collar_entry(PORT_2P, 1536, 72, 2, 8, perm_swap(0, 5), 1'b1, 4);
+    cfg.collar[3]        = collar_entry(PORT_SP, 96, 9, 3, 8, perm_swap(0, 1), 1'b1, 1);
+    cfg.collar[4]        = collar_entry(PORT_2P, 4096, 16, 1, 4, perm_reverse(10), 1'b0, 3);
+    cfg.collar[5]        = collar_entry(PORT_DP, 640, 144, 2, 16, perm_reverse(3), 1'b0, 5);
+    return cfg;
+  endfunction
+
+  // Eight controllers of one collar each, deep ring, no spares
+  function automatic sno_cfg_t ring_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd8;
+    cfg.collars_per_ctrl = 5'd1;
+    cfg.ring_stages      = 2'd3;
+    cfg.spare_rows       = 3'd0;
+    cfg.spare_cols       = 2'd0;
+    cfg.fail_list        = 5'd0;
+    for (int ctrl = 0; ctrl < 8; ctrl++) begin
+      cfg.collar[ctrl] = default_collar(ctrl % 4, (5 * ctrl) % 16);
+      if (cfg.collar[ctrl].depth > DEPTH_W'(2048)) begin
+        cfg.collar[ctrl] =
+            collar_entry(PORT_SP, 256, 40, 1 + (ctrl % 3), 8, perm_swap(0, 1), 1'b1, 2);
+      end
+    end
+    return cfg;
+  endfunction
+
+  // Smallest build: one controller, one collar, one spare row
+  function automatic sno_cfg_t min_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd1;
+    cfg.collars_per_ctrl = 5'd1;
+    cfg.ring_stages      = 2'd0;
+    cfg.spare_rows       = 3'd1;
+    cfg.spare_cols       = 2'd0;
+    cfg.fail_list        = 5'd0;
+    cfg.collar[0]        = collar_entry(PORT_SP, 64, 8, 1, 4, perm_swap(0, 1), 1'b1, 1);
+    return cfg;
+  endfunction
+
+  // Largest build: 8 controllers of 16 collars
+  function automatic sno_cfg_t max_cfg();
+    sno_cfg_t cfg;
+    cfg             = default_cfg();
+    cfg.num_ctrl    = 4'd8;
+    cfg.ring_stages = 2'd3;
+    cfg.spare_rows  = 3'd4;
+    cfg.spare_cols  = 2'd2;
+    cfg.fail_list   = 5'd16;
+    for (int ctrl = 4; ctrl < 8; ctrl++) begin
+      for (int index = 0; index < 16; index++) begin
+        cfg.collar[ctrl*16+index] = default_collar(ctrl - 4, index);
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t SNO_CFG_EDGE = edge_cfg();
+  localparam sno_cfg_t SNO_CFG_RING = ring_cfg();
+  localparam sno_cfg_t SNO_CFG_MIN = min_cfg();
+  localparam sno_cfg_t SNO_CFG_MAX = max_cfg();
+
+  // ==========================================================================
   // Configuration rules
   // ==========================================================================
 

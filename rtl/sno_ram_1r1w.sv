@@ -19,14 +19,26 @@ module sno_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] memory[DEPTH];
+  // Sized to a power of two so that no read can pass the end
+  logic [WIDTH-1:0] memory   [1 << ADDR_W];
+  logic             write_ok;
+  logic             read_ok;
+
+  // Address range, checked only for a depth that is not a power of two
+  if (DEPTH == (1 << ADDR_W)) begin : g_full
+    assign write_ok = 1'b1;
+    assign read_ok  = 1'b1;
+  end else begin : g_partial
+    assign write_ok = (waddr_i < ADDR_W'(DEPTH));
+    assign read_ok  = (raddr_i < ADDR_W'(DEPTH));
+  end
 
   // ==========================================================================
   // Write port
   // ==========================================================================
 
   always_ff @(posedge clk_i) begin
-    if (we_i) begin
+    if (we_i && write_ok) begin
       memory[waddr_i] <= wdata_i;
     end
   end
@@ -37,7 +49,7 @@ module sno_ram_1r1w #(
 
   always_ff @(posedge clk_i) begin
     if (re_i) begin
-      rdata_o <= memory[raddr_i];
+      rdata_o <= read_ok ? memory[raddr_i] : '0;
     end
   end
 

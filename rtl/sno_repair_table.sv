@@ -49,19 +49,19 @@ module sno_repair_table #(
 
   // The RAM holds no reset, so an entry reads as all spares FREE until its
   // first write after reset.
-  logic        [NUM_COLLARS-1:0] written_q;
-  logic                          re;
-  logic        [   TABLE_AW-1:0] raddr;
-  logic        [   REPAIR_W-1:0] ram_rdata;
-  logic                          read_written_q;
-  logic                          bypass_q;
-  sno_repair_t                   bypass_data_q;
-  logic                          regs_rvalid_q;
-  logic                          fuse_rvalid_q;
-  sno_repair_t                   rdata;
-  logic                          we;
-  logic        [   TABLE_AW-1:0] waddr;
-  sno_repair_t                   wdata;
+  logic        [(1 << TABLE_AW)-1:0] written_q;
+  logic                              re;
+  logic        [       TABLE_AW-1:0] raddr;
+  logic        [       REPAIR_W-1:0] ram_rdata;
+  logic                              read_written_q;
+  logic                              bypass_q;
+  sno_repair_t                       bypass_data_q;
+  logic                              regs_rvalid_q;
+  logic                              fuse_rvalid_q;
+  sno_repair_t                       rdata;
+  logic                              we;
+  logic        [       TABLE_AW-1:0] waddr;
+  sno_repair_t                       wdata;
 
   always_comb begin
     re    = sched_re_i || regs_req_i || fuse_req_i;

@@ -88,7 +88,7 @@ module sno_sched #(
 
   function automatic logic [TABLE_AW-1:0] table_index(int unsigned ctrl,
                                                       logic [COLLAR_W-1:0] collar);
-    return TABLE_AW'(ctrl * CPC) + TABLE_AW'(collar);
+    return TABLE_AW'(ctrl * CPC + int'(collar));
   endfunction
 
   // ==========================================================================
@@ -122,6 +122,7 @@ module sno_sched #(
   logic [SUM_W-1:0] weight_sum_q;
   logic [NUM_COLLARS-1:0] quiesce_q;
   logic [NUM_COLLARS-1:0] ack_q;
+  logic [(1 << TABLE_AW)-1:0] ack_padded;
 
   // Repair table writes waiting for the port
   logic [NUM_CTRL-1:0] write_owed_q;
@@ -376,7 +377,9 @@ module sno_sched #(
     return index;
   endfunction
 
-  assign serve_ack = ack_q[serve_index_q];
+  // Padded to a power of two so that every index reads a defined bit
+  assign ack_padded = (1 << TABLE_AW)'(ack_q);
+  assign serve_ack = ack_padded[serve_index_q];
   assign serve_fits = ({1'b0, weight_sum_q} + (SUM_W + 1)'(serve_weight_q))
                       <= (SUM_W + 1)'(budget_i);
 

@@ -2,10 +2,15 @@
 // sno_top.sv : hub, ring of controllers and collars
 // ============================================================================
 
+// Named sweep builds choose their configuration with this macro
+`ifndef SNO_TOP_CFG
+`define SNO_TOP_CFG SNO_CFG_DEFAULT
+`endif
+
 module sno_top
   import sno_pkg::*;
 #(
-    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT,
+    parameter sno_cfg_t CFG = `SNO_TOP_CFG,
     parameter type apb_req_t = sno_apb_req_t,
     parameter type apb_rsp_t = sno_apb_rsp_t,
     parameter type fn_req_t = sno_fn_req_t,
