@@ -24,13 +24,13 @@ module tb_macro
   localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
   localparam int unsigned CTRL = GIDX / int'(CFG.collars_per_ctrl);
 
-  word_t       pipe_a    [4];
-  word_t       pipe_b    [4];
-  bit          valid_a   [4];
-  bit          valid_b   [4];
-  bit          owned_q;
-  sno_red_t    red_q;
-  word_t       upper;
+  word_t    pipe_a  [4];
+  word_t    pipe_b  [4];
+  bit       valid_a [4];
+  bit       valid_b [4];
+  bit       owned_q;
+  sno_red_t red_q;
+  word_t    upper;
 
   initial begin
     rsp     = '0;
@@ -55,49 +55,57 @@ module tb_macro
     if (!port.en || port.we !== fn.we || port.addr !== fn.addr ||
         (fn.we && (((port.wdata ^ fn.wdata) & fn.bwe & mask) != '0 ||
                    ((port.bwe ^ fn.bwe) & mask) != '0))) begin
-      tb_fail($sformatf("%s: granted functional request not passed to the macro", port_name(port_b)));
+      tb_fail($sformatf("%s: granted functional request not passed to the macro", port_name(port_b)
+              ));
     end
   endfunction
 
   always @(posedge clk) begin
-    bit          fn_a;
-    bit          fn_b;
-    word_t       data_a;
-    word_t       data_b;
-    macro_model  mem;
+    bit         fn_a;
+    bit         fn_b;
+    word_t      data_a;
+    word_t      data_b;
+    macro_model mem;
 
     fn_a = fn_req.a.req && fn_rsp.gnt_a;
     fn_b = fn_req.b.req && fn_rsp.gnt_b;
     mem  = (sb != null) ? sb.collars[GIDX].mem : null;
 
-    // Port checks
-    if (fn_a) check_functional(1'b0, fn_req.a, req.a);
-    if (fn_b) check_functional(1'b1, fn_req.b, req.b);
-    if ((fn_a || fn_b) && owned_q) tb_fail($sformatf("%s: functional grant while owned by test",
-                                                      port_name(fn_b)));
-    if (req.a.en && !fn_a && !owned_q) begin
-      tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b0)));
-    end
-    if (req.b.en && !fn_b && !owned_q) begin
-      tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b1)));
-    end
-    if ((req.a.en && ((req.a.wdata | req.a.bwe) & upper) != '0) ||
+    // Port checks, from the first edge after the core reset has been applied
+    // A random start state holds until the first clock edge inside reset,
+    // because an asynchronous reset that starts low gives no edge.
+    if (tb_top.rst_n === 1'b1) begin
+      if (fn_a) check_functional(1'b0, fn_req.a, req.a);
+      if (fn_b) check_functional(1'b1, fn_req.b, req.b);
+      if ((fn_a || fn_b) && owned_q)
+        tb_fail($sformatf("%s: functional grant while owned by test", port_name(fn_b)));
+      if (req.a.en && !fn_a && !owned_q) begin
+        tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b0)));
+      end
+      if (req.b.en && !fn_b && !owned_q) begin
+        tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b1)));
+      end
+      if ((req.a.en && ((req.a.wdata | req.a.bwe) & upper) != '0) ||
         (req.b.en && ((req.b.wdata | req.b.bwe) & upper) != '0)) begin
-      tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", CTRL, LOCAL));
-    end
-    if (COLLAR.port_type == PORT_SP && req.b != '0) begin
-      tb_fail($sformatf("collar %0d.%0d: port b of a single-port macro not held at zero", CTRL, LOCAL));
-    end
-    if (COLLAR.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
-      tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", CTRL, LOCAL));
-    end
-    if (repair_ready && req.red != red_q && !owned_q && !owned) begin
-      tb_fail($sformatf("collar %0d.%0d: redundancy pins changed outside test ownership", CTRL, LOCAL));
+        tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", CTRL, LOCAL));
+      end
+      if (COLLAR.port_type == PORT_SP && req.b != '0) begin
+        tb_fail($sformatf(
+                "collar %0d.%0d: port b of a single-port macro not held at zero", CTRL, LOCAL));
+      end
+      if (COLLAR.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
+        tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", CTRL, LOCAL));
+      end
+      if (repair_ready && req.red != red_q && !owned_q && !owned) begin
+        tb_fail($sformatf(
+                "collar %0d.%0d: redundancy pins changed outside test ownership", CTRL, LOCAL));
+      end
+
+      if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX)))
+        sb.observe(GIDX, req, fn_a, fn_b);
     end
     red_q   = req.red;
     owned_q = owned;
-
-    if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX))) sb.observe(GIDX, req, fn_a, fn_b);
 
     // Array
     for (int i = 0; i < 3; i++) begin
