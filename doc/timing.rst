@@ -65,9 +65,8 @@ Unconstrained ports or flops      none
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The layout estimate also counts a clock tree, port buffers and wire
 loads by area. Its worst path runs from the collar pair register
-(``g_collar[48].u_collar.pair_q``) to a macro request port (``mem_req_o``),
-a path through the request logic of the collar to an output delay
-of 900 ps.
+(``g_collar[48].u_collar.pair_q``) through the request logic of the collar
+to a macro request port (``mem_req_o``), which has an output delay of 900 ps.
 
 The arrays behind the RAM wrapper (``sno_ram_1r1w``) are kept in flops. Two of
 them are over the 4,096-bit limit above which the wrapper is specified to
