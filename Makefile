@@ -24,6 +24,9 @@ include dv/unit/access/openocd/openocd.mk
 BUILD_TOPS   := $(shell for list in rtl/*.f; do top=$$(basename $$list .f); \
                   grep -qsE "^\s*module\s+$$top\b" rtl/*.sv && echo $$top; done)
 BUILDS       ?= sno_top $(filter-out sno_top,$(BUILD_TOPS))
+# Sweep builds are sno_top under the named configurations of rtl/builds/.
+SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
+RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools/flow.mk
 
 .PHONY: ci lint elab test coverage model mutants format-check synth pnr versions clean FORCE
@@ -59,8 +62,9 @@ define check
 	else cat $@.log; echo "$(1): FAILED ($@.log)"; exit 1; fi
 endef
 
-lint: $(BUILDS:%=$(BUILD)/lint/%.verilator) $(BUILDS:%=$(BUILD)/lint/%.slang)
-	@echo "lint: $(words $(BUILDS)) builds clean"
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .verilator,$(BUILDS) $(SWEEPS)) \
+        $(addsuffix .slang,$(BUILDS) $(SWEEPS)))
+	@echo "lint: $(words $(BUILDS) $(SWEEPS)) builds clean"
 
 rtl/%.f:
 	@echo "build list $@ is missing"; exit 1
@@ -71,12 +75,27 @@ $(BUILD)/lint/%.verilator: rtl/%.f $(RTL_INPUTS)
 $(BUILD)/lint/%.slang: rtl/%.f $(RTL_INPUTS)
 	$(call check,lint $* slang,slang -q -Werror --error-limit 0 --top $* -f $<)
 
+$(BUILD)/lint/sno_top_%.verilator: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
+	$(call check,lint sno_top_$* Verilator,verilator --lint-only -Wall --top-module sno_top -f $< $(WAIVERS))
+
+$(BUILD)/lint/sno_top_%.slang: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
+	$(call check,lint sno_top_$* slang,slang -q -Werror --error-limit 0 --top sno_top -f $<)
+
 # ============================================================================
 # Elaboration for synthesis
 # ============================================================================
 
-elab: $(BUILDS:%=$(BUILD)/elab/%.ok)
-	@echo "elab: $(words $(BUILDS)) builds clean"
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILDS) $(SWEEPS)))
+	@echo "elab: $(words $(BUILDS) $(SWEEPS)) builds clean"
+
+$(BUILD)/elab/sno_top_%.ok: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
+	@mkdir -p $(@D)
+	@rc=0; $(call ELAB_RUN,$<,sno_top) > $@.log 2>&1 || rc=$$?; \
+	if [ $$rc -ne 0 ] || grep -Eq '$(ELAB_FINDING)' $@.log; then \
+	  grep -E '$(ELAB_FINDING)' $@.log || cat $@.log; \
+	  echo "elab sno_top_$*: FAILED, exit $$rc ($@.log)"; exit 1; \
+	fi; \
+	touch $@; echo "elab sno_top_$*: clean"
 
 $(BUILD)/elab/%.ok: rtl/%.f $(RTL_INPUTS)
 	@mkdir -p $(@D)
