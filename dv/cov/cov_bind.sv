@@ -1,0 +1,119 @@
+// ============================================================================
+// cov_bind.sv : cover point modules bound into the design
+// ============================================================================
+
+bind sno_access_arb cov_access u_cov_access (
+    .clk_i           (clk_i),
+    .rst_n_i         (rst_n_i),
+    .jtag_rsp_valid_o(jtag_rsp_valid_o),
+    .apb_rsp_valid_o (apb_rsp_valid_o),
+    .rsp_o           (rsp_o),
+    .lock_forced_o   (lock_forced_o)
+);
+
+bind sno_access_cdc_tck cov_tap u_cov_tap (
+    .tck_i         (tck_i),
+    .rst_n_i       (rst_n_i),
+    .capture_i     (capture_i),
+    .capture_word_o(capture_word_o)
+);
+
+bind sno_net_master cov_net_master u_cov_net_master (
+    .clk_i        (clk_i),
+    .rst_n_i      (rst_n_i),
+    .req_valid_i  (req_valid_i),
+    .req_i        (req_i),
+    .req_ready_o  (req_ready_o),
+    .rsp_valid_o  (rsp_valid_o),
+    .rsp_o        (rsp_o),
+    .ring_o       (ring_o),
+    .ring_i       (ring_i),
+    .retry_count_o(retry_count_o),
+    .drop_count_o (drop_count_o)
+);
+
+bind sno_net_node cov_net_node #(
+    .IDX(IDX)
+) u_cov_net_node (
+    .clk_i         (clk_i),
+    .rst_n_i       (rst_n_i),
+    .ring_i        (ring_i),
+    .ring_o        (ring_o),
+    .drop_count_o  (drop_count_o),
+    .stale_count_o (stale_count_o),
+    .replay_count_o(replay_count_o)
+);
+
+bind sno_sched cov_sched #(
+    .NUM_CTRL(NUM_CTRL)
+) u_cov_sched (
+    .clk_i            (clk_i),
+    .rst_n_i          (rst_n_i),
+    .sb_down_o        (sb_down_o),
+    .sb_down_ready_i  (sb_down_ready_i),
+    .sb_up_i          (sb_up_i),
+    .sb_up_ready_o    (sb_up_ready_o),
+    .budget_i         (budget_i),
+    .weight_sum_o     (weight_sum_o),
+    .watchdog_event_o (watchdog_event_o),
+    .run_done_event_o (run_done_event_o),
+    .run_error_event_o(run_error_event_o)
+);
+
+bind sno_ctrl cov_ctrl u_cov_ctrl (
+    .clk_i          (clk_i),
+    .rst_n_i        (rst_n_i),
+    .sb_down_i      (sb_down_i),
+    .sb_down_ready_o(sb_down_ready_o),
+    .sb_up_o        (sb_up_o),
+    .sb_up_ready_i  (sb_up_ready_i)
+);
+
+bind sno_collar cov_collar #(
+    .CFG (CFG),
+    .GIDX(GIDX)
+) u_cov_collar (
+    .clk_i         (clk_i),
+    .rst_n_i       (rst_n_i),
+    .fn_req_i      (fn_req_i),
+    .tbus_req_i    (tbus_req_i),
+    .tbus_rsp_o    (tbus_rsp_o),
+    .chain_shift_i (chain_shift_i),
+    .chain_update_i(chain_update_i)
+);
+
+bind sno_cmp_fifo cov_fifo #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_cov_fifo (
+    .clk_i       (clk_i),
+    .rst_n_i     (rst_n_i),
+    .clear_i     (clear_i),
+    .push_i      (push_i),
+    .pop_i       (pop_i),
+    .fifo_count_o(fifo_count_o)
+);
+
+bind sno_bira cov_bira u_cov_bira (
+    .clk_i       (clk_i),
+    .rst_n_i     (rst_n_i),
+    .start_i     (start_i),
+    .entry_i     (entry_i),
+    .fail_valid_i(fail_valid_i),
+    .done_o      (done_o),
+    .status_o    (status_o),
+    .repair_o    (repair_o),
+    .new_alloc_o (new_alloc_o)
+);
+
+bind sno_fuse cov_fuse u_cov_fuse (
+    .clk_i        (clk_i),
+    .rst_n_i      (rst_n_i),
+    .otp_req_o    (otp_req_o),
+    .program_i    (program_i),
+    .error_o      (error_o),
+    .busy_o       (busy_o),
+    .warn_count_o (warn_count_o),
+    .fuse_event_o (fuse_event_o),
+    .chain_event_o(chain_event_o)
+);

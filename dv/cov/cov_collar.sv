@@ -1,0 +1,86 @@
+// ============================================================================
+// cov_collar.sv : test bus operations per port type and ownership
+// ============================================================================
+
+module cov_collar
+  import sno_pkg::*;
+#(
+    parameter sno_cfg_t    CFG  = SNO_CFG_DEFAULT,
+    parameter int unsigned GIDX = 0
+) (
+    input logic          clk_i,
+    input logic          rst_n_i,
+    input sno_fn_req_t   fn_req_i,
+    input sno_tbus_req_t tbus_req_i,
+    input sno_tbus_rsp_t tbus_rsp_o,
+    input logic          chain_shift_i,
+    input logic          chain_update_i
+);
+
+  localparam sno_port_type_e PORT_TYPE = CFG.collar[GIDX].port_type;
+  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
+
+  typedef enum logic [1:0] {
+    OP_READ,
+    OP_WRITE,
+    OP_PAIRED_READ
+  } op_kind_e;
+
+  logic           own_here;
+  logic           issue;
+  logic           own_gnt_q;
+  op_kind_e       op_kind;
+  sno_port_type_e port_type;
+
+  assign port_type = PORT_TYPE;
+  assign own_here  = tbus_req_i.own && tbus_req_i.collar == COLLAR_W'(LOCAL);
+  assign issue     = own_here && tbus_rsp_o.own_gnt && tbus_req_i.op.en;
+
+  always_comb begin
+    if (tbus_req_i.op.we) op_kind = OP_WRITE;
+    else if (tbus_req_i.pair.en) op_kind = OP_PAIRED_READ;
+    else op_kind = OP_READ;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) own_gnt_q <= 1'b0;
+    else own_gnt_q <= tbus_rsp_o.own_gnt;
+  end
+
+  covergroup cg_collar_op @(posedge clk_i iff (rst_n_i && issue));
+    cp_port_type: coverpoint port_type {
+      bins single_port = {PORT_SP};
+      bins two_port = {PORT_2P};
+      bins dual_port = {PORT_DP};
+    }
+    cp_op: coverpoint op_kind {
+      bins read = {OP_READ};
+      bins write = {OP_WRITE};
+      bins paired_read = {OP_PAIRED_READ};
+    }
+    x_port_type_op: cross cp_port_type, cp_op;
+  endgroup
+
+  covergroup cg_collar_dual_port @(posedge clk_i iff (rst_n_i && issue && PORT_TYPE == PORT_DP));
+    cp_main_port: coverpoint tbus_req_i.main_b {
+      bins port_a = {1'b0};
+      bins port_b = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_collar_owner @(posedge clk_i iff rst_n_i);
+    cp_functional_blocked: coverpoint own_here && (fn_req_i.a.req || fn_req_i.b.req) {bins blocked = {1'b1};}
+    cp_grant: coverpoint {own_gnt_q, tbus_rsp_o.own_gnt} {
+      bins granted = {2'b01};
+      bins released = {2'b10};
+    }
+    cp_repair_load: coverpoint own_here && tbus_req_i.repair_we {bins loaded = {1'b1};}
+    cp_chain_shift: coverpoint chain_shift_i {bins shifted = {1'b1};}
+    cp_chain_update: coverpoint chain_update_i {bins updated = {1'b1};}
+  endgroup
+
+  cg_collar_op        collar_op = new();
+  cg_collar_dual_port collar_dual_port = new();
+  cg_collar_owner     collar_owner = new();
+
+endmodule
