@@ -149,11 +149,16 @@ $(BUILD)/tests.mk: $(TEST_LIST)
 ifeq ($(TEST_SIM),verilator)
 VERILATOR_TEST_FLAGS ?=
 VERILATOR_TEST_SOURCES ?=
-TEST_BUILD    = mkdir -p $(BUILD)/vtest/$(1) && verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) \
-                --top-module $($(1).top) -f $($(1).list) $(VERILATOR_TEST_SOURCES) -Mdir $(BUILD)/vtest/$(1) -o sim
-TEST_RUN      = $(BUILD)/vtest/$(1)/sim +verilator+seed+$($(1).seed) \
+
+# Tests of one testbench share its build. The lock holds the later ones back
+# until the first has built, and they then find every file up to date.
+VTEST_DIR     = $(BUILD)/vtest/$(basename $(notdir $($(1).list)))_$($(1).top)
+TEST_BUILD    = mkdir -p $(call VTEST_DIR,$(1)) && flock $(call VTEST_DIR,$(1))/.lock \
+                verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) --top-module $($(1).top) \
+                -f $($(1).list) $(VERILATOR_TEST_SOURCES) -Mdir $(call VTEST_DIR,$(1)) -o sim
+TEST_RUN      = $(call VTEST_DIR,$(1))/sim +verilator+seed+$($(1).seed) \
                 $(if $($(1).init),+verilator+rand+reset+2) \
-                +verilator+coverage+file+$(BUILD)/vtest/$(1)/coverage.dat $($(1).args)
+                +verilator+coverage+file+$(BUILD)/vtest/$(1).dat $($(1).args)
 else
 TEST_BUILD    = $(call SIM_BUILD,$($(1).list),$($(1).top))
 TEST_RUN      = $(call SIM_RUN,$($(1).list),$($(1).top),$($(1).seed),$($(1).init),$($(1).args))
@@ -209,15 +214,16 @@ test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 # and cover points that no test reaches still count as missed. Only tests
 # that pass are merged.
 COV_BUILD     ?= $(BUILD)/coverage
-COV_FLAGS     := --coverage-line --coverage-user
 COV_SOURCES   := -f dv/cov/cov.f
 COV_CATALOG   := $(COV_BUILD)/catalog
 
-# The catalog runs no cycles, so its C++ is compiled without optimization.
-COV_CATALOG_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The C++ is compiled without optimization. The runs take seconds, and the
+# build at the default -Os takes several times longer than at -O0.
+COV_FLAGS     := --coverage-line --coverage-user \
+                 $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 
 coverage: $(BUILD)/tests.mk
-	@rm -f $(COV_BUILD)/vtest/*/coverage.dat
+	@rm -f $(COV_BUILD)/vtest/*.dat
 	@status=0; start=$$(date +%s); \
 	$(MAKE) -k -j$(JOBS) --no-print-directory BUILD=$(COV_BUILD) COV_BUILD=$(COV_BUILD) TEST_SIM=verilator \
 	  VERILATOR_TEST_FLAGS="$(COV_FLAGS)" VERILATOR_TEST_SOURCES="$(COV_SOURCES)" \
@@ -229,8 +235,8 @@ coverage: $(BUILD)/tests.mk
 
 $(COV_CATALOG)/coverage.dat: rtl/sno_top.f $(RTL_INPUTS) $(wildcard dv/cov/*.sv dv/cov/*.f)
 	@mkdir -p $(@D)
-	@verilator --binary --timing --assert -Wno-fatal -j 4 -MAKEFLAGS "$(COV_CATALOG_OPT)" $(COV_FLAGS) \
-	  --top-module sno_top -f rtl/sno_top.f $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	@verilator --binary --timing --assert -Wno-fatal -j 4 $(COV_FLAGS) --top-module sno_top \
+	  -f rtl/sno_top.f $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  || { tail -n 20 $(@D)/build.log; echo "coverage: catalog build FAILED ($(@D)/build.log)"; exit 1; }
 	@$(@D)/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 \
 	  || { rm -f $@; cat $(@D)/run.log; echo "coverage: catalog run FAILED"; exit 1; }
