@@ -115,6 +115,55 @@ class session_cfg;
 endclass
 
 // ============================================================================
+// Program loader
+// ============================================================================
+
+// Polarity a March element leaves in every cell, from the polarity it found
+function automatic bit element_leaves(logic [31:0] word, bit found);
+  bit value;
+  value = found;
+  for (int pass = 0; pass <= int'(word[26:23]); pass++) begin
+    for (int i = 0; i <= int'(word[22:20]); i++) begin
+      if (word[2*i+1]) value = word[2*i];
+    end
+  end
+  return value;
+endfunction
+
+// First failing commit rule of a program, REJECT_NONE when it commits
+function automatic sno_reject_e commit_reason(word_list_t prog, int unsigned length);
+  bit known;
+  bit value;
+  if (length < 1 || length > MAX_ELEMENTS) return REJECT_LENGTH;
+  while (prog.size() < length) prog.push_back('0);
+  if (prog[0][31:30] != ELEM_MARCH || !prog[0][1]) return REJECT_FIRST;
+  known = 1'b0;
+  value = 1'b0;
+  for (int e = 0; e < int'(length); e++) begin
+    if (prog[e][31:30] != ELEM_MARCH) continue;
+    for (int pass = 0; pass <= int'(prog[e][26:23]); pass++) begin
+      for (int i = 0; i <= int'(prog[e][22:20]); i++) begin
+        if (prog[e][2*i+1]) begin
+          known = 1'b1;
+          value = prog[e][2*i];
+        end else if (!known || prog[e][2*i] != value) begin
+          return REJECT_READ_VALUE;
+        end
+      end
+    end
+  end
+  for (int e = 0; e < int'(length); e++) begin
+    if (prog[e][31:30] != ELEM_MARCH && prog[e][31:30] != ELEM_PAUSE) return REJECT_WORD;
+  end
+  return REJECT_NONE;
+endfunction
+
+function automatic bit program_interacts(word_list_t prog);
+  foreach (prog[e]) if (prog[e][31:30] == ELEM_MARCH && prog[e][27]) return 1'b1;
+  return 1'b0;
+endfunction
+
+// ============================================================================
 // Expected operations
 // ============================================================================
 
@@ -131,6 +180,10 @@ typedef struct {
   int unsigned pair;
   int unsigned bg;
   int unsigned gap_before;
+  bit          pair_en;
+  bit          pair_port_b;
+  int unsigned pair_addr;
+  word_t       pair_data;
 } exp_op_t;
 
 typedef struct {
@@ -192,6 +245,8 @@ class march_gen;
   int unsigned   repeat_index;
   int unsigned   op_index;
   int unsigned   pending_gap;
+  bit            entry_value;
+  bit            left_value;
 
   function new(macro_geometry geo, session_cfg session, int unsigned local_index);
     this.geo         = geo;
@@ -220,6 +275,7 @@ class march_gen;
       if (pair.alg == ALG_USER) elements = session.user_program;
       else elements = builtin_elements(pair.alg);
       element_index = 0;
+      entry_value   = 1'b0;
       open_element();
       if (element_index < elements.size()) return;
       pair_index++;
@@ -236,6 +292,20 @@ class march_gen;
       pending_gap += int'(elements[element_index][23:0]) + 1;
       element_index++;
     end
+    if (element_index < elements.size()) begin
+      left_value = element_leaves(elements[element_index], entry_value);
+    end
+  endfunction
+
+  // Physical row and mux position of a sweep index
+  function void place(int unsigned index, output int unsigned row, output int unsigned position);
+    if (pair.col_fast) begin
+      row      = index / geo.mux;
+      position = index % geo.mux;
+    end else begin
+      row      = index % geo.rows;
+      position = index / geo.rows;
+    end
   endfunction
 
   function bit next(output exp_op_t op);
@@ -248,13 +318,7 @@ class march_gen;
     index = (word[29:28] == DIR_DOWN) ? geo.depth - 1 - step : step;
     code  = sno_op_e'(word[2*op_index+:2]);
 
-    if (pair.col_fast) begin
-      op.row      = index / geo.mux;
-      op.position = index % geo.mux;
-    end else begin
-      op.row      = index % geo.rows;
-      op.position = index / geo.rows;
-    end
+    place(index, op.row, op.position);
     logical       = geo.logical_row(op.row, session.scramble);
     op.addr       = logical * geo.mux + op.position;
     op.we         = (code == OP_W0 || code == OP_W1);
@@ -273,6 +337,26 @@ class march_gen;
       default: op.port_b = pair.main_b;
     endcase
 
+    // Paired write to the previous address of the sweep
+    op.pair_en     = 1'b0;
+    op.pair_port_b = ~op.port_b;
+    op.pair_addr   = 0;
+    op.pair_data   = '0;
+    if (word[27] && !op.we && geo.port_type != PORT_SP && step > 0) begin
+      int unsigned previous;
+      int unsigned prev_row;
+      int unsigned prev_position;
+      previous = (word[29:28] == DIR_DOWN) ? index + 1 : index - 1;
+      place(previous, prev_row, prev_position);
+      if ((prev_row == op.row && (prev_position + 1 == op.position || op.position + 1 == prev_position)) ||
+          (prev_position == op.position && (prev_row + 1 == op.row || op.row + 1 == prev_row))) begin
+        op.pair_en   = 1'b1;
+        op.pair_addr = geo.logical_row(prev_row, session.scramble) * geo.mux + prev_position;
+        op.pair_data = geo.background(pair.bg, pair.intra_k, prev_row, prev_position,
+                                      session.scramble, left_value);
+      end
+    end
+
     // Advance
     op_index++;
     if (op_index > int'(word[22:20])) begin
@@ -282,9 +366,12 @@ class march_gen;
         repeat_index = 0;
         step++;
         if (step == geo.depth) begin
+          entry_value = left_value;
           element_index++;
           open_element();
           if (element_index >= elements.size()) begin
+            // A trailing pause is not run
+            pending_gap = 0;
             pair_index++;
             open_pair();
           end

@@ -70,6 +70,7 @@ class collar_track;
   int unsigned   idle_cycles;
   int unsigned   pause_cycles;
   int unsigned   passes;
+  int unsigned   paired_writes;
   int unsigned   mismatches;
   bit            in_pass;
   sno_red_t      pass_red;
@@ -172,6 +173,7 @@ class scoreboard;
     track.pause_cycles   = 0;
     track.in_pass        = 1'b0;
     track.passes         = 0;
+    track.paired_writes  = 0;
     track.model_mem.copy_from(track.mem);
     track.gen            = new(track.geo, track.session, local_index);
     track.ops_expected   = ops_per_collar(track);
@@ -212,9 +214,21 @@ class scoreboard;
     track.result       = result;
     track.result_cycle = cycle;
     if (result.verdict == VERDICT_ABORTED) return;
-    if (!track.gen.done && track.mismatches == 0) begin
-      tb_fail($sformatf("collar %0d.%0d: RESULT after %0d of %0d operations", ctrl, local_index,
-                        track.ops_seen, track.ops_expected));
+    if (track.mismatches != 0) return;
+
+    // A verify pass repeats every operation of the first pass
+    if (!track.gen.done || track.ops_seen != track.ops_expected * (track.passes + 1)) begin
+      tb_fail($sformatf("collar %0d.%0d: RESULT after %0d operations, expected %0d in %0d passes",
+                        ctrl, local_index, track.ops_seen,
+                        track.ops_expected * (track.passes + 1), track.passes + 1));
+    end
+    if (track.passes > int'(cfg.spare_rows) + int'(cfg.spare_cols)) begin
+      tb_fail($sformatf("collar %0d.%0d: %0d verify passes, at most %0d", ctrl, local_index,
+                        track.passes, int'(cfg.spare_rows) + int'(cfg.spare_cols)));
+    end
+    if (result.repair.status != result.bira) begin
+      tb_fail($sformatf("collar %0d.%0d: result entry status %0d, BIRA status %0d", ctrl,
+                        local_index, result.repair.status, result.bira));
     end
   endfunction
 
@@ -306,14 +320,24 @@ class scoreboard;
     if (op.port_b) begin
       if (!test_b) mismatch(track, "expected operation on port b, seen on port a");
       else check_port(track, "b", req.b, op.we, op.addr, op.data);
-      if (test_a) mismatch(track, "unexpected operation on port a");
     end else begin
       if (!test_a) mismatch(track, "expected operation on port a, seen on port b");
       else check_port(track, "a", req.a, op.we, op.addr, op.data);
-      if (test_b) mismatch(track, "unexpected operation on port b");
+    end
+    if (op.pair_en) begin
+      track.paired_writes++;
+      if (!(op.pair_port_b ? test_b : test_a)) begin
+        mismatch(track, $sformatf("no paired write to %0d on port %s", op.pair_addr,
+                                  op.pair_port_b ? "b" : "a"));
+      end else begin
+        check_port(track, op.pair_port_b ? "b" : "a", op.pair_port_b ? req.b : req.a, 1'b1,
+                   op.pair_addr, op.pair_data);
+      end
+    end else if (op.port_b ? test_a : test_b) begin
+      mismatch(track, $sformatf("unexpected operation on port %s", op.port_b ? "a" : "b"));
     end
 
-    // Model memory
+    // Model memory, read before the paired write as in the macro
     if (op.we) begin
       track.model_mem.write(op.addr, op.data, track.geo.width_mask);
     end else begin
@@ -345,6 +369,8 @@ class scoreboard;
         end
       end
     end
+
+    if (op.pair_en) track.model_mem.write(op.pair_addr, op.pair_data, track.geo.width_mask);
 
     if (track.gen.done) begin
       track.in_pass = 1'b0;

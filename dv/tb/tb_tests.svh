@@ -136,9 +136,33 @@ task automatic check_results(reg_layer regs, session_cfg session);
     check_verdict(track, sno_verdict_e'(data[2:0]), sno_bira_e'(data[4:3]), sno_err_e'(data[8:5]));
     tb_check(data[9] == pair_na_expected(session, gidx),
              $sformatf("collar %0d.%0d: pair_na %0d", session.ctrl, k, data[9]));
-    tb_check(data[11:10] == 2'b00, $sformatf("collar %0d.%0d: interact_na or diagnostic set",
-                                             session.ctrl, k));
+    tb_check(data[10] == interact_na_expected(session, gidx),
+             $sformatf("collar %0d.%0d: interact_na %0d", session.ctrl, k, data[10]));
+    tb_check(data[11] == 1'b0, $sformatf("collar %0d.%0d: diagnostic set", session.ctrl, k));
     if (track.fails.size() != 0) check_alloc(regs, track);
+    check_table_entry(regs, track);
+  end
+endtask
+
+// An interaction element on a single-port collar runs without its paired writes
+function automatic bit interact_na_expected(session_cfg session, int unsigned gidx);
+  if (CFG.collar[gidx].port_type != PORT_SP) return 1'b0;
+  foreach (session.pairs[p]) begin
+    if (session.pairs[p].main_b) continue;
+    if (session.pairs[p].alg == ALG_USER && program_interacts(session.user_program)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// A PASS or FAIL result replaces the repair table entry of its collar
+task automatic check_table_entry(reg_layer regs, collar_track track);
+  logic [31:0] data;
+  if (track.result.verdict != VERDICT_PASS && track.result.verdict != VERDICT_FAIL) return;
+  for (int w = 0; w < 4; w++) begin
+    regs.read(hub(HUB_REPAIR_BASE + 12'(16 * track.gidx + 4 * w)), data);
+    tb_check(data == repair_word(track.result.repair, 2'(w)),
+             $sformatf("collar %0d.%0d: REPAIR word %0d is %h, the result entry gives %h", track.ctrl,
+                       track.local_index, w, data, repair_word(track.result.repair, 2'(w))));
   end
 endtask
 
@@ -150,8 +174,7 @@ task automatic check_verdict(collar_track track, sno_verdict_e verdict, sno_bira
   fixable = sb.collar_repairable(track.gidx);
   if (track.fails.size() == 0) begin
     tb_check(verdict == VERDICT_PASS, $sformatf("%s: verdict %s, expected PASS", name, verdict.name()));
-    tb_check(bira == BIRA_NONE || bira == BIRA_REPAIRABLE,
-             $sformatf("%s: clean memory with BIRA %s", name, bira.name()));
+    tb_check(bira == BIRA_REPAIRABLE, $sformatf("%s: clean memory with BIRA %s", name, bira.name()));
   end else begin
     tb_check(verdict == VERDICT_FAIL, $sformatf("%s: verdict %s with %0d predicted fails", name,
                                                 verdict.name(), track.fails.size()));
@@ -795,7 +818,11 @@ task automatic check_after_abort(int unsigned gidx, int offset, logic [31:0] ent
   endcase
   apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after an abort");
   apb_regs.read(hub(HUB_REPAIR_BASE + 12'(16 * gidx + 12)), data);
-  if (verdict != VERDICT_PASS) begin
+  if (verdict == VERDICT_PASS) begin
+    tb_check(data[2:1] == BIRA_REPAIRABLE,
+             $sformatf("offset %0d: repair entry word 3 %h after a PASS result, status not REPAIRABLE",
+                       offset, data));
+  end else begin
     tb_check(data == entry_before, $sformatf("offset %0d: repair entry word 3 %h changed to %h by an %s result",
                                              offset, entry_before, data, verdict.name()));
   end
@@ -919,6 +946,8 @@ task automatic test_ring_corrupt();
   sb.collars[2].mem.clear_faults();
 endtask
 
+`include "tb_program_tests.svh"
+
 // ============================================================================
 // Main
 // ============================================================================
@@ -969,6 +998,8 @@ initial begin
     "bira_mats":        test_bira_mats();
     "ring_corrupt":     test_ring_corrupt();
     "abort_cross":      test_abort_cross();
+    "user_programs":    test_user_programs();
+    "port_interaction": test_port_interaction();
     default:            tb_fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
