@@ -39,8 +39,15 @@ work=$(realpath "$work")
 cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
+# Macros are cells of the libraries, so the reference keeps them as boxes
+# and they are compared at their pins.
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+
 gatesyn ref --top "$top" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
-  "${sources[@]}" > "$work/ref.log" 2>&1 || { cat "$work/ref.log"; exit 1; }
+  "${lib_args[@]}" "${sources[@]}" > "$work/ref.log" 2>&1 || { cat "$work/ref.log"; exit 1; }
 
 # An x, an undriven net or a full_case in the RTL may take any value, which
 # the netlist then need not match.

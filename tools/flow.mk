@@ -25,7 +25,10 @@ SIM_RUN      = poppy sim -f $(1) --top $(2) --seed $(3) \
 ELAB_TOOL   := gatesyn
 
 # $(call ELAB_RUN,list,top)
+# Macro models (ELAB_MODELS) are read as trusted files and kept as black
+# boxes, as synthesis keeps the Liberty cells.
 ELAB_RUN     = gatesyn lint --top $(2) --rules chip --no-latches \
+               $(addprefix --ours ,$(ELAB_MODELS)) \
                $(addprefix --blackbox ,$(ELAB_BLACKBOX)) -f $(1)
 
 # Warnings count as findings too, because a latch inferred from always_comb is
@@ -50,15 +53,18 @@ SYNTH_LIB_FILES   := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
                        SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE    := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# The repair table and the fuse shadow of the default build are over 4,096
-# bits, and the RAM wrapper has no macro mapping yet, so the limit is raised
-# to keep them in flops.
-SYNTH_MEMORY_BITS ?= 8192
+# The 1R1W register file macro, read last because its Liberty file is in ns.
+# It has one corner (TT, 0.7 V), which stands in for every corner.
+SYNTH_MACRO_LIBS  := $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
+
+# Arrays over this size are refused, because the RAM wrapper maps them to
+# macros.
+SYNTH_MEMORY_BITS ?= 4096
 
 # $(call SYNTH_RUN,sources,top,sdc,clocks,out)
 # Writes out/<top>.v, the reports, stages/ for equivalence and summary.txt.
 SYNTH_RUN          = gatesyn tools/synth.tcl top=$(2) sources="$(1)" sdc=$(3) \
-                     clocks="$(4)" out=$(5) libs="$(SYNTH_LIB_FILES)" \
+                     clocks="$(4)" out=$(5) libs="$(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIBS)" \
                      dont_use="$(SYNTH_DONT_USE)" memory_bits=$(SYNTH_MEMORY_BITS) \
                      threads=$(SYNTH_THREADS)
 
@@ -81,7 +87,7 @@ LAYOUT_RUN         = tools/layout.sh $(1) $(2) $(3) $(4) finish
 
 # $(call EQUIV_RUN,work,top,netlist,stages,clock ports,sources)
 # Exits 0 only when the netlist is proved equal to the RTL.
-EQUIV_RUN          = tools/equiv.sh $(1) $(2) $(3) $(4) "$(5)" "$(SYNTH_LIB_FILES)" $(6)
+EQUIV_RUN          = tools/equiv.sh $(1) $(2) $(3) $(4) "$(5)" "$(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIBS)" $(6)
 
 # ============================================================================
 # Versions
