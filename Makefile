@@ -13,7 +13,9 @@ TEST_TIMEOUT  ?= 900
 TEST_SIM      ?= default
 WAIVERS       := rtl/lint_waivers.vlt
 MUTANT_TABLE  := dv/mutants/mutants.tsv
-ELAB_BLACKBOX ?=
+MACRO_MODELS  := rtl/models/macros.f
+ELAB_MODELS   := $(wildcard rtl/models/*.sv)
+ELAB_BLACKBOX ?= $(basename $(notdir $(ELAB_MODELS)))
 RECORD        ?= 0
 
 include tools/flow.mk
@@ -27,7 +29,7 @@ BUILDS       ?= sno_top $(filter-out sno_top,$(BUILD_TOPS))
 # Sweep builds are sno_top under the named configurations of rtl/builds/.
 SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
-RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(WAIVERS) Makefile tools/flow.mk
+RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
 .PHONY: ci lint elab test coverage model mutants format-check synth pnr versions clean FORCE
 
@@ -55,6 +57,9 @@ versions:
 # Lint
 # ============================================================================
 
+# The macro models are linted with each build, because the RAM wrapper
+# instantiates the macros. Elaboration and synthesis keep them as black boxes.
+
 # $(call check,label,command): run into $@.log, print the log on failure
 define check
 	@mkdir -p $(@D)
@@ -70,16 +75,16 @@ rtl/%.f:
 	@echo "build list $@ is missing"; exit 1
 
 $(BUILD)/lint/%.verilator: rtl/%.f $(RTL_INPUTS)
-	$(call check,lint $* Verilator,verilator --lint-only -Wall --top-module $* -f $< $(WAIVERS))
+	$(call check,lint $* Verilator,verilator --lint-only -Wall --top-module $* -f $< -f $(MACRO_MODELS) $(WAIVERS))
 
 $(BUILD)/lint/%.slang: rtl/%.f $(RTL_INPUTS)
-	$(call check,lint $* slang,slang -q -Werror --error-limit 0 --top $* -f $<)
+	$(call check,lint $* slang,slang -q -Werror --error-limit 0 --top $* -f $< -f $(MACRO_MODELS))
 
 $(BUILD)/lint/sno_top_%.verilator: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
-	$(call check,lint sno_top_$* Verilator,verilator --lint-only -Wall --top-module sno_top -f $< $(WAIVERS))
+	$(call check,lint sno_top_$* Verilator,verilator --lint-only -Wall --top-module sno_top -f $< -f $(MACRO_MODELS) $(WAIVERS))
 
 $(BUILD)/lint/sno_top_%.slang: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
-	$(call check,lint sno_top_$* slang,slang -q -Werror --error-limit 0 --top sno_top -f $<)
+	$(call check,lint sno_top_$* slang,slang -q -Werror --error-limit 0 --top sno_top -f $< -f $(MACRO_MODELS))
 
 # ============================================================================
 # Elaboration for synthesis

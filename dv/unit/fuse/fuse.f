@@ -1,5 +1,6 @@
 rtl/sno_pkg.sv
 rtl/sno_ram_1r1w.sv
+-f rtl/models/macros.f
 rtl/sno_fuse_load.sv
 rtl/sno_fuse_prog.sv
 rtl/sno_fuse_chain.sv

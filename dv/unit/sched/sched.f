@@ -1,5 +1,6 @@
 rtl/sno_pkg.sv
 rtl/sno_ram_1r1w.sv
+-f rtl/models/macros.f
 rtl/sno_sched_admit.sv
 rtl/sno_sched_quiesce.sv
 rtl/sno_sched.sv

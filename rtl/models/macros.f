@@ -1,0 +1,1 @@
+rtl/models/fakeregfile_64x64.sv
