@@ -241,7 +241,7 @@ coverage: $(BUILD)/tests.mk
 $(COV_CATALOG)/coverage.dat: rtl/sno_top.f $(RTL_INPUTS) $(wildcard dv/cov/*.sv dv/cov/*.f)
 	@mkdir -p $(@D)
 	@verilator --binary --timing --assert -Wno-fatal -j 4 $(COV_FLAGS) --top-module sno_top \
-	  -f rtl/sno_top.f $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  -f rtl/sno_top.f -f $(MACRO_MODELS) $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  || { tail -n 20 $(@D)/build.log; echo "coverage: catalog build FAILED ($(@D)/build.log)"; exit 1; }
 	@$(@D)/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 \
 	  || { rm -f $@; cat $(@D)/run.log; echo "coverage: catalog run FAILED"; exit 1; }
