@@ -111,11 +111,24 @@ typedef enum {
   FAULT_TF_UP,
   FAULT_TF_DOWN,
   FAULT_CFID,
-  FAULT_RDF
+  FAULT_RDF,
+  FAULT_SOF,
+  FAULT_CFIN,
+  FAULT_CFST,
+  FAULT_BRIDGE_AND,
+  FAULT_BRIDGE_OR,
+  FAULT_AF_NONE,
+  FAULT_AF_MULTI,
+  FAULT_AF_SHARED,
+  FAULT_AF_REMAP,
+  FAULT_DRDF,
+  FAULT_WDF,
+  FAULT_INTERMITTENT
 } fault_kind_e;
 
-// A fault sits on a physical victim cell. Coupling faults also name a
-// physical aggressor cell. value is the forced or coupled value.
+// A fault sits on a physical victim cell. Coupling faults, bridges and
+// decoder faults also name a physical aggressor cell. rising and value are
+// the aggressor transition or state and the forced or sensitive value.
 typedef struct {
   fault_kind_e kind;
   int unsigned row;
@@ -126,32 +139,116 @@ typedef struct {
   bit          value;
 } fault_desc_t;
 
+// Where the victim cell is. In a spare row the victim is column of that
+// row. In a spare column the victim is row at mux position column.
+typedef enum {
+  SITE_MAIN,
+  SITE_SPARE_ROW,
+  SITE_SPARE_COL
+} fault_site_e;
+
+typedef struct {
+  fault_site_e site;
+  int unsigned spare;
+} fault_place_t;
+
 virtual class mem_fault;
-  fault_desc_t desc;
-  int unsigned addr;
-  int unsigned bit_index;
+  fault_desc_t  desc;
+  fault_place_t where;
+  int unsigned  addr;
+  int unsigned  bit_index;
+  int unsigned  position;
+  int unsigned  key;
 
   function new(fault_desc_t desc);
-    this.desc = desc;
+    this.desc  = desc;
+    where.site = SITE_MAIN;
+    where.spare = 0;
   endfunction
 
   virtual function void place(macro_model mem);
-    mem.geo.cell_of(desc.row, desc.column, addr, bit_index);
+    int unsigned logical;
+    case (where.site)
+      SITE_SPARE_ROW: begin
+        mem.geo.cell_of(0, desc.column, addr, bit_index);
+        position = addr % mem.geo.mux;
+      end
+      SITE_SPARE_COL: begin
+        position  = desc.column % mem.geo.mux;
+        logical   = mem.geo.logical_row(desc.row, 1'b1);
+        key       = logical * mem.geo.mux + position;
+        addr      = key;
+        bit_index = 0;
+      end
+      default: mem.geo.cell_of(desc.row, desc.column, addr, bit_index);
+    endcase
   endfunction
 
-  // Own word written: may change what is stored
-  virtual function void on_write(macro_model mem, word_t old_word, ref word_t new_word);
+  // Bit of the word at waddr that the victim cell drives, or -1
+  function int site_bit(macro_model mem, int unsigned waddr);
+    int spare;
+    case (where.site)
+      SITE_SPARE_ROW: begin
+        spare = mem.spare_row_of(waddr);
+        if (spare != int'(where.spare) || waddr % mem.geo.mux != position) return -1;
+        if (mem.column_spare_of(bit_index) >= 0) return -1;
+        return int'(bit_index);
+      end
+      SITE_SPARE_COL: begin
+        if (!mem.red.col_en[where.spare] || mem.red.col_io[where.spare] >= mem.geo.width) return -1;
+        if (mem.spare_key(waddr) != key) return -1;
+        return int'(mem.red.col_io[where.spare]);
+      end
+      default: begin
+        if (waddr != addr || !mem.in_main(addr, bit_index)) return -1;
+        return int'(bit_index);
+      end
+    endcase
   endfunction
 
-  // Own word read: may change the data and the cell
-  virtual function void on_read(macro_model mem, ref word_t data);
+  function bit stored(macro_model mem);
+    case (where.site)
+      SITE_SPARE_ROW: return mem.spare_words[where.spare][position][bit_index];
+      SITE_SPARE_COL: return mem.spare_bits[where.spare][key];
+      default:        return mem.words[addr][bit_index];
+    endcase
+  endfunction
+
+  function void store(macro_model mem, bit value);
+    case (where.site)
+      SITE_SPARE_ROW: mem.spare_words[where.spare][position][bit_index] = value;
+      SITE_SPARE_COL: mem.spare_bits[where.spare][key] = value;
+      default:        mem.words[addr][bit_index] = value;
+    endcase
+  endfunction
+
+  // Word at waddr about to be stored
+  virtual function void on_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                 ref word_t new_word);
+  endfunction
+
+  // Word at raddr read, before the sense amplifier latches it
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
   endfunction
 
   // Any word written, for coupling faults
   virtual function void after_write(macro_model mem, int unsigned waddr, word_t old_word,
                                     word_t new_word);
   endfunction
+
+  // Words that address raddr selects. Returns 0 when the decoder is fault-free there.
+  virtual function bit decode(macro_model mem, int unsigned raddr, ref int unsigned targets[$],
+                              ref bit wired_or);
+    return 1'b0;
+  endfunction
+
+  virtual function void copy_state(mem_fault other);
+  endfunction
 endclass
+
+// ============================================================================
+// Single-cell faults
+// ============================================================================
 
 class stuck_at_fault extends mem_fault;
   function new(fault_desc_t desc);
@@ -160,15 +257,20 @@ class stuck_at_fault extends mem_fault;
 
   virtual function void place(macro_model mem);
     super.place(mem);
-    mem.set_main_bit(addr, bit_index, desc.value);
+    store(mem, desc.value);
   endfunction
 
-  virtual function void on_write(macro_model mem, word_t old_word, ref word_t new_word);
-    new_word[bit_index] = desc.value;
+  virtual function void on_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                 ref word_t new_word);
+    int b;
+    b = site_bit(mem, waddr);
+    if (b >= 0) new_word[b] = desc.value;
   endfunction
 
-  virtual function void on_read(macro_model mem, ref word_t data);
-    data[bit_index] = desc.value;
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    b = site_bit(mem, raddr);
+    if (b >= 0) data[b] = desc.value;
   endfunction
 endclass
 
@@ -178,15 +280,103 @@ class transition_fault extends mem_fault;
     super.new(desc);
   endfunction
 
-  virtual function void on_write(macro_model mem, word_t old_word, ref word_t new_word);
-    if (desc.rising && !old_word[bit_index] && new_word[bit_index]) new_word[bit_index] = 1'b0;
-    if (!desc.rising && old_word[bit_index] && !new_word[bit_index]) new_word[bit_index] = 1'b1;
+  virtual function void on_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                 ref word_t new_word);
+    int b;
+    b = site_bit(mem, waddr);
+    if (b < 0) return;
+    if (desc.rising && !old_word[b] && new_word[b]) new_word[b] = 1'b0;
+    if (!desc.rising && old_word[b] && !new_word[b]) new_word[b] = 1'b1;
   endfunction
 endclass
 
-// Idempotent coupling: an aggressor transition in the rising or falling
-// direction forces the victim to value
-class coupling_idempotent_fault extends mem_fault;
+// The open cell leaves the bit line floating, so the read gives what the
+// sense amplifier of its IO latched on the previous read of that port
+class stuck_open_fault extends mem_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    b = site_bit(mem, raddr);
+    if (b >= 0) data[b] = mem.sense[port_b][b];
+  endfunction
+endclass
+
+// Read-destructive: a read flips the cell and returns the flipped value
+class read_destructive_fault extends mem_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    b = site_bit(mem, raddr);
+    if (b < 0) return;
+    data[b] = ~data[b];
+    store(mem, data[b]);
+  endfunction
+endclass
+
+// Deceptive read-destructive: the read returns the right value but leaves
+// the cell flipped
+class deceptive_read_fault extends mem_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    b = site_bit(mem, raddr);
+    if (b >= 0) store(mem, ~data[b]);
+  endfunction
+endclass
+
+// Write-destructive: a non-transition write of value flips the cell
+class write_destructive_fault extends mem_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void on_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                 ref word_t new_word);
+    int b;
+    b = site_bit(mem, waddr);
+    if (b < 0) return;
+    if (old_word[b] == desc.value && new_word[b] == desc.value) new_word[b] = ~desc.value;
+  endfunction
+endclass
+
+// Every third read of the cell returns the inverse of what it holds
+class intermittent_fault extends mem_fault;
+  int unsigned reads;
+
+  function new(fault_desc_t desc);
+    super.new(desc);
+    reads = 0;
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    b = site_bit(mem, raddr);
+    if (b < 0) return;
+    reads++;
+    if (reads % 3 == 0) data[b] = ~data[b];
+  endfunction
+
+  virtual function void copy_state(mem_fault other);
+    intermittent_fault source;
+    if ($cast(source, other)) reads = source.reads;
+  endfunction
+endclass
+
+// ============================================================================
+// Two-cell faults
+// ============================================================================
+
+// The aggressor is always a main-array cell
+virtual class pair_fault extends mem_fault;
   int unsigned aggressor_addr;
   int unsigned aggressor_bit;
 
@@ -199,32 +389,140 @@ class coupling_idempotent_fault extends mem_fault;
     mem.geo.cell_of(desc.aggressor_row, desc.aggressor_column, aggressor_addr, aggressor_bit);
   endfunction
 
-  virtual function void after_write(macro_model mem, int unsigned waddr, word_t old_word,
+  function bit aggressor_live(macro_model mem);
+    return mem.in_main(aggressor_addr, aggressor_bit);
+  endfunction
+
+  function bit aggressor_transition(macro_model mem, int unsigned waddr, word_t old_word,
                                     word_t new_word);
-    if (waddr != aggressor_addr || !mem.in_main(aggressor_addr, aggressor_bit)) return;
-    if (old_word[aggressor_bit] == new_word[aggressor_bit]) return;
-    if (new_word[aggressor_bit] != desc.rising) return;
-    mem.set_main_bit(addr, bit_index, desc.value);
+    if (waddr != aggressor_addr || !aggressor_live(mem)) return 1'b0;
+    if (old_word[aggressor_bit] == new_word[aggressor_bit]) return 1'b0;
+    return new_word[aggressor_bit] == desc.rising;
   endfunction
 endclass
 
-// Read-destructive: a read flips the cell and returns the flipped value
-class read_destructive_fault extends mem_fault;
+// Idempotent coupling: an aggressor transition in the rising or falling
+// direction forces the victim to value
+class coupling_idempotent_fault extends pair_fault;
   function new(fault_desc_t desc);
     super.new(desc);
   endfunction
 
-  virtual function void on_read(macro_model mem, ref word_t data);
-    data[bit_index] = ~data[bit_index];
-    mem.set_main_bit(addr, bit_index, data[bit_index]);
+  virtual function void after_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                    word_t new_word);
+    if (aggressor_transition(mem, waddr, old_word, new_word)) store(mem, desc.value);
+  endfunction
+endclass
+
+// Inversion coupling: an aggressor transition in the rising or falling
+// direction inverts the victim
+class coupling_inversion_fault extends pair_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void after_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                    word_t new_word);
+    if (aggressor_transition(mem, waddr, old_word, new_word)) store(mem, ~stored(mem));
+  endfunction
+endclass
+
+// State coupling: while the aggressor holds rising, the victim holds value
+class coupling_state_fault extends pair_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void after_write(macro_model mem, int unsigned waddr, word_t old_word,
+                                    word_t new_word);
+    if (waddr != aggressor_addr && site_bit(mem, waddr) < 0) return;
+    if (aggressor_live(mem) && mem.words[aggressor_addr][aggressor_bit] == desc.rising) begin
+      store(mem, desc.value);
+    end
+  endfunction
+endclass
+
+// Bridge: a read of either cell gives the AND (value 0) or OR (value 1) of
+// the two stored values
+class bridge_fault extends pair_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  function bit level(macro_model mem);
+    bit victim;
+    bit aggressor;
+    victim    = stored(mem);
+    aggressor = mem.words[aggressor_addr][aggressor_bit];
+    return desc.value ? (victim | aggressor) : (victim & aggressor);
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    if (!aggressor_live(mem)) return;
+    b = site_bit(mem, raddr);
+    if (b >= 0) data[b] = level(mem);
+    if (raddr == aggressor_addr) data[aggressor_bit] = level(mem);
+  endfunction
+endclass
+
+// ============================================================================
+// Address decoder faults
+// ============================================================================
+
+// x is the word of the victim cell and y the word of the aggressor cell.
+//   AF_NONE    x selects no word and reads the floating level value
+//   AF_MULTI   x selects x and y, y selects y
+//   AF_SHARED  x and y both select x and y
+//   AF_REMAP   x selects y, so cell x is never reached
+// A read of two words is wired AND (value 0) or wired OR (value 1). A word
+// replaced by a spare row is decoded by the spare and escapes the fault.
+class decoder_fault extends pair_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function bit decode(macro_model mem, int unsigned raddr, ref int unsigned targets[$],
+                              ref bit wired_or);
+    if (raddr != addr && raddr != aggressor_addr) return 1'b0;
+    if (mem.spare_row_of(raddr) >= 0) return 1'b0;
+    wired_or = desc.value;
+    targets.delete();
+    case (desc.kind)
+      FAULT_AF_NONE: begin
+        if (raddr != addr) return 1'b0;
+      end
+      FAULT_AF_MULTI: begin
+        if (raddr != addr) return 1'b0;
+        targets.push_back(addr);
+        targets.push_back(aggressor_addr);
+      end
+      FAULT_AF_SHARED: begin
+        targets.push_back(addr);
+        targets.push_back(aggressor_addr);
+      end
+      default: begin
+        if (raddr != addr) return 1'b0;
+        targets.push_back(aggressor_addr);
+      end
+    endcase
+    return 1'b1;
   endfunction
 endclass
 
 function automatic mem_fault make_fault(fault_desc_t desc);
   stuck_at_fault            stuck;
   transition_fault          transition;
-  coupling_idempotent_fault coupling;
+  stuck_open_fault          stuck_open;
   read_destructive_fault    destructive;
+  deceptive_read_fault      deceptive;
+  write_destructive_fault   write_destructive;
+  intermittent_fault        intermittent;
+  coupling_idempotent_fault idempotent;
+  coupling_inversion_fault  inversion;
+  coupling_state_fault      state;
+  bridge_fault              bridge;
+  decoder_fault             decoder;
   case (desc.kind)
     FAULT_SA0, FAULT_SA1: begin
       desc.value = (desc.kind == FAULT_SA1);
@@ -236,9 +534,42 @@ function automatic mem_fault make_fault(fault_desc_t desc);
       transition  = new(desc);
       return transition;
     end
+    FAULT_SOF: begin
+      stuck_open = new(desc);
+      return stuck_open;
+    end
     FAULT_CFID: begin
-      coupling = new(desc);
-      return coupling;
+      idempotent = new(desc);
+      return idempotent;
+    end
+    FAULT_CFIN: begin
+      inversion = new(desc);
+      return inversion;
+    end
+    FAULT_CFST: begin
+      state = new(desc);
+      return state;
+    end
+    FAULT_BRIDGE_AND, FAULT_BRIDGE_OR: begin
+      desc.value = (desc.kind == FAULT_BRIDGE_OR);
+      bridge     = new(desc);
+      return bridge;
+    end
+    FAULT_AF_NONE, FAULT_AF_MULTI, FAULT_AF_SHARED, FAULT_AF_REMAP: begin
+      decoder = new(desc);
+      return decoder;
+    end
+    FAULT_DRDF: begin
+      deceptive = new(desc);
+      return deceptive;
+    end
+    FAULT_WDF: begin
+      write_destructive = new(desc);
+      return write_destructive;
+    end
+    FAULT_INTERMITTENT: begin
+      intermittent = new(desc);
+      return intermittent;
     end
     default: begin
       destructive = new(desc);
@@ -257,15 +588,19 @@ class macro_model;
   word_t         spare_words  [MAX_SPARE_ROWS][];
   bit            spare_bits   [MAX_SPARE_COLS][];
   sno_red_t      red;
+  word_t         sense        [2];
   mem_fault      faults       [$];
   fault_desc_t   fault_list   [$];
+  fault_place_t  place_list   [$];
 
   function new(macro_geometry geo);
     this.geo = geo;
     words    = new[geo.depth];
     foreach (spare_words[s]) spare_words[s] = new[geo.mux];
     foreach (spare_bits[s]) spare_bits[s] = new[geo.depth + MAX_SPARE_ROWS * geo.mux];
-    red = '0;
+    red      = '0;
+    sense[0] = '0;
+    sense[1] = '0;
   endfunction
 
   // Contents are random before the first write
@@ -281,27 +616,41 @@ class macro_model;
     return word & geo.width_mask;
   endfunction
 
+  // Fault state such as the intermittent read count is copied too
   function void copy_from(macro_model other);
     words       = other.words;
     spare_words = other.spare_words;
     spare_bits  = other.spare_bits;
     red         = other.red;
-    faults.delete();
-    fault_list.delete();
-    foreach (other.fault_list[i]) add_fault(other.fault_list[i]);
+    sense       = other.sense;
+    clear_faults();
+    foreach (other.fault_list[i]) begin
+      add_fault_at(other.fault_list[i], other.place_list[i]);
+      faults[i].copy_state(other.faults[i]);
+    end
   endfunction
 
   function void add_fault(fault_desc_t desc);
+    fault_place_t where;
+    where.site  = SITE_MAIN;
+    where.spare = 0;
+    add_fault_at(desc, where);
+  endfunction
+
+  function void add_fault_at(fault_desc_t desc, fault_place_t where);
     mem_fault fault;
-    fault = make_fault(desc);
+    fault       = make_fault(desc);
+    fault.where = where;
     fault.place(this);
     faults.push_back(fault);
     fault_list.push_back(desc);
+    place_list.push_back(where);
   endfunction
 
   function void clear_faults();
     faults.delete();
     fault_list.delete();
+    place_list.delete();
   endfunction
 
   // Spare row that replaces the word, or -1
@@ -314,12 +663,24 @@ class macro_model;
     return -1;
   endfunction
 
-  function bit in_main(int unsigned addr, int unsigned bit_index);
-    if (spare_row_of(addr) >= 0) return 1'b0;
+  // Spare column that replaces the IO, or -1
+  function int column_spare_of(int unsigned bit_index);
     for (int s = 0; s < MAX_SPARE_COLS; s++) begin
-      if (red.col_en[s] && int'(red.col_io[s]) == int'(bit_index)) return 1'b0;
+      if (red.col_en[s] && int'(red.col_io[s]) == int'(bit_index)) return s;
     end
-    return 1'b1;
+    return -1;
+  endfunction
+
+  // Cell of a spare column that serves the word
+  function int unsigned spare_key(int unsigned addr);
+    int spare;
+    spare = spare_row_of(addr);
+    if (spare >= 0) return geo.depth + spare * geo.mux + addr % geo.mux;
+    return addr;
+  endfunction
+
+  function bit in_main(int unsigned addr, int unsigned bit_index);
+    return spare_row_of(addr) < 0 && column_spare_of(bit_index) < 0;
   endfunction
 
   function void set_main_bit(int unsigned addr, int unsigned bit_index, bit value);
@@ -332,13 +693,8 @@ class macro_model;
     int          spare;
     int unsigned key;
     spare = spare_row_of(addr);
-    if (spare >= 0) begin
-      word = spare_words[spare][addr % geo.mux];
-      key  = geo.depth + spare * geo.mux + addr % geo.mux;
-    end else begin
-      word = words[addr];
-      key  = addr;
-    end
+    key   = spare_key(addr);
+    word  = (spare >= 0) ? spare_words[spare][addr % geo.mux] : words[addr];
     for (int s = 0; s < MAX_SPARE_COLS; s++) begin
       if (red.col_en[s] && red.col_io[s] < geo.width) word[red.col_io[s]] = spare_bits[s][key];
     end
@@ -349,7 +705,7 @@ class macro_model;
     int          spare;
     int unsigned key;
     spare = spare_row_of(addr);
-    key   = (spare >= 0) ? geo.depth + spare * geo.mux + addr % geo.mux : addr;
+    key   = spare_key(addr);
     for (int s = 0; s < MAX_SPARE_COLS; s++) begin
       if (red.col_en[s] && red.col_io[s] < geo.width) spare_bits[s][key] = word[red.col_io[s]];
     end
@@ -357,28 +713,54 @@ class macro_model;
     else words[addr] = word;
   endfunction
 
-  function word_t read(int unsigned addr);
+  // Words that the decoder selects for an address
+  function void decode(int unsigned addr, ref int unsigned targets[$], ref bit wired_or);
+    wired_or = 1'b0;
+    targets.delete();
+    foreach (faults[i]) if (faults[i].decode(this, addr, targets, wired_or)) return;
+    targets.push_back(addr);
+  endfunction
+
+  function word_t read_word(int unsigned addr, bit port_b);
     word_t data;
-    if (addr >= geo.depth) return '0;
     data = peek(addr);
-    foreach (faults[i]) begin
-      if (faults[i].addr == addr && in_main(addr, faults[i].bit_index)) faults[i].on_read(this, data);
+    foreach (faults[i]) faults[i].on_read(this, addr, port_b, data);
+    return data;
+  endfunction
+
+  function word_t read(int unsigned addr, bit port_b = 1'b0);
+    word_t       data;
+    word_t       word;
+    int unsigned targets [$];
+    bit          wired_or;
+    if (addr >= geo.depth) return '0;
+    decode(addr, targets, wired_or);
+    if (targets.size() == 0) data = wired_or ? geo.width_mask : '0;
+    foreach (targets[i]) begin
+      word = read_word(targets[i], port_b);
+      if (i == 0) data = word;
+      else data = wired_or ? (data | word) : (data & word);
     end
-    return data & geo.width_mask;
+    data          = data & geo.width_mask;
+    sense[port_b] = data;
+    return data;
+  endfunction
+
+  function void write_word(int unsigned addr, word_t data, word_t enables);
+    word_t old_word;
+    word_t new_word;
+    old_word = peek(addr);
+    new_word = ((old_word & ~enables) | (data & enables)) & geo.width_mask;
+    foreach (faults[i]) faults[i].on_write(this, addr, old_word, new_word);
+    poke(addr, new_word);
+    foreach (faults[i]) faults[i].after_write(this, addr, old_word, new_word);
   endfunction
 
   function void write(int unsigned addr, word_t data, word_t enables);
-    word_t old_word;
-    word_t new_word;
+    int unsigned targets [$];
+    bit          wired_or;
     if (addr >= geo.depth) return;
-    old_word = peek(addr);
-    new_word = ((old_word & ~enables) | (data & enables)) & geo.width_mask;
-    foreach (faults[i]) begin
-      if (faults[i].addr == addr && in_main(addr, faults[i].bit_index)) begin
-        faults[i].on_write(this, old_word, new_word);
-      end
-    end
-    poke(addr, new_word);
-    foreach (faults[i]) faults[i].after_write(this, addr, old_word, new_word);
+    decode(addr, targets, wired_or);
+    foreach (targets[i]) write_word(targets[i], data, enables);
   endfunction
 endclass

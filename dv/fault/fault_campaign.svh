@@ -1,0 +1,423 @@
+// ============================================================================
+// fault_campaign.svh : fault placement, credit table and detection tally
+// ============================================================================
+
+// ============================================================================
+// Pairs and element words
+// ============================================================================
+
+typedef struct {
+  sno_alg_e alg;
+  sno_bg_e  bg;
+  bit       col_fast;
+} run_pair_t;
+
+typedef logic [31:0] element_list_t[$];
+
+function automatic run_pair_t make_run(sno_alg_e alg, sno_bg_e bg, bit col_fast = 1'b0);
+  run_pair_t pair;
+  pair.alg      = alg;
+  pair.bg       = bg;
+  pair.col_fast = col_fast;
+  return pair;
+endfunction
+
+function automatic logic [31:0] run_pair_word(run_pair_t pair);
+  logic [31:0] word;
+  word       = '0;
+  word[2:0]  = pair.alg;
+  word[6:4]  = pair.bg;
+  word[12]   = pair.col_fast;
+  return word;
+endfunction
+
+function automatic logic [31:0] element_word(sno_dir_e dir, sno_op_e ops[$]);
+  logic [31:0] word;
+  word        = '0;
+  word[31:30] = ELEM_MARCH;
+  word[29:28] = dir;
+  word[22:20] = 3'(ops.size() - 1);
+  foreach (ops[i]) word[2*i+:2] = ops[i];
+  return word;
+endfunction
+
+// ============================================================================
+// Algorithms and credit
+// ============================================================================
+
+typedef enum {
+  ALGO_MATS_PLUS,
+  ALGO_MATS_PLUS_SIX,
+  ALGO_MARCH_CM,
+  ALGO_MARCH_SS
+} algo_e;
+
+localparam int unsigned NUM_ALGOS = 4;
+localparam int unsigned NUM_KINDS = 18;
+
+function automatic string algo_name(algo_e algo);
+  case (algo)
+    ALGO_MATS_PLUS:     return "MATS+";
+    ALGO_MATS_PLUS_SIX: return "MATS+ six-op";
+    ALGO_MARCH_CM:      return "March C-";
+    default:            return "March SS";
+  endcase
+endfunction
+
+function automatic string kind_name(fault_kind_e kind);
+  case (kind)
+    FAULT_SA0:          return "SA0";
+    FAULT_SA1:          return "SA1";
+    FAULT_TF_UP:        return "TF up";
+    FAULT_TF_DOWN:      return "TF down";
+    FAULT_CFID:         return "CFid";
+    FAULT_RDF:          return "RDF";
+    FAULT_SOF:          return "SOF";
+    FAULT_CFIN:         return "CFin";
+    FAULT_CFST:         return "CFst";
+    FAULT_BRIDGE_AND:   return "AND bridge";
+    FAULT_BRIDGE_OR:    return "OR bridge";
+    FAULT_AF_NONE:      return "AF no cell";
+    FAULT_AF_MULTI:     return "AF two cells";
+    FAULT_AF_SHARED:    return "AF shared cell";
+    FAULT_AF_REMAP:     return "AF other cell";
+    FAULT_DRDF:         return "DRDF";
+    FAULT_WDF:          return "WDF";
+    default:            return "intermittent";
+  endcase
+endfunction
+
+function automatic string bg_name(sno_bg_e bg);
+  case (bg)
+    BG_SOLID:       return "solid";
+    BG_CHECKER:     return "checkerboard";
+    BG_INV_CHECKER: return "inverse checkerboard";
+    BG_ROW_STRIPE:  return "row stripe";
+    BG_COL_STRIPE:  return "column stripe";
+    default:        return "intra-word";
+  endcase
+endfunction
+
+function automatic string pad(string text, int unsigned width);
+  string padded;
+  padded = text;
+  while (padded.len() < width) padded = {padded, " "};
+  return padded;
+endfunction
+
+function automatic bit is_saf(fault_kind_e kind);
+  return kind == FAULT_SA0 || kind == FAULT_SA1;
+endfunction
+
+function automatic bit is_tf(fault_kind_e kind);
+  return kind == FAULT_TF_UP || kind == FAULT_TF_DOWN;
+endfunction
+
+function automatic bit is_af(fault_kind_e kind);
+  return kind == FAULT_AF_NONE || kind == FAULT_AF_MULTI || kind == FAULT_AF_SHARED ||
+      kind == FAULT_AF_REMAP;
+endfunction
+
+// Classes credited to each algorithm, as doc/fault_coverage.rst gives them
+function automatic bit credited(algo_e algo, fault_kind_e kind);
+  bit march_cm;
+  march_cm = is_saf(kind) || is_tf(kind) || is_af(kind) || kind == FAULT_SOF ||
+      kind == FAULT_CFIN || kind == FAULT_CFST;
+  case (algo)
+    ALGO_MATS_PLUS:     return is_saf(kind);
+    ALGO_MATS_PLUS_SIX: return is_saf(kind) || is_tf(kind);
+    ALGO_MARCH_CM:      return march_cm;
+    default: begin
+      return march_cm || kind == FAULT_CFID || kind == FAULT_RDF || kind == FAULT_DRDF ||
+          kind == FAULT_WDF;
+    end
+  endcase
+endfunction
+
+// Six-operation MATS+ of the reference listing, run as a user program
+function automatic element_list_t mats_plus_six();
+  element_list_t elements;
+  elements.push_back(element_word(DIR_EITHER, '{OP_W0}));
+  elements.push_back(element_word(DIR_UP, '{OP_R0, OP_W1}));
+  elements.push_back(element_word(DIR_DOWN, '{OP_R1, OP_W0, OP_R0}));
+  return elements;
+endfunction
+
+// Plain checkerboard test: write, read, invert, read
+function automatic element_list_t checkerboard_test();
+  element_list_t elements;
+  elements.push_back(element_word(DIR_EITHER, '{OP_W0}));
+  elements.push_back(element_word(DIR_EITHER, '{OP_R0}));
+  elements.push_back(element_word(DIR_EITHER, '{OP_W1}));
+  elements.push_back(element_word(DIR_EITHER, '{OP_R1}));
+  return elements;
+endfunction
+
+// ============================================================================
+// Placed fault
+// ============================================================================
+
+// A cell that can explain a fail record. bit_index -1 stands for any bit
+// of the word.
+typedef struct {
+  int unsigned addr;
+  int          bit_index;
+} explain_t;
+
+class placed_fault;
+  fault_desc_t   desc;
+  int unsigned   gidx;
+  macro_geometry geo;
+  explain_t      cells      [$];
+  int unsigned   words      [$];
+  int unsigned   rows       [$];
+  bit            tried      [NUM_ALGOS];
+  bit            detected   [NUM_ALGOS];
+  bit            by_count   [NUM_ALGOS];
+  sno_bg_e       bg         [NUM_ALGOS];
+  bit            col_fast   [NUM_ALGOS];
+  bit            overflowed [NUM_ALGOS];
+
+  function new(fault_desc_t desc, int unsigned gidx, macro_geometry geo);
+    int unsigned addr;
+    int unsigned bit_index;
+    int unsigned aggressor_addr;
+    int unsigned aggressor_bit;
+    this.desc = desc;
+    this.gidx = gidx;
+    this.geo  = geo;
+    foreach (tried[a]) begin
+      tried[a]      = 1'b0;
+      detected[a]   = 1'b0;
+      by_count[a]   = 1'b0;
+      overflowed[a] = 1'b0;
+    end
+    geo.cell_of(desc.row, desc.column, addr, bit_index);
+    geo.cell_of(desc.aggressor_row, desc.aggressor_column, aggressor_addr, aggressor_bit);
+    words.push_back(addr);
+    rows.push_back(desc.row);
+    if (two_cell()) begin
+      words.push_back(aggressor_addr);
+      rows.push_back(desc.aggressor_row);
+    end
+
+    // Cells whose fail records the fault explains
+    if (is_af(desc.kind)) begin
+      cells.push_back('{addr: addr, bit_index: -1});
+      cells.push_back('{addr: aggressor_addr, bit_index: -1});
+    end else begin
+      cells.push_back('{addr: addr, bit_index: int'(bit_index)});
+      if (desc.kind == FAULT_BRIDGE_AND || desc.kind == FAULT_BRIDGE_OR) begin
+        cells.push_back('{addr: aggressor_addr, bit_index: int'(aggressor_bit)});
+      end
+    end
+  endfunction
+
+  function bit two_cell();
+    return desc.kind inside {FAULT_CFID, FAULT_CFIN, FAULT_CFST, FAULT_BRIDGE_AND,
+                             FAULT_BRIDGE_OR, FAULT_AF_NONE, FAULT_AF_MULTI, FAULT_AF_SHARED,
+                             FAULT_AF_REMAP};
+  endfunction
+
+  // Far enough from another fault that neither can change the other's reads
+  function bit clear_of(placed_fault other);
+    foreach (words[i]) foreach (other.words[j]) if (words[i] == other.words[j]) return 1'b0;
+    foreach (rows[i]) begin
+      foreach (other.rows[j]) begin
+        if (rows[i] + 1 >= other.rows[j] && other.rows[j] + 1 >= rows[i]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Word 0 of a fail record: row, mux position and bit range
+  function bit explains(logic [31:0] low, bit scramble);
+    int unsigned row;
+    int unsigned position;
+    int unsigned first_bit;
+    int unsigned last_bit;
+    first_bit = int'(low[23:16]);
+    last_bit  = int'(low[31:24]);
+    foreach (cells[i]) begin
+      position = cells[i].addr % geo.mux;
+      row      = cells[i].addr >> geo.mux_bits;
+      if (scramble) row = geo.physical_row(row);
+      if (row != int'(low[11:0]) || position != int'(low[15:12])) continue;
+      if (cells[i].bit_index < 0) return 1'b1;
+      if (cells[i].bit_index >= int'(first_bit) && cells[i].bit_index <= int'(last_bit)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function string describe();
+    string text;
+    text = $sformatf("%s at collar %0d row %0d column %0d", kind_name(desc.kind), gidx, desc.row,
+                     desc.column);
+    if (two_cell()) begin
+      text = {text, $sformatf(" aggressor row %0d column %0d", desc.aggressor_row,
+                              desc.aggressor_column)};
+    end
+    if (desc.kind inside {FAULT_CFID, FAULT_CFIN}) text = {text, desc.rising ? " rising" : " falling"};
+    if (desc.kind == FAULT_CFST) text = {text, $sformatf(" state %0d", desc.rising)};
+    if (desc.kind inside {FAULT_CFID, FAULT_CFST, FAULT_WDF}) begin
+      text = {text, $sformatf(" value %0d", desc.value)};
+    end
+    if (is_af(desc.kind)) text = {text, desc.value ? " wired OR" : " wired AND"};
+    return text;
+  endfunction
+endclass
+
+// ============================================================================
+// Placement
+// ============================================================================
+
+class fault_placer;
+  macro_geometry geo;
+  int unsigned   gidx;
+
+  function new(macro_geometry geo, int unsigned gidx);
+    this.geo  = geo;
+    this.gidx = gidx;
+  endfunction
+
+  function int unsigned columns();
+    return geo.width * geo.mux;
+  endfunction
+
+  // One of the up to four physical neighbors of a cell
+  function void neighbor(int unsigned row, int unsigned column, output int unsigned near_row,
+                         output int unsigned near_column);
+    int unsigned direction;
+    forever begin
+      direction   = $urandom_range(3);
+      near_row    = row;
+      near_column = column;
+      case (direction)
+        0: near_column = column + 1;
+        1: near_column = column - 1;
+        2: near_row = row + 1;
+        default: near_row = row - 1;
+      endcase
+      if (direction == 1 && column == 0) continue;
+      if (direction == 3 && row == 0) continue;
+      if (near_column >= columns() || near_row >= geo.rows) continue;
+      return;
+    end
+  endfunction
+
+  function placed_fault draw(fault_kind_e kind, bit adjacent);
+    fault_desc_t desc;
+    placed_fault fault;
+    int unsigned addr;
+    int unsigned bit_index;
+    int unsigned other_addr;
+    desc.kind             = kind;
+    desc.row              = $urandom_range(geo.rows - 1);
+    desc.column           = $urandom_range(columns() - 1);
+    desc.rising           = $urandom_range(1);
+    desc.value            = $urandom_range(1);
+    desc.aggressor_row    = desc.row;
+    desc.aggressor_column = desc.column;
+    geo.cell_of(desc.row, desc.column, addr, bit_index);
+    if (adjacent) begin
+      neighbor(desc.row, desc.column, desc.aggressor_row, desc.aggressor_column);
+    end else begin
+      // Decoder faults need another word, coupling only another cell
+      forever begin
+        desc.aggressor_row    = $urandom_range(geo.rows - 1);
+        desc.aggressor_column = $urandom_range(columns() - 1);
+        geo.cell_of(desc.aggressor_row, desc.aggressor_column, other_addr, bit_index);
+        if (is_af(kind) && other_addr == addr) continue;
+        if (desc.aggressor_row == desc.row && desc.aggressor_column == desc.column) continue;
+        break;
+      end
+    end
+    fault = new(desc, gidx, geo);
+    return fault;
+  endfunction
+
+  // Up to count faults that keep clear of each other
+  function void batch(fault_kind_e pool[$], int unsigned count, ref placed_fault faults[$]);
+    placed_fault candidate;
+    fault_kind_e kind;
+    bit          clear;
+    bit          adjacent;
+    faults.delete();
+    for (int attempt = 0; attempt < 50 && faults.size() < count; attempt++) begin
+      kind = pool[$urandom_range(pool.size() - 1)];
+      adjacent = 1'($urandom_range(1));
+      if (kind == FAULT_BRIDGE_AND || kind == FAULT_BRIDGE_OR) adjacent = 1'b1;
+      if (is_af(kind)) adjacent = 1'b0;
+      candidate = draw(kind, adjacent);
+      clear     = 1'b1;
+      foreach (faults[i]) if (!candidate.clear_of(faults[i])) clear = 1'b0;
+      if (clear) faults.push_back(candidate);
+    end
+  endfunction
+endclass
+
+// ============================================================================
+// Tally
+// ============================================================================
+
+class fault_tally;
+  int unsigned tried    [NUM_KINDS][NUM_ALGOS];
+  int unsigned detected [NUM_KINDS][NUM_ALGOS];
+  int unsigned faults;
+  string       misses   [$];
+
+  function new();
+    foreach (tried[k, a]) begin
+      tried[k][a]    = 0;
+      detected[k][a] = 0;
+    end
+    faults = 0;
+  endfunction
+
+  function void add(placed_fault fault);
+    faults++;
+    for (int a = 0; a < NUM_ALGOS; a++) begin
+      if (!fault.tried[a]) continue;
+      tried[fault.desc.kind][a]++;
+      if (fault.detected[a]) detected[fault.desc.kind][a]++;
+      else begin
+        misses.push_back($sformatf("%s, %s, %s, %s", fault.describe(), algo_name(algo_e'(a)),
+                                   bg_name(fault.bg[a]), fault.col_fast[a] ? "column-fast" :
+                                   "row-fast"));
+      end
+    end
+  endfunction
+
+  function int unsigned total_tried();
+    int unsigned total;
+    total = 0;
+    foreach (tried[k, a]) total += tried[k][a];
+    return total;
+  endfunction
+
+  function int unsigned total_detected();
+    int unsigned total;
+    total = 0;
+    foreach (detected[k, a]) total += detected[k][a];
+    return total;
+  endfunction
+
+  function void print_table();
+    string line;
+    $display("INFO: detected / credited trials by class and algorithm");
+    line = {"INFO:   ", pad("class", 16)};
+    for (int a = 0; a < NUM_ALGOS; a++) line = {line, pad(algo_name(algo_e'(a)), 14)};
+    $display("%s", line);
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      bit any;
+      any  = 1'b0;
+      line = {"INFO:   ", pad(kind_name(fault_kind_e'(k)), 16)};
+      for (int a = 0; a < NUM_ALGOS; a++) begin
+        if (tried[k][a] != 0) any = 1'b1;
+        line = {line, pad(tried[k][a] == 0 ? "-" : $sformatf("%0d/%0d", detected[k][a], tried[k][a]),
+                          14)};
+      end
+      if (any) $display("%s", line);
+    end
+  endfunction
+endclass
