@@ -19,6 +19,9 @@ module sno_cmp #(
     input  seq_op_t                           issue_i,
     input  tbus_rsp_t                         tbus_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              issue_check_i,
+    input  logic                              issue_first_i,
+    input  logic                              issue_last_i,
     input  logic                              pop_i,
     output logic                              pop_valid_o,
     output fail_rec_t                         pop_rec_o,
@@ -132,6 +135,9 @@ module sno_cmp #(
 
   typedef struct packed {
     logic      valid;
+    logic      check;
+    logic      first;
+    logic      last;
     sno_desc_t desc;
     rec_info_t info;
   } read_info_t;
@@ -148,6 +154,9 @@ module sno_cmp #(
   always_comb begin
     issue_info              = '0;
     issue_info.valid        = issue_i.valid && !issue_i.we;
+    issue_info.check        = issue_check_i;
+    issue_info.first        = issue_first_i;
+    issue_info.last         = issue_last_i;
     issue_info.desc         = issue_i.desc;
     issue_info.info.row     = issue_i.row;
     issue_info.info.col     = issue_i.col;
@@ -200,8 +209,12 @@ module sno_cmp #(
   // ==========================================================================
 
   logic      [DATA_W-1:0] expected;
+  logic      [DATA_W-1:0] compare_mask;
+  logic      [DATA_W-1:0] syndrome;
   logic                   syn_valid_q;
+  logic                   syn_emit_q;
   logic      [DATA_W-1:0] syn_q;
+  logic      [DATA_W-1:0] syn_all_q;
   rec_info_t              syn_info_q;
 
   sno_bg u_bg (
@@ -211,14 +224,24 @@ module sno_cmp #(
       .data_o  (expected)
   );
 
+  // The reads of a repeat group arrive on consecutive cycles, so syn_q and
+  // syn_all_q gather the OR and the AND of their syndromes in place. Only the
+  // last read of a group goes on to make a record.
+  assign compare_mask = tap.check ? mask_q : '0;
+  assign syndrome     = (rsp_data_q ^ expected) & compare_mask;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       syn_valid_q <= 1'b0;
+      syn_emit_q  <= 1'b0;
       syn_q       <= '0;
+      syn_all_q   <= '0;
       syn_info_q  <= '0;
     end else begin
       syn_valid_q <= tap.valid;
-      syn_q       <= tap.valid ? ((rsp_data_q ^ expected) & mask_q) : '0;
+      syn_emit_q  <= tap.valid && tap.last && tap.check;
+      syn_q       <= tap.valid ? (syndrome | (tap.first ? '0 : syn_q)) : '0;
+      syn_all_q   <= tap.valid ? (syndrome & (tap.first ? '1 : syn_all_q)) : '0;
       syn_info_q  <= tap.info;
     end
   end
@@ -253,7 +276,9 @@ module sno_cmp #(
     end
   end
 
+  logic                                      part_read_q;
   logic                                      part_valid_q;
+  logic                                      part_mixed_q;
   logic      [GROUPS-1:0]                    part_any_q;
   logic      [GROUPS-1:0][  GROUP_IDX_W-1:0] part_first_q;
   logic      [GROUPS-1:0][  GROUP_IDX_W-1:0] part_last_q;
@@ -263,7 +288,9 @@ module sno_cmp #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      part_read_q  <= 1'b0;
       part_valid_q <= 1'b0;
+      part_mixed_q <= 1'b0;
       part_any_q   <= '0;
       part_first_q <= '0;
       part_last_q  <= '0;
@@ -271,7 +298,9 @@ module sno_cmp #(
       part_syn_q   <= '0;
       part_info_q  <= '0;
     end else begin
-      part_valid_q <= syn_valid_q;
+      part_read_q  <= syn_valid_q;
+      part_valid_q <= syn_emit_q;
+      part_mixed_q <= syn_q != syn_all_q;
       part_any_q   <= group_any;
       part_first_q <= group_first;
       part_last_q  <= group_last;
@@ -322,7 +351,7 @@ module sno_cmp #(
     fail_rec_o.pair         = part_info_q.pair;
     fail_rec_o.bg           = part_info_q.bg;
     fail_rec_o.port         = part_info_q.port;
-    fail_rec_o.intermittent = 1'b0;
+    fail_rec_o.intermittent = part_mixed_q;
   end
 
   assign fail_valid_o    = fail;
@@ -378,7 +407,7 @@ module sno_cmp #(
 
   assign fail_seen_o = fail_seen_q;
   assign busy_o      = issue_info.valid || ((line_valid & line_live) != '0) || syn_valid_q ||
-      part_valid_q;
+      part_read_q;
 
   // ==========================================================================
   // Assertions
@@ -398,6 +427,10 @@ module sno_cmp #(
   collar_in_build :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     issue_info.valid |-> 32'(collar_i) < COLLARS);
+
+  group_reads_adjacent :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    tap.valid && !tap.last |=> tap.valid && !tap.first);
 
   fail_bits_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

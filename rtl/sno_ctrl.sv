@@ -97,56 +97,70 @@ module sno_ctrl
   logic            [             COUNT_W-1:0] pop_count;
   logic                                       cmp_clear;
   logic            [            COLLAR_W-1:0] collar;
+  logic                                       stopped;
+  logic            [                    15:0] diag_stop;
+  logic            [                     1:0] read_copies_m1;
+  logic                                       restart_en;
+  logic            [              ELEM_W-1:0] restart_element;
+  logic            [              ADDR_W-1:0] restart_sweep;
+  logic                                       resume;
 
   sno_ctrl_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_n_i         (rst_n_i),
-      .reg_req_valid_i (reg_req_valid),
-      .reg_req_i       (reg_req),
-      .reg_rsp_valid_o (reg_rsp_valid),
-      .reg_rsp_o       (reg_rsp),
-      .mask_o          (mask),
-      .scramble_en_o   (scramble_en),
-      .pair_count_o    (pair_count),
-      .prog_len_o      (prog_len),
-      .prog_we_o       (prog_we),
-      .prog_index_o    (prog_index),
-      .prog_wdata_o    (prog_wdata),
-      .prog_word_ok_i  (prog_word_ok),
-      .prog_rdata_i    (prog_rdata),
-      .pair_we_o       (pair_we),
-      .pair_index_o    (pair_index),
-      .pair_wdata_o    (pair_wdata),
-      .pair_word_ok_i  (pair_word_ok),
-      .pair_rdata_i    (pair_rdata),
-      .prog_len_we_o   (prog_len_we),
-      .commit_o        (commit),
-      .commit_busy_i   (commit_busy),
-      .prog_state_i    (prog_state),
-      .reject_i        (reject),
-      .running_i       (running),
-      .finished_i      (finished),
-      .session_error_i (session_error),
-      .collar_i        (collar),
-      .results_clear_i (cmp_clear),
-      .result_we_i     (result_we),
-      .result_index_i  (result_index),
-      .result_i        (result),
-      .resume_point_i  (resume_point),
-      .resume_addr_i   (resume_addr),
-      .pop_o           (pop),
-      .pop_valid_i     (pop_valid),
-      .pop_rec_i       (pop_rec),
-      .pop_hit_i       (pop_hit),
-      .fifo_count_i    (fifo_count),
-      .fail_count_i    (fail_count),
-      .overflow_count_i(overflow_count),
-      .pop_count_i     (pop_count),
-      .node_drop_i     (node_drop),
-      .node_stale_i    (node_stale),
-      .node_replay_i   (node_replay)
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .reg_req_valid_i  (reg_req_valid),
+      .reg_req_i        (reg_req),
+      .reg_rsp_valid_o  (reg_rsp_valid),
+      .reg_rsp_o        (reg_rsp),
+      .mask_o           (mask),
+      .scramble_en_o    (scramble_en),
+      .pair_count_o     (pair_count),
+      .prog_len_o       (prog_len),
+      .prog_we_o        (prog_we),
+      .prog_index_o     (prog_index),
+      .prog_wdata_o     (prog_wdata),
+      .prog_word_ok_i   (prog_word_ok),
+      .prog_rdata_i     (prog_rdata),
+      .pair_we_o        (pair_we),
+      .pair_index_o     (pair_index),
+      .pair_wdata_o     (pair_wdata),
+      .pair_word_ok_i   (pair_word_ok),
+      .pair_rdata_i     (pair_rdata),
+      .prog_len_we_o    (prog_len_we),
+      .commit_o         (commit),
+      .commit_busy_i    (commit_busy),
+      .prog_state_i     (prog_state),
+      .reject_i         (reject),
+      .running_i        (running),
+      .stopped_i        (stopped),
+      .finished_i       (finished),
+      .session_error_i  (session_error),
+      .collar_i         (collar),
+      .results_clear_i  (cmp_clear),
+      .result_we_i      (result_we),
+      .result_index_i   (result_index),
+      .result_i         (result),
+      .resume_point_i   (resume_point),
+      .resume_addr_i    (resume_addr),
+      .diag_stop_o      (diag_stop),
+      .read_copies_m1_o (read_copies_m1),
+      .restart_en_o     (restart_en),
+      .restart_element_o(restart_element),
+      .restart_sweep_o  (restart_sweep),
+      .resume_o         (resume),
+      .pop_o            (pop),
+      .pop_valid_i      (pop_valid),
+      .pop_rec_i        (pop_rec),
+      .pop_hit_i        (pop_hit),
+      .fifo_count_i     (fifo_count),
+      .fail_count_i     (fail_count),
+      .overflow_count_i (overflow_count),
+      .pop_count_i      (pop_count),
+      .node_drop_i      (node_drop),
+      .node_stale_i     (node_stale),
+      .node_replay_i    (node_replay)
   );
 
   // ==========================================================================
@@ -165,6 +179,8 @@ module sno_ctrl
   logic        pipe_busy;
   logic        cmp_busy;
   logic        fail_seen;
+  logic        stop_hit;
+  logic        seq_restart;
 
   logic        bira_start;
   logic        bira_finish;
@@ -210,6 +226,11 @@ module sno_ctrl
       .pipe_busy_i     (pipe_busy),
       .cmp_busy_i      (cmp_busy),
       .fail_seen_i     (fail_seen),
+      .stop_hit_i      (stop_hit),
+      .resume_i        (resume),
+      .restart_en_i    (restart_en),
+      .seq_restart_o   (seq_restart),
+      .stopped_o       (stopped),
       .running_o       (running),
       .finished_o      (finished),
       .session_error_o (session_error),
@@ -224,6 +245,9 @@ module sno_ctrl
 
   sno_seq_op_t                seq_op;
   logic        [  ADDR_W-1:0] op_sweep;
+  logic                       op_check;
+  logic                       op_first;
+  logic                       op_last;
   logic                       seq_busy;
   logic        [  PAIR_W-1:0] resume_pair;
   logic        [  ELEM_W-1:0] resume_element;
@@ -235,42 +259,49 @@ module sno_ctrl
       .CFG(CFG),
       .IDX(IDX)
   ) u_seq (
-      .clk_i           (clk_i),
-      .rst_n_i         (rst_n_i),
-      .prog_we_i       (prog_we),
-      .prog_index_i    (prog_index),
-      .prog_wdata_i    (prog_wdata),
-      .prog_word_ok_o  (prog_word_ok),
-      .prog_rdata_o    (prog_rdata),
-      .pair_we_i       (pair_we),
-      .pair_index_i    (pair_index),
-      .pair_wdata_i    (pair_wdata),
-      .pair_word_ok_o  (pair_word_ok),
-      .pair_rdata_o    (pair_rdata),
-      .prog_len_i      (prog_len),
-      .prog_len_we_i   (prog_len_we),
-      .pair_count_i    (pair_count),
-      .commit_i        (commit),
-      .commit_busy_o   (commit_busy),
-      .prog_state_o    (prog_state),
-      .reject_o        (reject),
-      .needs_program_o (needs_program),
-      .collar_start_i  (collar_start),
-      .collar_i        (collar),
-      .scramble_en_i   (scramble_en),
-      .hold_i          (hold),
-      .abort_i         (seq_abort),
-      .op_o            (seq_op),
-      .done_o          (seq_done),
-      .op_sweep_o      (op_sweep),
-      .busy_o          (seq_busy),
-      .pair_na_o       (pair_na),
-      .interact_na_o   (interact_na),
-      .resume_pair_o   (resume_pair),
-      .resume_element_o(resume_element),
-      .resume_repeat_o (resume_repeat),
-      .resume_op_o     (resume_op),
-      .resume_sweep_o  (resume_sweep)
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .prog_we_i        (prog_we),
+      .prog_index_i     (prog_index),
+      .prog_wdata_i     (prog_wdata),
+      .prog_word_ok_o   (prog_word_ok),
+      .prog_rdata_o     (prog_rdata),
+      .pair_we_i        (pair_we),
+      .pair_index_i     (pair_index),
+      .pair_wdata_i     (pair_wdata),
+      .pair_word_ok_o   (pair_word_ok),
+      .pair_rdata_o     (pair_rdata),
+      .prog_len_i       (prog_len),
+      .prog_len_we_i    (prog_len_we),
+      .pair_count_i     (pair_count),
+      .commit_i         (commit),
+      .commit_busy_o    (commit_busy),
+      .prog_state_o     (prog_state),
+      .reject_o         (reject),
+      .needs_program_o  (needs_program),
+      .collar_start_i   (collar_start),
+      .collar_i         (collar),
+      .scramble_en_i    (scramble_en),
+      .hold_i           (hold),
+      .abort_i          (seq_abort),
+      .read_copies_m1_i (read_copies_m1),
+      .restart_i        (seq_restart),
+      .restart_element_i(restart_element),
+      .restart_sweep_i  (restart_sweep),
+      .op_o             (seq_op),
+      .done_o           (seq_done),
+      .op_sweep_o       (op_sweep),
+      .op_check_o       (op_check),
+      .op_first_o       (op_first),
+      .op_last_o        (op_last),
+      .busy_o           (seq_busy),
+      .pair_na_o        (pair_na),
+      .interact_na_o    (interact_na),
+      .resume_pair_o    (resume_pair),
+      .resume_element_o (resume_element),
+      .resume_repeat_o  (resume_repeat),
+      .resume_op_o      (resume_op),
+      .resume_sweep_o   (resume_sweep)
   );
 
   always_comb begin
@@ -288,12 +319,21 @@ module sno_ctrl
   // ==========================================================================
 
   sno_seq_op_t issue_q;
+  logic        issue_check_q;
+  logic        issue_first_q;
+  logic        issue_last_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      issue_q <= '0;
+      issue_q       <= '0;
+      issue_check_q <= 1'b0;
+      issue_first_q <= 1'b0;
+      issue_last_q  <= 1'b0;
     end else begin
-      issue_q <= seq_op;
+      issue_q       <= seq_op;
+      issue_check_q <= op_check;
+      issue_first_q <= op_first;
+      issue_last_q  <= op_last;
     end
   end
 
@@ -339,6 +379,9 @@ module sno_ctrl
       .collar_i        (collar),
       .issue_i         (issue_q),
       .tbus_rsp_i      (tbus_rsp_i),
+      .issue_check_i   (issue_check_q),
+      .issue_first_i   (issue_first_q),
+      .issue_last_i    (issue_last_q),
       .pop_i           (pop),
       .pop_valid_o     (pop_valid),
       .pop_rec_o       (pop_rec),
@@ -353,6 +396,24 @@ module sno_ctrl
       .busy_o          (cmp_busy),
       .fail_seen_o     (fail_seen)
   );
+
+  // ==========================================================================
+  // Stop on the nth fail
+  // ==========================================================================
+
+  // FAIL_COUNT has taken the new fail in the cycle after fail_valid, and it
+  // rises by one at most, so the equal test sees every count exactly once.
+  logic fail_counted_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      fail_counted_q <= 1'b0;
+    end else begin
+      fail_counted_q <= fail_valid;
+    end
+  end
+
+  assign stop_hit = fail_counted_q && diag_stop != '0 && fail_count == COUNT_W'(diag_stop);
 
   // ==========================================================================
   // Redundancy analysis

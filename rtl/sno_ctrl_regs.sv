@@ -40,6 +40,7 @@ module sno_ctrl_regs
     input  sno_reject_e                                reject_i,
     // Session status
     input  logic                                       running_i,
+    input  logic                                       stopped_i,
     input  logic                                       finished_i,
     input  sno_err_e                                   session_error_i,
     input  logic            [            COLLAR_W-1:0] collar_i,
@@ -49,6 +50,13 @@ module sno_ctrl_regs
     input  sno_result_t                                result_i,
     input  logic            [          REG_DATA_W-1:0] resume_point_i,
     input  logic            [          REG_DATA_W-1:0] resume_addr_i,
+    // Diagnosis
+    output logic            [                    15:0] diag_stop_o,
+    output logic            [                     1:0] read_copies_m1_o,
+    output logic                                       restart_en_o,
+    output logic            [              ELEM_W-1:0] restart_element_o,
+    output logic            [              ADDR_W-1:0] restart_sweep_o,
+    output logic                                       resume_o,
     // Fail FIFO and counters
     output logic                                       pop_o,
     input  logic                                       pop_valid_i,
@@ -71,7 +79,11 @@ module sno_ctrl_regs
   localparam int unsigned RESULT_W = 12;
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_RUNNING = 2'd1;
+  localparam logic [1:0] STATE_STOPPED = 2'd2;
   localparam logic [1:0] STATE_DONE = 2'd3;
+  localparam int unsigned RESUME_BIT = 8;
+  localparam int unsigned READ_COUNT_MAX = 4;
+  localparam logic [REG_DATA_W-1:0] DIAG_CTRL_FIELDS = 32'h0000_010F;
 
   typedef enum logic [1:0] {
     ACC_IDLE,
@@ -119,6 +131,7 @@ module sno_ctrl_regs
   logic        [                     3:0]               table_index;
   logic        [                     1:0]               alloc_word;
   logic                                                 config_write;
+  logic                                                 diag_write;
 
   assign offset = {req_q.offset[11:2], 2'b00};
   assign is_pair = (offset >= CTRL_PAIR_BASE) && (offset < CTRL_PAIR_BASE + 12'h040);
@@ -132,6 +145,10 @@ module sno_ctrl_regs
                          offset == CTRL_PAIR_COUNT || offset == CTRL_PROG_LEN ||
                          offset == CTRL_PROG_COMMIT);
 
+  assign diag_write = req_q.write &&
+                      (offset == CTRL_DIAG_STOP || offset == CTRL_DIAG_CTRL ||
+                       offset == CTRL_RESTART_ELEM || offset == CTRL_RESTART_ADDR);
+
   assign prog_index_o = table_index;
   assign pair_index_o = table_index;
   assign prog_wdata_o = req_q.wdata;
@@ -142,7 +159,8 @@ module sno_ctrl_regs
   logic                  read_hit;
   logic [           1:0] run_state;
 
-  assign run_state = running_i ? STATE_RUNNING : (finished_i ? STATE_DONE : STATE_IDLE);
+  assign run_state = stopped_i ? STATE_STOPPED :
+                     running_i ? STATE_RUNNING : (finished_i ? STATE_DONE : STATE_IDLE);
 
   always_comb begin
     read_hit  = 1'b1;
@@ -192,7 +210,6 @@ module sno_ctrl_regs
   // Write checks
   logic read_only;
   logic value_bad;
-  logic diag_unbuilt;
 
   assign read_only  = is_result || is_alloc || offset == CTRL_STATUS ||
                       (offset >= CTRL_FIFO_COUNT && offset <= CTRL_NODE_REPLAY);
@@ -206,19 +223,18 @@ module sno_ctrl_regs
       value_bad = (req_q.wdata[31:5] != '0) || (req_q.wdata[4:0] == '0) ||
                                    (req_q.wdata[4:0] > 5'd16);
       CTRL_PROG_LEN: value_bad = (req_q.wdata[31:5] != '0) || (req_q.wdata[4:0] > 5'd16);
+      CTRL_DIAG_STOP: value_bad = (req_q.wdata[31:16] != '0);
+      CTRL_DIAG_CTRL:
+      value_bad = ((req_q.wdata & ~DIAG_CTRL_FIELDS) != '0) ||
+                                  (req_q.wdata[3:1] > 3'(READ_COUNT_MAX));
+      CTRL_RESTART_ELEM: value_bad = (req_q.wdata[31:ELEM_W] != '0);
+      CTRL_RESTART_ADDR: value_bad = (req_q.wdata[31:ADDR_W] != '0);
       default: value_bad = 1'b0;
     endcase
     if (is_prog && !prog_word_ok_i) value_bad = 1'b1;
     if (is_pair && !pair_word_ok_i) value_bad = 1'b1;
   end
 
-  // Stop, restart and repeat-read are not in this release, so any value that
-  // would turn them on is refused instead of silently ignored.
-  assign diag_unbuilt = req_q.write &&
-                        ((offset == CTRL_DIAG_STOP && req_q.wdata != '0) ||
-                         (offset == CTRL_DIAG_CTRL && req_q.wdata != '0) ||
-                         (offset == CTRL_RESTART_ELEM && req_q.wdata != '0) ||
-                         (offset == CTRL_RESTART_ADDR && req_q.wdata != '0));
 
   // ==========================================================================
   // Access state machine
@@ -245,6 +261,7 @@ module sno_ctrl_regs
       commit_o       <= 1'b0;
       pop_o          <= 1'b0;
       commit_wait_q  <= 1'b0;
+      resume_o       <= 1'b0;
     end else begin
       rsp_valid_q   <= 1'b0;
       prog_we_o     <= 1'b0;
@@ -252,6 +269,7 @@ module sno_ctrl_regs
       prog_len_we_o <= 1'b0;
       commit_o      <= 1'b0;
       pop_o         <= 1'b0;
+      resume_o      <= 1'b0;
 
       unique case (state_q)
         ACC_IDLE: begin
@@ -279,10 +297,10 @@ module sno_ctrl_regs
           end else if (read_only) begin
             rsp_q.status <= ST_ILLEGAL;
             rsp_valid_q  <= 1'b1;
-          end else if (config_write && running_i) begin
+          end else if ((config_write && running_i) || (diag_write && running_i && !stopped_i)) begin
             rsp_q.status <= ST_BUSY;
             rsp_valid_q  <= 1'b1;
-          end else if (value_bad || diag_unbuilt) begin
+          end else if (value_bad) begin
             rsp_q.status <= ST_ILLEGAL;
             rsp_valid_q  <= 1'b1;
           end else begin
@@ -290,9 +308,16 @@ module sno_ctrl_regs
             if (is_prog) prog_we_o <= 1'b1;
             if (is_pair) pair_we_o <= 1'b1;
             unique case (offset)
-              CTRL_MASK:       mask_q <= req_q.wdata[MAX_COLLARS_PER_CTRL-1:0];
-              CTRL_SESSION:    scramble_q <= req_q.wdata[0];
-              CTRL_PAIR_COUNT: pair_count_q <= req_q.wdata[4:0];
+              CTRL_MASK:         mask_q <= req_q.wdata[MAX_COLLARS_PER_CTRL-1:0];
+              CTRL_SESSION:      scramble_q <= req_q.wdata[0];
+              CTRL_PAIR_COUNT:   pair_count_q <= req_q.wdata[4:0];
+              CTRL_DIAG_STOP:    diag_stop_q <= req_q.wdata[15:0];
+              CTRL_DIAG_CTRL: begin
+                diag_ctrl_q <= req_q.wdata[3:0];
+                resume_o    <= req_q.wdata[RESUME_BIT] && stopped_i;
+              end
+              CTRL_RESTART_ELEM: restart_elem_q <= req_q.wdata[ELEM_W-1:0];
+              CTRL_RESTART_ADDR: restart_addr_q <= req_q.wdata[ADDR_W-1:0];
               CTRL_PROG_LEN: begin
                 prog_len_q    <= req_q.wdata[4:0];
                 prog_len_we_o <= 1'b1;
@@ -303,7 +328,7 @@ module sno_ctrl_regs
                 rsp_valid_q   <= 1'b0;
                 state_q       <= ACC_COMMIT;
               end
-              default:         ;
+              default:           ;
             endcase
           end
         end
@@ -359,12 +384,19 @@ module sno_ctrl_regs
   // Outputs
   // ==========================================================================
 
-  assign reg_rsp_valid_o = rsp_valid_q;
-  assign reg_rsp_o       = rsp_q;
-  assign mask_o          = mask_q;
-  assign scramble_en_o   = scramble_q;
-  assign pair_count_o    = pair_count_q;
-  assign prog_len_o      = prog_len_q;
+  assign reg_rsp_valid_o   = rsp_valid_q;
+  assign reg_rsp_o         = rsp_q;
+  assign mask_o            = mask_q;
+  assign scramble_en_o     = scramble_q;
+  assign pair_count_o      = pair_count_q;
+  assign prog_len_o        = prog_len_q;
+  assign diag_stop_o       = diag_stop_q;
+  assign restart_en_o      = diag_ctrl_q[0];
+  assign restart_element_o = restart_elem_q;
+  assign restart_sweep_o   = restart_addr_q;
+
+  // Repeat-read count R in bits 3:1, where 0 and 1 both mean one read
+  assign read_copies_m1_o  = diag_ctrl_q[3:1] > 3'd1 ? 2'(diag_ctrl_q[3:1] - 3'd1) : 2'd0;
 
   // ==========================================================================
   // Assertions

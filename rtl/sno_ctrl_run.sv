@@ -48,6 +48,12 @@ module sno_ctrl_run
     input  logic                                       pipe_busy_i,
     input  logic                                       cmp_busy_i,
     input  logic                                       fail_seen_i,
+    // Diagnosis
+    input  logic                                       stop_hit_i,
+    input  logic                                       resume_i,
+    input  logic                                       restart_en_i,
+    output logic                                       seq_restart_o,
+    output logic                                       stopped_o,
     // Status and results
     output logic                                       running_o,
     output logic                                       finished_o,
@@ -103,6 +109,9 @@ module sno_ctrl_run
   logic                                   any_fail_q;
   logic        [                     2:0] passes_q;
   logic                                   bira_finish_q;
+  logic                                   stop_q;
+  logic                                   restart_q;
+  logic                                   diagnostic_q;
 
   // ==========================================================================
   // Incoming messages
@@ -174,6 +183,13 @@ module sno_ctrl_run
   assign verdict = stopping ? VERDICT_ABORTED :
                    ((fail_seen_i || any_fail_q) ? VERDICT_FAIL : VERDICT_PASS);
 
+  // A stop is shown once issue has halted and the operations in flight have
+  // drained, so the records and the resume point no longer change.
+  logic stopped;
+
+  assign stopped = stop_q && !stopping && !pipe_busy_i && !cmp_busy_i &&
+                   (state_q == RUN_TEST || state_q == RUN_DRAIN);
+
   function automatic sno_err_e first_error(sno_err_e current, sno_err_e candidate);
     return (current == ERR_NONE) ? candidate : current;
   endfunction
@@ -210,6 +226,9 @@ module sno_ctrl_run
       any_fail_q      <= 1'b0;
       passes_q        <= '0;
       bira_finish_q   <= 1'b0;
+      stop_q          <= 1'b0;
+      restart_q       <= 1'b0;
+      diagnostic_q    <= 1'b0;
     end else begin
       repair_we_q    <= 1'b0;
       collar_start_q <= 1'b0;
@@ -217,6 +236,17 @@ module sno_ctrl_run
       cmp_clear_q    <= 1'b0;
       result_we_q    <= 1'b0;
       bira_finish_q  <= 1'b0;
+      restart_q      <= 1'b0;
+
+      // Stop and resume
+      if (stop_hit_i && (state_q == RUN_TEST || state_q == RUN_DRAIN)) stop_q <= 1'b1;
+      if (resume_i && stopped) begin
+        stop_q <= 1'b0;
+        if (restart_en_i) begin
+          restart_q    <= 1'b1;
+          diagnostic_q <= 1'b1;
+        end
+      end
 
       // Outgoing message
       if (up_q.valid && sb_up_ready_i) up_q.valid <= 1'b0;
@@ -251,6 +281,8 @@ module sno_ctrl_run
             pause_q         <= 1'b0;
             grant_q         <= 1'b0;
             deny_q          <= 1'b0;
+            stop_q          <= 1'b0;
+            diagnostic_q    <= 1'b0;
             session_error_q <= ERR_NONE;
             cmp_clear_q     <= 1'b1;
             if (needs_program_i && prog_state_i != PROG_COMMITTED) begin
@@ -290,11 +322,12 @@ module sno_ctrl_run
             grant_q <= 1'b0;
             if (abort_q) begin
               // Grant overtaken by an abort, answered without the collar
-              result_q         <= '0;
-              result_q.verdict <= VERDICT_ABORTED;
-              result_q.error   <= abort_reason_q;
-              result_q.repair  <= entry_q;
-              state_q          <= RUN_RESULT;
+              result_q            <= '0;
+              result_q.verdict    <= VERDICT_ABORTED;
+              result_q.error      <= abort_reason_q;
+              result_q.diagnostic <= diagnostic_q;
+              result_q.repair     <= entry_q;
+              state_q             <= RUN_RESULT;
             end else begin
               own_q      <= 1'b1;
               work_q     <= entry_q;
@@ -303,14 +336,15 @@ module sno_ctrl_run
               state_q    <= RUN_OWN;
             end
           end else if (deny_q) begin
-            deny_q           <= 1'b0;
-            result_we_q      <= 1'b1;
-            result_q         <= '0;
-            result_q.verdict <= VERDICT_DENIED;
-            result_q.error   <= deny_reason_q;
-            result_q.repair  <= entry_q;
-            session_error_q  <= first_error(session_error_q, deny_reason_q);
-            state_q          <= RUN_NEXT;
+            deny_q              <= 1'b0;
+            result_we_q         <= 1'b1;
+            result_q            <= '0;
+            result_q.verdict    <= VERDICT_DENIED;
+            result_q.error      <= deny_reason_q;
+            result_q.diagnostic <= diagnostic_q;
+            result_q.repair     <= entry_q;
+            session_error_q     <= first_error(session_error_q, deny_reason_q);
+            state_q             <= RUN_NEXT;
           end
         end
 
@@ -327,13 +361,18 @@ module sno_ctrl_run
           if (stopping) begin
             seq_abort_q <= 1'b1;
             state_q     <= RUN_DRAIN;
-          end else if (seq_done_i && !collar_start_q) begin
+          end else if (seq_done_i && !collar_start_q && !restart_q) begin
             state_q <= RUN_DRAIN;
           end
         end
 
         RUN_DRAIN: begin
-          if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q && !stopping) begin
+          if (resume_i && stopped && restart_en_i) begin
+            // A restart after the last operation runs the pair again
+            state_q <= RUN_TEST;
+          end else if (stop_q && !stopping) begin
+            state_q <= RUN_DRAIN;
+          end else if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q && !stopping) begin
             bira_finish_q <= 1'b1;
             any_fail_q    <= any_fail_q || fail_seen_i;
             state_q       <= RUN_ANALYZE;
@@ -343,6 +382,7 @@ module sno_ctrl_run
             result_q.error       <= stopping ? stop_reason : ERR_NONE;
             result_q.pair_na     <= pair_na_i;
             result_q.interact_na <= interact_na_i;
+            result_q.diagnostic  <= diagnostic_q;
             result_q.repair      <= entry_q;
             if (stopping) begin
               // Aborted collars keep the repair they were granted with
@@ -372,14 +412,22 @@ module sno_ctrl_run
               result_q.verdict     <= (any_fail_q) ? VERDICT_FAIL : VERDICT_PASS;
               result_q.pair_na     <= pair_na_i;
               result_q.interact_na <= interact_na_i;
+              result_q.diagnostic  <= diagnostic_q;
               result_q.bira        <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
               result_q.repair      <= work_q;
               if (bira_status_i == BIRA_REPAIRABLE && !bira_new_alloc_i) begin
                 result_q.repair <= bira_repair_i;
               end
               result_q.repair.status <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
-              own_q                  <= 1'b0;
-              state_q                <= RUN_RESULT;
+              if (diagnostic_q) begin
+                // The collar goes back to the entry of its grant, because a
+                // diagnostic result never reaches the repair table.
+                repair_we_q <= 1'b1;
+                state_q     <= RUN_RESTORE;
+              end else begin
+                own_q   <= 1'b0;
+                state_q <= RUN_RESULT;
+              end
             end
           end
         end
@@ -404,6 +452,7 @@ module sno_ctrl_run
             session_error_q <= first_error(session_error_q, result_q.error);
             collar_abort_q  <= 1'b0;
             pause_q         <= 1'b0;
+            stop_q          <= 1'b0;
             state_q         <= RUN_NEXT;
           end
         end
@@ -422,8 +471,10 @@ module sno_ctrl_run
   assign collar_o        = collar_q;
   assign repair_we_o     = repair_we_q;
   assign repair_o        = (state_q == RUN_RESTORE || stopping) ? entry_q : work_q;
+  assign seq_restart_o   = restart_q;
+  assign stopped_o       = stopped;
   assign collar_start_o  = collar_start_q;
-  assign hold_o          = pause_q;
+  assign hold_o          = pause_q || stop_q || restart_q;
   assign seq_abort_o     = seq_abort_q;
   assign cmp_clear_o     = cmp_clear_q;
   assign bira_start_o    = collar_start_q;
@@ -452,6 +503,12 @@ module sno_ctrl_run
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    (msg_grant || msg_deny) |-> (state_q == RUN_WAIT_GRANT) && !grant_q && !deny_q)
   else $error("sno_ctrl_run: grant or denial without an open admission request");
+
+  // Stop only while a collar is under test
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   stop_q |-> state_q == RUN_TEST || state_q == RUN_DRAIN ||
+                              state_q == RUN_RESTORE || state_q == RUN_RESULT)
+  else $error("sno_ctrl_run: stop held outside a collar test");
 
   // No test while another collar still answers
   assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> own_q)

@@ -36,9 +36,17 @@ module sno_seq #(
     input  logic                                             scramble_en_i,
     input  logic                                             hold_i,
     input  logic                                             abort_i,
+    // Diagnosis
+    input  logic                     [                  1:0] read_copies_m1_i,
+    input  logic                                             restart_i,
+    input  logic                     [  sno_pkg::ELEM_W-1:0] restart_element_i,
+    input  logic                     [  sno_pkg::ADDR_W-1:0] restart_sweep_i,
     // Issued operation, stage S1
     output op_t                                              op_o,
     output logic                     [  sno_pkg::ADDR_W-1:0] op_sweep_o,
+    output logic                                             op_check_o,
+    output logic                                             op_first_o,
+    output logic                                             op_last_o,
     output logic                                             done_o,
     output logic                                             busy_o,
     output logic                                             pair_na_o,
@@ -137,6 +145,12 @@ module sno_seq #(
   logic                           done_q;
   op_t                            op_q;
   logic           [   ADDR_W-1:0] op_sweep_q;
+  logic                           op_check_q;
+  logic                           op_first_q;
+  logic                           op_last_q;
+  logic           [          1:0] copy_q;
+  logic                           abort_wait_q;
+  logic                           quiet_q;
 
   // ==========================================================================
   // Applicable pairs
@@ -302,7 +316,12 @@ module sno_seq #(
   // ==========================================================================
 
   sno_op_e current_op;
+  logic    group_start;
+  logic    again;
+  logic    abort_now;
+  logic    at_restart;
   logic    issue;
+  logic    advance;
   logic    last_op;
   logic    last_repeat;
   logic    element_end;
@@ -310,8 +329,14 @@ module sno_seq #(
   logic    final_op;
   logic    pause_end;
 
+  // Repeat reads of one group go out back to back. Hold and abort wait for
+  // the group to finish, so a group is never split across a stop.
   assign current_op  = word_q.ops[op_index_q];
-  assign issue       = state_q == SEQ_RUN && !hold_i;
+  assign group_start = copy_q == '0;
+  assign again       = !current_op[1] && copy_q != read_copies_m1_i;
+  assign abort_now   = (abort_i || abort_wait_q) && group_start;
+  assign issue       = state_q == SEQ_RUN && !(hold_i && group_start) && !abort_now && !restart_i;
+  assign advance     = issue && !again;
   assign last_op     = op_index_q == word_q.ops_m1;
   assign last_repeat = repeat_q == word_q.repeat_m1;
   assign element_end = last_op && last_repeat && addr_last;
@@ -324,8 +349,8 @@ module sno_seq #(
   logic            enter_element;
   sno_march_word_t enter_word;
 
-  assign enter_pair = (state_q == SEQ_LOAD && next_valid_q) || (issue && pair_end && next_valid_q);
-  assign enter_element = (issue && element_end && !pair_end) || pause_end;
+  assign enter_pair = (state_q == SEQ_LOAD && next_valid_q) || (advance && pair_end && next_valid_q);
+  assign enter_element = (advance && element_end && !pair_end) || pause_end;
   assign enter_word = enter_pair ? first_word : following_word;
 
   element_t enter_element_fields;
@@ -340,7 +365,7 @@ module sno_seq #(
 
   assign addr_start = (enter_pair || enter_element) && enter_word.kind == ELEM_MARCH;
   assign addr_start_down = enter_word.dir == DIR_DOWN;
-  assign addr_step = issue && last_op && last_repeat && !addr_last;
+  assign addr_step = advance && last_op && last_repeat && !addr_last;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -353,21 +378,21 @@ module sno_seq #(
       entry_q        <= '0;
       last_element_q <= '0;
       pause_q        <= '0;
-    end else if (abort_i) begin
+    end else if (abort_now) begin
       state_q <= SEQ_IDLE;
-    end else if (collar_start_i) begin
+    end else if (collar_start_i || restart_i) begin
       state_q <= SEQ_LOAD;
     end else begin
       if (state_q == SEQ_LOAD && !next_valid_q) state_q <= SEQ_DONE;
 
-      if (issue && !element_end) begin
+      if (advance && !element_end) begin
         op_index_q <= last_op ? '0 : op_index_q + OPIDX_W'(1);
         if (last_op) repeat_q <= last_repeat ? '0 : repeat_q + REPEAT_W'(1);
       end
 
       if (state_q == SEQ_PAUSE && !hold_i && pause_q != '0) pause_q <= pause_q - PAUSE_W'(1);
 
-      if (issue && final_op) state_q <= SEQ_DONE;
+      if (advance && final_op) state_q <= SEQ_DONE;
 
       if (enter_pair) begin
         pair_q         <= next_pair_q;
@@ -407,6 +432,10 @@ module sno_seq #(
       scramble_q    <= 1'b0;
       pair_na_q     <= 1'b0;
       interact_na_q <= 1'b0;
+    end else if (restart_i && !abort_now) begin
+      next_pair_q  <= pair_q;
+      next_valid_q <= 1'b1;
+      next_entry_q <= entry_q;
     end else if (collar_start_i && !abort_i) begin
       applicable_q  <= start_applicable;
       next_pair_q   <= start_pick[PAIR_W-1:0];
@@ -457,23 +486,59 @@ module sno_seq #(
     issue_op.op = op_index_q;
     issue_op.pair = pair_q;
     issue_op.bg = entry_q.bg;
-    issue_op.last = final_op;
+    issue_op.last = final_op && !again;
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       op_q       <= '0;
       op_sweep_q <= '0;
+      op_check_q <= 1'b0;
+      op_first_q <= 1'b0;
+      op_last_q  <= 1'b0;
       done_q     <= 1'b0;
     end else begin
-      op_q       <= issue && !abort_i && !collar_start_i ? issue_op : '0;
+      op_q       <= issue && !collar_start_i ? issue_op : '0;
       op_sweep_q <= issue ? sweep : '0;
-      done_q     <= state_q == SEQ_DONE && !abort_i && !collar_start_i;
+      op_check_q <= !quiet_q || at_restart;
+      op_first_q <= group_start;
+      op_last_q  <= !again;
+      done_q     <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart_i;
+    end
+  end
+
+  // ==========================================================================
+  // Repeat reads, abort and restart
+  // ==========================================================================
+
+  // A restart replays the pair from its first element. Reads stay quiet until
+  // the first operation at the restart element and sweep index, and a pair
+  // that never reaches that point ends the quiet replay at its end.
+  assign at_restart = element_q == restart_element_i && sweep == restart_sweep_i &&
+      repeat_q == '0 && op_index_q == '0 && group_start;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      copy_q       <= '0;
+      abort_wait_q <= 1'b0;
+      quiet_q      <= 1'b0;
+    end else if (abort_now || collar_start_i) begin
+      copy_q       <= '0;
+      abort_wait_q <= 1'b0;
+      quiet_q      <= 1'b0;
+    end else begin
+      if (abort_i) abort_wait_q <= 1'b1;
+      if (issue) copy_q <= again ? copy_q + 2'd1 : '0;
+      if (restart_i) quiet_q <= 1'b1;
+      else if (issue && (at_restart || (pair_end && !again))) quiet_q <= 1'b0;
     end
   end
 
   assign op_o             = op_q;
   assign op_sweep_o       = op_sweep_q;
+  assign op_check_o       = op_check_q;
+  assign op_first_o       = op_first_q;
+  assign op_last_o        = op_last_q;
   assign done_o           = done_q;
   assign busy_o           = state_q != SEQ_IDLE && !done_q;
   assign pair_na_o        = pair_na_q;
@@ -491,7 +556,7 @@ module sno_seq #(
 `ifndef SYNTHESIS
   a_issue_every_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      state_q == SEQ_RUN && !hold_i && !abort_i && !collar_start_i |=> op_o.valid);
+      state_q == SEQ_RUN && !hold_i && !abort_now && !collar_start_i && !restart_i |=> op_o.valid);
   a_done_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.last && !abort_i && !collar_start_i |=> done_o);
@@ -501,6 +566,12 @@ module sno_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       collar_start_i && !abort_i ##1 (!abort_i && !collar_start_i && !hold_i) [* 2] |=>
       op_o.valid || done_o || state_q == SEQ_DONE);
+  a_group_not_split :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && !op_last_o && !op_o.we |=> op_o.valid && !op_first_o);
+  a_restart_when_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      restart_i |-> group_start && !op_o.valid && state_q != SEQ_IDLE);
   a_pair_write_is_read :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.pair_en |-> !op_o.we);
 `endif

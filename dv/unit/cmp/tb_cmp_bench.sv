@@ -26,6 +26,9 @@ module tb_cmp_bench #(
   logic          [COLLAR_W-1:0] collar;
   sno_seq_op_t                  issue;
   sno_tbus_rsp_t                tbus_rsp;
+  logic                         issue_check;
+  logic                         issue_first;
+  logic                         issue_last;
   logic                         pop;
   logic                         pop_valid;
   sno_fail_rec_t                pop_rec;
@@ -51,6 +54,9 @@ module tb_cmp_bench #(
       .collar_i        (collar),
       .issue_i         (issue),
       .tbus_rsp_i      (tbus_rsp),
+      .issue_check_i   (issue_check),
+      .issue_first_i   (issue_first),
+      .issue_last_i    (issue_last),
       .pop_i           (pop),
       .pop_valid_o     (pop_valid),
       .pop_rec_o       (pop_rec),
@@ -110,9 +116,9 @@ module tb_cmp_bench #(
 
   fifo_model     model;
   pattern        read_pattern;
-  word_t         response        [int];
-  expect_t       expected        [$];
-  int            read_ends       [$];
+  word_t         response             [int];
+  expect_t       expected             [$];
+  int            read_ends            [$];
   int            cycle;
   int            errors;
   int            checked_fails;
@@ -123,6 +129,20 @@ module tb_cmp_bench #(
   sno_fail_rec_t last_popped;
   bit            seen_model;
   int            percent_corrupt;
+
+  // Repeat-read groups: the reads of a group share one operation, and the
+  // record of the group carries the OR of their syndromes.
+  bit            group_mode;
+  bit            group_check;
+  bit            group_first;
+  bit            group_last;
+  word_t         group_bad;
+  word_t         group_or;
+  word_t         group_and;
+  sno_seq_op_t   group_op;
+  int            checked_groups;
+  int            checked_intermittent;
+  int            quiet_reads;
 
   function automatic void fail(string message);
     errors++;
@@ -172,7 +192,9 @@ module tb_cmp_bench #(
 
     // Operation in S2 and any read data due in S4+RL
     op = '0;
-    if (read || write) begin
+    if (group_mode && !group_first) begin
+      op = group_op;
+    end else if (read || write) begin
       read_pattern.draw(geom);
       if (row >= 0) read_pattern.row = 12'(row);
       op.valid   = 1'b1;
@@ -188,14 +210,26 @@ module tb_cmp_bench #(
       op.main_b  = 1'($urandom);
       op.last    = 1'($urandom);
     end
+    if (group_mode) group_op = op;
     if (read) begin
       good = read_pattern.word(geom);
-      bad  = corrupt ? corruption(geom.width) : '0;
+      bad  = group_mode ? group_bad : (corrupt ? corruption(geom.width) : '0);
       // The bits above the width must be ignored.
       if ($urandom_range(0, 4) == 0) good |= random_word() & ~width_mask(geom.width);
       response[cycle+2+int'(geom.latency)] = good ^ bad;
       read_ends.push_back(cycle + 5 + int'(geom.latency));
-      if (bad != '0) begin
+      if (!group_mode || group_first) begin
+        group_or  = '0;
+        group_and = '1;
+      end
+      if (group_mode && !group_check) begin
+        bad = '0;
+        quiet_reads++;
+      end
+      group_or |= bad;
+      group_and &= bad;
+      bad = group_or;
+      if (bad != '0 && (!group_mode || group_last)) begin
         int first;
         int last;
         int count;
@@ -223,12 +257,17 @@ module tb_cmp_bench #(
         entry.rec.pair         = op.pair;
         entry.rec.bg           = op.bg;
         entry.rec.port         = op.main_b;
-        entry.rec.intermittent = 1'b0;
+        entry.rec.intermittent = group_or != group_and;
+        if (group_mode) checked_groups++;
+        if (group_or != group_and) checked_intermittent++;
         expected.push_back(entry);
       end
     end
-    issue    = op;
-    tbus_rsp = '0;
+    issue       = op;
+    issue_check = !group_mode || group_check;
+    issue_first = !group_mode || group_first;
+    issue_last  = !group_mode || group_last;
+    tbus_rsp    = '0;
     if (response.exists(cycle)) begin
       tbus_rsp.rvalid = 1'b1;
       tbus_rsp.rdata  = response[cycle];
@@ -327,6 +366,41 @@ module tb_cmp_bench #(
     repeat (count) step(1'b0, 1'b0, 1'b0, 1'b1);
   endtask
 
+  // One group of reads of one cell, back to back. fails[k] says whether
+  // read k mismatches, and same makes every failing read fail the same bits.
+  task automatic read_group(int unsigned reads, bit fails[4], bit same, bit check, int pop_percent);
+    sno_collar_cfg_t geom;
+    word_t           bad;
+    geom        = geometry(collar);
+    bad         = corruption(geom.width);
+    group_mode  = 1'b1;
+    group_check = check;
+    for (int unsigned read = 0; read < reads; read++) begin
+      group_first = read == 0;
+      group_last  = read == reads - 1;
+      if (!same && read != 0) bad = corruption(geom.width);
+      group_bad = fails[read] ? bad : '0;
+      step(1'b1, 1'b0, 1'b0, $urandom_range(0, 99) < pop_percent);
+    end
+    group_mode = 1'b0;
+  endtask
+
+  // Random groups of 2 to 4 reads, some quiet, mixed with single reads
+  task automatic group_traffic(int groups, int pop_percent);
+    repeat (groups) begin
+      bit          fails [4];
+      int unsigned reads;
+      reads = $urandom_range(2, 4);
+      foreach (fails[read]) fails[read] = $urandom_range(0, 2) == 0;
+      read_group(reads, fails, $urandom_range(0, 1), $urandom_range(0, 4) != 0, pop_percent);
+      if ($urandom_range(0, 3) == 0) begin
+        step(1'b1, 1'b0, $urandom_range(0, 1), 1'b0);
+      end else if ($urandom_range(0, 3) == 0) begin
+        step(1'b0, 1'b1, 1'b0, 1'b0);
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -337,24 +411,35 @@ module tb_cmp_bench #(
     model        = new();
     read_pattern = new();
     model.clear();
-    cycle           = 0;
-    errors          = 0;
-    checked_fails   = 0;
-    checked_pops    = 0;
-    full_meets      = 0;
-    last_pop        = 1'b0;
-    last_hit        = 1'b0;
-    last_popped     = '0;
-    seen_model      = 1'b0;
-    percent_corrupt = 25;
-    done_o          = 1'b0;
-    errors_o        = 0;
-    clear           = 1'b0;
-    collar_start    = 1'b0;
-    collar          = '0;
-    issue           = '0;
-    tbus_rsp        = '0;
-    pop             = 1'b0;
+    cycle                = 0;
+    errors               = 0;
+    checked_fails        = 0;
+    checked_pops         = 0;
+    full_meets           = 0;
+    last_pop             = 1'b0;
+    last_hit             = 1'b0;
+    last_popped          = '0;
+    seen_model           = 1'b0;
+    percent_corrupt      = 25;
+    group_mode           = 1'b0;
+    group_check          = 1'b1;
+    group_first          = 1'b1;
+    group_last           = 1'b1;
+    group_bad            = '0;
+    group_or             = '0;
+    group_and            = '0;
+    group_op             = '0;
+    checked_groups       = 0;
+    checked_intermittent = 0;
+    quiet_reads          = 0;
+    done_o               = 1'b0;
+    errors_o             = 0;
+    clear                = 1'b0;
+    collar_start         = 1'b0;
+    collar               = '0;
+    issue                = '0;
+    tbus_rsp             = '0;
+    pop                  = 1'b0;
     @(posedge rst_n);
     idle(2);
 
@@ -397,6 +482,30 @@ module tb_cmp_bench #(
       fail("clear left records or counts");
     pops(2);
 
+    // Repeat-read groups: a cell failing one read in three is one record
+    // marked intermittent, a cell failing all three the same way is not
+    start_collar(2);
+    step(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    repeat (6) begin
+      int unsigned intermittent_before;
+      intermittent_before = checked_intermittent;
+      read_group(3, '{1'b0, 1'b1, 1'b0, 1'b0}, 1'b1, 1'b1, 0);
+      read_group(3, '{1'b1, 1'b1, 1'b1, 1'b0}, 1'b1, 1'b1, 0);
+      read_group(3, '{1'b0, 1'b0, 1'b0, 1'b0}, 1'b1, 1'b1, 0);
+      read_group(3, '{1'b1, 1'b1, 1'b1, 1'b0}, 1'b1, 1'b0, 0);
+      drain();
+      if (checked_intermittent != intermittent_before + 1)
+        fail("one read in three did not give exactly one intermittent record");
+    end
+    if (fail_count != 12 || fifo_count != 12)
+      fail($sformatf(
+           "merged groups counted %0d fails, %0d records, expected 12", fail_count, fifo_count));
+    pops(FIFO_DEPTH);
+    start_collar(7);
+    group_traffic(120, 15);
+    drain();
+    pops(FIFO_DEPTH + 2);
+
     // Long random run over a few collars
     percent_corrupt = 50;
     local_list = '{0, 4, 8, 11, 14};
@@ -408,6 +517,13 @@ module tb_cmp_bench #(
     end
     drain();
 
+    if (checked_groups < 60 || checked_intermittent < 20 || quiet_reads < 20)
+      fail($sformatf(
+           "too few groups checked: %0d group records, %0d intermittent, %0d quiet reads",
+           checked_groups,
+           checked_intermittent,
+           quiet_reads
+           ));
     if (checked_fails < 300 || checked_pops < 100 || full_meets < 10)
       fail($sformatf(
            "too little checked: %0d fails, %0d pops, %0d pops meeting a full FIFO",
@@ -416,8 +532,9 @@ module tb_cmp_bench #(
            full_meets
            ));
     $display(
-        "cmp %0d: %0d fail records, %0d pops, %0d pop and fail meetings at full, %0d cycles, %0d errors",
-        IDX, checked_fails, checked_pops, full_meets, cycle, errors);
+        "cmp %0d: %0d fail records (%0d groups, %0d intermittent), %0d pops, %0d pop and fail meetings at full, %0d cycles, %0d errors",
+        IDX, checked_fails, checked_groups, checked_intermittent, checked_pops, full_meets, cycle,
+        errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -59,6 +59,13 @@ module tb_seq;
   logic                           scramble_en;
   logic                           hold;
   logic                           abort;
+  logic            [         1:0] read_copies_m1;
+  logic                           restart;
+  logic            [  ELEM_W-1:0] restart_element;
+  logic            [  ADDR_W-1:0] restart_sweep;
+  logic                           op_check;
+  logic                           op_first;
+  logic                           op_last;
   sno_seq_op_t                    op;
   logic            [  ADDR_W-1:0] op_sweep;
   logic                           done;
@@ -75,42 +82,49 @@ module tb_seq;
       .CFG(CFG),
       .IDX(IDX)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_n_i         (rst_n),
-      .prog_we_i       (prog_we),
-      .prog_index_i    (prog_index),
-      .prog_wdata_i    (prog_wdata),
-      .prog_word_ok_o  (prog_word_ok),
-      .prog_rdata_o    (prog_rdata),
-      .pair_we_i       (pair_we),
-      .pair_index_i    (pair_index),
-      .pair_wdata_i    (pair_wdata),
-      .pair_word_ok_o  (pair_word_ok),
-      .pair_rdata_o    (pair_rdata),
-      .prog_len_i      (prog_len),
-      .prog_len_we_i   (prog_len_we),
-      .pair_count_i    (pair_count),
-      .commit_i        (commit),
-      .commit_busy_o   (commit_busy),
-      .prog_state_o    (prog_state),
-      .reject_o        (reject),
-      .needs_program_o (needs_program),
-      .collar_start_i  (collar_start),
-      .collar_i        (collar),
-      .scramble_en_i   (scramble_en),
-      .hold_i          (hold),
-      .abort_i         (abort),
-      .op_o            (op),
-      .op_sweep_o      (op_sweep),
-      .done_o          (done),
-      .busy_o          (busy),
-      .pair_na_o       (pair_na),
-      .interact_na_o   (interact_na),
-      .resume_pair_o   (resume_pair),
-      .resume_element_o(resume_element),
-      .resume_repeat_o (resume_repeat),
-      .resume_op_o     (resume_op),
-      .resume_sweep_o  (resume_sweep)
+      .clk_i            (clk),
+      .rst_n_i          (rst_n),
+      .prog_we_i        (prog_we),
+      .prog_index_i     (prog_index),
+      .prog_wdata_i     (prog_wdata),
+      .prog_word_ok_o   (prog_word_ok),
+      .prog_rdata_o     (prog_rdata),
+      .pair_we_i        (pair_we),
+      .pair_index_i     (pair_index),
+      .pair_wdata_i     (pair_wdata),
+      .pair_word_ok_o   (pair_word_ok),
+      .pair_rdata_o     (pair_rdata),
+      .prog_len_i       (prog_len),
+      .prog_len_we_i    (prog_len_we),
+      .pair_count_i     (pair_count),
+      .commit_i         (commit),
+      .commit_busy_o    (commit_busy),
+      .prog_state_o     (prog_state),
+      .reject_o         (reject),
+      .needs_program_o  (needs_program),
+      .collar_start_i   (collar_start),
+      .collar_i         (collar),
+      .scramble_en_i    (scramble_en),
+      .hold_i           (hold),
+      .abort_i          (abort),
+      .read_copies_m1_i (read_copies_m1),
+      .restart_i        (restart),
+      .restart_element_i(restart_element),
+      .restart_sweep_i  (restart_sweep),
+      .op_check_o       (op_check),
+      .op_first_o       (op_first),
+      .op_last_o        (op_last),
+      .op_o             (op),
+      .op_sweep_o       (op_sweep),
+      .done_o           (done),
+      .busy_o           (busy),
+      .pair_na_o        (pair_na),
+      .interact_na_o    (interact_na),
+      .resume_pair_o    (resume_pair),
+      .resume_element_o (resume_element),
+      .resume_repeat_o  (resume_repeat),
+      .resume_op_o      (resume_op),
+      .resume_sweep_o   (resume_sweep)
   );
 
   // Background expander, driven directly
@@ -152,24 +166,28 @@ module tb_seq;
   endfunction
 
   task automatic reset_dut();
-    prog_we      = 1'b0;
-    prog_index   = '0;
-    prog_wdata   = '0;
-    pair_we      = 1'b0;
-    pair_index   = '0;
-    pair_wdata   = '0;
-    prog_len     = '0;
-    prog_len_we  = 1'b0;
-    pair_count   = 5'd1;
-    commit       = 1'b0;
-    collar_start = 1'b0;
-    collar       = '0;
-    scramble_en  = 1'b1;
-    hold         = 1'b0;
-    abort        = 1'b0;
-    in_list      = 1'b0;
-    gap_allowed  = 1'b0;
-    rst_n        = 1'b0;
+    prog_we         = 1'b0;
+    prog_index      = '0;
+    prog_wdata      = '0;
+    pair_we         = 1'b0;
+    pair_index      = '0;
+    pair_wdata      = '0;
+    prog_len        = '0;
+    prog_len_we     = 1'b0;
+    pair_count      = 5'd1;
+    commit          = 1'b0;
+    collar_start    = 1'b0;
+    collar          = '0;
+    scramble_en     = 1'b1;
+    hold            = 1'b0;
+    abort           = 1'b0;
+    read_copies_m1  = '0;
+    restart         = 1'b0;
+    restart_element = '0;
+    restart_sweep   = '0;
+    in_list         = 1'b0;
+    gap_allowed     = 1'b0;
+    rst_n           = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -629,6 +647,273 @@ module tb_seq;
     $display("tb_seq: abort done, %0d errors", errors);
   endtask
 
+  // ==========================================================================
+  // Diagnosis: repeat reads, stop at a group boundary, restart
+  // ==========================================================================
+
+  typedef struct {
+    sno_seq_op_t op;
+    int unsigned sweep;
+    int unsigned repeat_index;
+    bit          check;
+    bit          first;
+    bit          last;
+  } diag_entry_t;
+
+  int unsigned cover_group_hold;
+  int unsigned cover_quiet;
+  int unsigned cover_restart;
+
+  // Each read of the reference goes out `reads` times back to back.
+  function automatic void expand_reads(int unsigned reads, ref diag_entry_t stream[$]);
+    diag_entry_t entry;
+    int unsigned copies;
+    stream.delete();
+    foreach (reference.items[n]) begin
+      if (reference.items[n].gap) continue;
+      copies = reference.items[n].op.we ? 1 : (reads < 2 ? 1 : reads);
+      for (int unsigned copy = 0; copy < copies; copy++) begin
+        entry.op           = reference.items[n].op;
+        entry.op.last      = reference.items[n].op.last && copy == copies - 1;
+        entry.sweep        = reference.items[n].sweep;
+        entry.repeat_index = reference.items[n].repeat_index;
+        entry.check        = 1'b1;
+        entry.first        = copy == 0;
+        entry.last         = copy == copies - 1;
+        stream.push_back(entry);
+      end
+    end
+  endfunction
+
+  // A restart at position `position` replays the pair of that position from
+  // its first operation, quiet up to the target, which is the first operation
+  // of a random address in that pair.
+  function automatic void plan_restart(ref diag_entry_t stream[$], input int unsigned position);
+    diag_entry_t replay[$];
+    int unsigned pair;
+    int unsigned pair_start;
+    int unsigned pair_end;
+    int unsigned targets[$];
+    int unsigned target;
+    pair       = stream[position].op.pair;
+    pair_start = position;
+    while (pair_start > 0 && stream[pair_start-1].op.pair == pair) pair_start--;
+    pair_end = position;
+    while (pair_end + 1 < stream.size() && stream[pair_end+1].op.pair == pair) pair_end++;
+    for (int unsigned n = pair_start; n <= pair_end; n++) begin
+      if (stream[n].op.op == 0 && stream[n].repeat_index == 0 && stream[n].first)
+        targets.push_back(n);
+    end
+    target = targets[$urandom_range(0, targets.size()-1)];
+    restart_element = stream[target].op.element;
+    restart_sweep = ADDR_W'(stream[target].sweep);
+    for (int unsigned n = pair_start; n < stream.size(); n++) begin
+      replay.push_back(stream[n]);
+      if (n < target) begin
+        replay[$].check   = 1'b0;
+        replay[$].op.last = 1'b0;
+      end
+    end
+    while (stream.size() > position) void'(stream.pop_back());
+    foreach (replay[n]) stream.push_back(replay[n]);
+  endfunction
+
+  task automatic run_diag(int unsigned local_index, bit scramble, int unsigned reads,
+                          int unsigned hold_rate, int restart_after);
+    seq_geometry geometry;
+    diag_entry_t stream       [$];
+    diag_entry_t next;
+    int unsigned position;
+    int unsigned hold_left;
+    bit          hold_applied;
+    bit          restarting;
+    bit          restarted;
+    bit          mid_group;
+    int unsigned waited;
+    geometry = new(CFG.collar[collar_index(IDX, local_index, CFG)]);
+    reference.build(geometry, scramble, pair_shadow, int'(pair_count), prog_shadow, int'(prog_len));
+    expand_reads(reads, stream);
+    read_copies_m1 = 2'(reads < 2 ? 0 : reads - 1);
+
+    collar         = COLLAR_W'(local_index);
+    scramble_en    = scramble;
+    collar_start   = 1'b1;
+    @(negedge clk);
+    collar_start = 1'b0;
+
+    position     = 0;
+    hold_left    = 0;
+    hold_applied = 1'b0;
+    restarting   = 1'b0;
+    restarted    = restart_after < 0;
+    mid_group    = 1'b0;
+    waited       = 0;
+    while (position < stream.size() && waited < 2 * stream.size() + 10000) begin
+      waited++;
+      if (op.valid) begin
+        next = stream[position];
+        if (hold_applied && op_first)
+          fail($sformatf("new group issued under hold at %0d", position));
+        if (op_mismatch(
+                op, next.op
+            ) != "" || op_sweep !== ADDR_W'(next.sweep) || op_check !== next.check ||
+                op_first !== next.first || op_last !== next.last) begin
+          fail($sformatf(
+               "diag op %0d: pair %0d element %0d op %0d sweep %0d check %b first %b last %b, expected %0d %0d %0d %0d %b %b %b (%s)",
+               position,
+               op.pair,
+               op.element,
+               op.op,
+               op_sweep,
+               op_check,
+               op_first,
+               op_last,
+               next.op.pair,
+               next.op.element,
+               next.op.op,
+               next.sweep,
+               next.check,
+               next.first,
+               next.last,
+               op_mismatch(
+                   op, next.op
+               )
+               ));
+          if (errors > 10) $fatal(1, "FAIL tb_seq: too many mismatches");
+        end
+        if (!op_check) cover_quiet++;
+        mid_group = !op_last;
+        position++;
+      end else if (hold_applied && position < stream.size()) begin
+        // Parked: the resume point is the next operation, or a pause before it
+        next = stream[position];
+        if (!next.first) fail($sformatf("parked inside a group at %0d", position));
+        if (resume_pair !== next.op.pair ||
+            (resume_element == next.op.element &&
+             (resume_repeat !== REPEAT_W'(next.repeat_index) || resume_op !== next.op.op ||
+              resume_sweep !== ADDR_W'(next.sweep))) || resume_element > next.op.element)
+          fail($sformatf(
+               "resume point %0d/%0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d/%0d",
+               resume_pair,
+               resume_element,
+               resume_repeat,
+               resume_op,
+               resume_sweep,
+               next.op.pair,
+               next.op.element,
+               next.repeat_index,
+               next.op.op,
+               next.sweep
+               ));
+        if (restarting) begin
+          restarting = 1'b0;
+          restarted  = 1'b1;
+          plan_restart(stream, position);
+          cover_restart++;
+          restart = 1'b1;
+          @(negedge clk);
+          restart   = 1'b0;
+          hold_left = 0;
+        end
+      end
+
+      // Next hold
+      if (restart != 1'b0) fail("restart left high");
+      if (hold_left != 0) begin
+        hold_left--;
+      end else if (!restarted && int'(position) >= restart_after) begin
+        restarting = 1'b1;
+        hold_left  = 3;
+      end else if (hold_rate != 0 && $urandom_range(0, hold_rate - 1) == 0) begin
+        hold_left = $urandom_range(1, 4);
+      end
+      hold = hold_left != 0 || restarting;
+      if (hold && mid_group) cover_group_hold++;
+      hold_applied = hold;
+      @(negedge clk);
+    end
+    hold = 1'b0;
+    @(negedge clk);
+    if (position != stream.size())
+      fail($sformatf("diag run ended after %0d of %0d ops", position, stream.size()));
+    if (op.valid) fail("operation issued after the last one");
+    if (!done) fail("done low after the last operation");
+    read_copies_m1 = '0;
+  endtask
+
+  // Abort in the middle of a group finishes the group first
+  task automatic diag_abort();
+    int unsigned extra;
+    write_pair(0, pair_word(2, 0, 0, 1'b0, 1'b0), 1'b1);
+    pair_count     = 5'd1;
+    read_copies_m1 = 2'd2;
+    collar         = 4'd2;
+    collar_start   = 1'b1;
+    @(negedge clk);
+    collar_start = 1'b0;
+    repeat (300) @(negedge clk);
+    while (!(op.valid && !op.we && op_first)) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    extra = 0;
+    while (op.valid) begin
+      if (op_first) fail("new group issued after abort");
+      extra++;
+      @(negedge clk);
+    end
+    if (extra != 2) fail($sformatf("abort let %0d reads of the group out, expected 2", extra));
+    repeat (3) begin
+      if (op.valid || done || busy) fail("operation, done or busy after abort");
+      @(negedge clk);
+    end
+    read_copies_m1 = '0;
+  endtask
+
+  task automatic test_diag();
+    // Repeat reads with holds, built-ins
+    pair_count = 5'd1;
+    write_pair(0, pair_word(2, 1, 0, 1'b0, 1'b0), 1'b1);
+    run_diag(3, 1'b1, 3, 6, -1);
+    write_pair(0, pair_word(3, 0, 0, 1'b1, 1'b0), 1'b1);
+    run_diag(5, 1'b0, 2, 9, -1);
+    // Restart from a stop, with and without repeat reads
+    write_pair(0, pair_word(2, 2, 0, 1'b0, 1'b0), 1'b1);
+    run_diag(0, 1'b1, 0, 0, 1700);
+    run_diag(4, 1'b1, 4, 11, 900);
+    // User program with pauses and element repeats over two pairs
+    hold_diag_program();
+    run_diag(13, 1'b1, 3, 5, 2500);
+    run_diag(6, 1'b0, 2, 8, 400);
+    run_diag(5, 1'b1, 4, 0, -1);
+    diag_abort();
+    if (cover_group_hold == 0 || cover_quiet == 0 || cover_restart < 4)
+      fail($sformatf(
+           "diag missed holds inside groups (%0d), quiet reads (%0d) or restarts (%0d)",
+           cover_group_hold,
+           cover_quiet,
+           cover_restart
+           ));
+    $display("tb_seq: diag done, %0d holds inside groups, %0d quiet ops, %0d restarts, %0d errors",
+             cover_group_hold, cover_quiet, cover_restart, errors);
+  endtask
+
+  task automatic hold_diag_program();
+    seq_program generator;
+    generator = new();
+    generator.words[0] = generator.march_word(2, 1'b0, 1, '{2});
+    generator.words[1] = generator.pause_word(5);
+    generator.words[2] = generator.march_word(1, 1'b1, 3, '{0, 3, 1, 2});
+    generator.words[3] = generator.pause_word(2);
+    generator.words[4] = generator.march_word(0, 1'b0, 2, '{0, 3, 1, 2});
+    generator.length = 5;
+    load_program(generator);
+    run_commit(PROG_COMMITTED, REJECT_NONE);
+    pair_count = 5'd2;
+    write_pair(0, pair_word(0, 1, 0, 1'b1, 1'b0), 1'b1);
+    write_pair(1, pair_word(0, 5, 3, 1'b0, 1'b1), 1'b1);
+  endtask
+
   // Loader: legality, commit reasons and state changes
   task automatic test_loader();
     seq_program generator;
@@ -871,6 +1156,9 @@ module tb_seq;
     cover_down        = 0;
     cover_interact_na = 0;
     cover_main_b      = 0;
+    cover_group_hold  = 0;
+    cover_quiet       = 0;
+    cover_restart     = 0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     bg_desc   = '0;
     bg_width  = '0;
@@ -886,6 +1174,7 @@ module tb_seq;
     if (test == "all" || test == "user") test_user(16, 0);
     if (test == "all" || test == "hold") test_hold();
     if (test == "all" || test == "abort") test_abort();
+    if (test == "all" || test == "diag") test_diag();
     $display(
         "tb_seq: seen %0d paired writes, %0d pause cycles, %0d hold cycles, %0d repeat ops, %0d column-fast ops, %0d down steps, %0d port B ops, %0d interact_na runs",
         cover_pair_write, cover_pause, cover_hold, cover_repeat, cover_col_fast, cover_down,
