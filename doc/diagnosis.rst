@@ -1,0 +1,165 @@
+..
+   ===========================================================================
+   diagnosis.rst : stop, resume, restart and repeat-read datasheet
+   ===========================================================================
+
+==================
+Diagnosis Controls
+==================
+
+.. sectnum::
+
+Design
+======
+
+Each controller has three diagnosis controls: stop on the nth fail with
+resume, restart from an element and sweep index, and the repeat-read filter.
+They are set in the controller window (DIAG_STOP, DIAG_CTRL, RESTART_ELEM and
+RESTART_ADDR) and read back through STATUS, RESUME_POINT and RESUME_ADDR. The
+sequencer does the issue side of every control, and the comparator merges the
+reads of a repeat group. With all four registers at zero the controller runs
+exactly as without them.
+
+Issue stops only at the boundary of a repeat-read group. The same boundary is
+used for a stop on the nth fail, for a PAUSE from the hub and for an ABORT, so
+a group is never split. With the filter off every read is a group of one, and
+a stop then takes effect in the next cycle.
+
+Registers
+=========
+
+The diagnosis registers of the controller window are listed below.
+
+====== ============= ====== ==================================================
+Offset Name          Access Fields
+====== ============= ====== ==================================================
+0x020  DIAG_STOP     RW     15:0 stop on this fail of the session, 0 off
+0x024  DIAG_CTRL     RW     0 restart enable, 3:1 repeat-read count R, 8 resume
+                            (write only, reads as 0)
+0x028  RESTART_ELEM  RW     3:0 element of the restart point
+0x02C  RESTART_ADDR  RW     13:0 sweep index of the restart point
+0x058  RESUME_POINT  R      3:0 pair, 7:4 element, 11:8 repeat, 14:12 operation
+0x05C  RESUME_ADDR   R      13:0 sweep index
+====== ============= ====== ==================================================
+
+The access rules are listed below.
+
+=================================== ==========================================
+Write                               Status
+=================================== ==========================================
+Any DIAG register while IDLE, DONE  OK, or ILLEGAL for a bad value
+or STOPPED
+Any DIAG register while RUNNING     BUSY
+A nonzero bit outside the fields    ILLEGAL
+DIAG_CTRL with R of 5 to 7          ILLEGAL
+A configuration register while      BUSY
+STOPPED
+=================================== ==========================================
+
+A write of DIAG_CTRL with bit 8 set resumes a STOPPED controller. The other
+bits of the same write take effect first, so one write can set R or the
+restart enable and resume. Bit 8 has no effect when the controller is not
+STOPPED. The sweep index is the index i of the address sweep table in the
+interface specification, which runs down for a down element. RESUME_ADDR and
+RESTART_ADDR use the same index, so a resume address can be written back as a
+restart address.
+
+Stop and Resume
+===============
+
+DIAG_STOP = n stops issue when the fail that makes FAIL_COUNT equal to n is
+seen at the comparator. FAIL_COUNT counts from START, over every collar and
+verify pass of the session. The stop reaches the sequencer two cycles after
+the record is written. Operations already issued, and the rest of the current
+repeat group, complete and their fails are recorded as usual, so they can
+take FAIL_COUNT past n.
+
+The controller keeps the collar owned and its grant open. STATUS shows
+STOPPED (state 2) once issue has halted and every operation in flight has
+been compared. From then on the FIFO, the counters and the resume point no
+longer change. The resume point is the first operation not issued, given as
+pair, element, repeat pass, operation index and sweep index. When the stop
+falls in a pause element the resume point names the pause with operation 0.
+
+A resume continues from the resume point on the next cycles. A stopped and
+resumed collar issues exactly the operations of an uninterrupted run, so
+its records, counters and result are the same. Because the count only
+rises, a stop happens once for a given n. Writing a larger n while STOPPED
+sets the next stop. A value at or below FAIL_COUNT never stops again.
+
+When the nth fail comes from an operation in flight after the last
+operation of a pass, nothing is left to issue. The controller still enters
+STOPPED before the pass is analysed. RESUME_POINT and RESUME_ADDR then hold
+the last operation of the pass, and a resume goes on to the analysis.
+
+A PAUSE from the hub stops issue at the same group boundary but does not show
+STOPPED, and only the hub's RESUME lifts it. While both hold, issue waits for
+both to clear. ABORT and ABORT_COLLAR end a stopped collar as a running one,
+and the run watchdog keeps counting while a controller is stopped, so a stop
+longer than WATCHDOG aborts the run.
+
+Restart from an Address
+=======================
+
+A resume written with the restart enable set restarts the collar's current
+pair. The pair is replayed from its first element with compare, FIFO and
+BIRA input suppressed until the first operation at element RESTART_ELEM and
+sweep index RESTART_ADDR, at repeat pass 0 and operation 0. That operation
+and everything after it are compared as usual, and the session then goes on
+with the following pairs and collars. The replay issues every write and read
+of the pair, so the array holds what the March expects at the restart point.
+A restart point that the pair never reaches (an element past the end, a
+pause element or a sweep index past the depth) ends the suppression at the
+end of the pair.
+
+The restart enable is sampled only on a resume. It has no effect on a START,
+and it stays set until it is written to zero, so every later resume with it
+set restarts again.
+
+From the first restart to the end of the session every collar result has the
+diagnostic bit (RESULT bit 11) set. The hub never writes a diagnostic result
+into the repair table. Before a diagnostic collar is released, the controller
+writes back into its update stage the entry that came with the grant, as for
+an aborted collar, so the collar and the table agree. BIRA keeps the fails
+recorded before the restart and sees the replayed ones again, so the
+allocation reported in ALLOC of a diagnostic collar is for information only.
+
+Repeat-Read Filter
+==================
+
+With R = 2 to 4 in DIAG_CTRL bits 3:1, each read is issued R times on
+consecutive cycles, and writes are issued once. R of 0 or 1 turns the filter
+off. The R reads of one operation form a group. The comparator merges them
+into one result, which fails when any read mismatches. The merged record
+carries the OR of the R syndromes, so its first bit, last bit and bit count
+cover every bit that failed in any read. It is marked intermittent (record
+word 1 bit 27) when the R syndromes are not all equal. FAIL_COUNT, the FIFO,
+a stop on the nth fail and BIRA all see one merged fail per group, and BIRA
+repairs an intermittent cell like a hard fail.
+
+The filter multiplies the read count of every element, so a pass of March C-
+with R = 3 costs 20n cycles instead of 10n. R may be changed while STOPPED
+and applies from the resume.
+
+Verification
+============
+
+The sequencer testbench (``+test=diag``) compares every issued operation and
+its group flags with a reference that repeats each read R times, applies
+random holds, inside groups too, checks the resume point at every stop, and
+replays pairs after restarts at random points. The comparator testbench
+drives groups of 2 to 4 reads with random failing reads, quiet groups and a
+cell that fails one read in three. The top-level tests are listed below.
+
+=============== ===========================================================
+Test            Checks
+=============== ===========================================================
+diag_stop       Stop on the 3rd fail of a stuck-at map, exact resume point,
+                BUSY and ILLEGAL writes, then records, counters and result
+                equal to an uninterrupted run
+diag_restart    Stop on the 5th fail, restart 40 sweep steps back, no false
+                fail, FAIL_COUNT and records from the restart point, result
+                DIAGNOSTIC, REPAIR entry unchanged, clean normal run after
+diag_repeat     R = 3 with an intermittent cell and a stuck-at cell, one
+                merged record per failing group, intermittent marking
+=============== ===========================================================
