@@ -18,6 +18,12 @@ SIM_BUILD    = poppy sim --lint-only -f $(1) --top $(2)
 SIM_RUN      = poppy sim -f $(1) --top $(2) --seed $(3) \
                $(if $(4),--two-state=random:$(3) --two-state-module $(4)) $(5)
 
+# $(call GATE_SIM_RUN,netlist,sources,top,seed)
+# A netlist from X: the kit's cell models, with paths and timing checks off.
+ASAP7_CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS   = $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELL_DIR)/empty.v
+GATE_SIM_RUN        = poppy sim -nospecify $(ASAP7_CELL_MODELS) $(1) $(2) --top $(3) --seed $(4)
+
 # ============================================================================
 # Elaboration check (synthesis front end)
 # ============================================================================
