@@ -398,3 +398,146 @@ endclass
 
 // Handle shared by the testbench modules
 scoreboard sb;
+
+// ============================================================================
+// Fuse records
+// ============================================================================
+
+localparam int unsigned OTP_SLOTS = 128;
+localparam int unsigned OTP_COPY_B = 512;
+localparam logic [7:0] RECORD_MARK = 8'h5A;
+
+typedef logic [31:0] otp_copy_t[4];
+
+function automatic logic [15:0] record_crc(otp_copy_t copy);
+  logic [15:0] crc;
+  crc = CRC_INIT;
+  for (int w = 0; w < 3; w++) begin
+    crc = crc16_flit(crc, copy[w][31:16]);
+    crc = crc16_flit(crc, copy[w][15:0]);
+  end
+  return crc16_flit(crc, copy[3][31:16]);
+endfunction
+
+function automatic otp_copy_t record_copy(sno_repair_t entry, int unsigned gidx);
+  otp_copy_t copy;
+  for (int w = 0; w < 3; w++) copy[w] = repair_word(entry, 2'(w));
+  copy[3]       = '0;
+  copy[3][31:24] = RECORD_MARK;
+  copy[3][22:16] = 7'(gidx);
+  copy[3][15:0]  = record_crc(copy);
+  return copy;
+endfunction
+
+// Spares of a record in the repair entry layout, status and applied clear
+function automatic sno_repair_t copy_entry(otp_copy_t copy);
+  sno_repair_t entry;
+  entry = '0;
+  for (int s = 0; s < MAX_SPARE_ROWS; s++) begin
+    entry.rows[s].row   = copy[s/2][16*(s%2)+:12];
+    entry.rows[s].state = sno_spare_e'(copy[s/2][16*(s%2)+12+:2]);
+  end
+  for (int s = 0; s < MAX_SPARE_COLS; s++) begin
+    entry.cols[s].io    = copy[2][16*s+:8];
+    entry.cols[s].state = sno_spare_e'(copy[2][16*s+8+:2]);
+  end
+  return entry;
+endfunction
+
+class fuse_model;
+  sno_cfg_t    cfg;
+  int unsigned num_collars;
+  sno_repair_t table_entries [];
+  bit          used          [];
+  int unsigned warnings;
+  bit          fuse_error;
+  int unsigned first_blank;
+
+  function new(sno_cfg_t cfg);
+    this.cfg    = cfg;
+    num_collars = int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl);
+    table_entries = new[num_collars];
+    used          = new[num_collars];
+  endfunction
+
+  function bit blank(otp_copy_t copy);
+    return copy[0] == 0 && copy[1] == 0 && copy[2] == 0 && copy[3] == 0;
+  endfunction
+
+  function bit good(otp_copy_t copy);
+    sno_repair_t entry;
+    if (record_crc(copy) != copy[3][15:0]) return 1'b0;
+    if (copy[3][31:24] != RECORD_MARK || int'(copy[3][22:16]) >= num_collars) return 1'b0;
+    entry = copy_entry(copy);
+    for (int s = 0; s < MAX_SPARE_ROWS; s++) begin
+      if (entry.rows[s].state == 2'd3) return 1'b0;
+      if (s >= int'(cfg.spare_rows) && entry.rows[s].state != SPARE_FREE) return 1'b0;
+    end
+    for (int s = 0; s < MAX_SPARE_COLS; s++) begin
+      if (entry.cols[s].state == 2'd3) return 1'b0;
+      if (s >= int'(cfg.spare_cols) && entry.cols[s].state != SPARE_FREE) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected table, FUSE_WARN and FUSE error of a power-up load
+  function void load(logic [31:0] words[], bit chain_ok = 1'b1);
+    otp_copy_t copy_a;
+    otp_copy_t copy_b;
+    bit        good_a;
+    bit        good_b;
+    foreach (table_entries[i]) begin
+      table_entries[i] = '0;
+      used[i]          = 1'b0;
+    end
+    warnings    = 0;
+    fuse_error  = 1'b0;
+    first_blank = OTP_SLOTS;
+    for (int slot = 0; slot < OTP_SLOTS; slot++) begin
+      for (int w = 0; w < 4; w++) begin
+        copy_a[w] = words[4*slot+w];
+        copy_b[w] = words[OTP_COPY_B+4*slot+w];
+      end
+      if (blank(copy_a) && blank(copy_b)) begin
+        first_blank = slot;
+        break;
+      end
+      good_a = good(copy_a);
+      good_b = good(copy_b);
+      if (good_a && good_b) begin
+        if (copy_a == copy_b) take(copy_a, chain_ok);
+        else fuse_error = 1'b1;
+      end else if (good_a || good_b) begin
+        warnings++;
+        take(good_a ? copy_a : copy_b, chain_ok);
+      end else begin
+        warnings += 2;
+        fuse_error = 1'b1;
+      end
+    end
+  endfunction
+
+  function void take(otp_copy_t copy, bit chain_ok);
+    int unsigned gidx;
+    gidx                      = int'(copy[3][22:16]);
+    table_entries[gidx]         = copy_entry(copy);
+    table_entries[gidx].status  = BIRA_REPAIRABLE;
+    table_entries[gidx].applied = chain_ok;
+    used[gidx]                  = 1'b1;
+  endfunction
+endclass
+
+// Redundancy pins a repair entry gives, spares of the build only
+function automatic sno_red_t entry_pins(sno_repair_t entry, sno_cfg_t cfg);
+  sno_red_t red;
+  red = '0;
+  for (int s = 0; s < int'(cfg.spare_rows); s++) begin
+    red.row_en[s]   = entry.rows[s].state == SPARE_USED;
+    red.row_addr[s] = entry.rows[s].row;
+  end
+  for (int s = 0; s < int'(cfg.spare_cols); s++) begin
+    red.col_en[s] = entry.cols[s].state == SPARE_USED;
+    red.col_io[s] = entry.cols[s].io;
+  end
+  return red;
+endfunction

@@ -947,6 +947,9 @@ task automatic test_ring_corrupt();
 endtask
 
 `include "tb_program_tests.svh"
+`include "tb_repair_tests.svh"
+`include "tb_robust_tests.svh"
+`include "tb_diag_tests.svh"
 
 // ============================================================================
 // Main
@@ -1000,6 +1003,13 @@ initial begin
     "abort_cross":      test_abort_cross();
     "user_programs":    test_user_programs();
     "port_interaction": test_port_interaction();
+    "fuse_load":        test_fuse_load();
+    "power_on_run":     test_power_on_run();
+    "robustness":       test_robustness();
+    "fail_one_in_three": test_fail_one_in_three();
+    "diag_stop":        test_diag_stop();
+    "diag_restart":     test_diag_restart();
+    "diag_repeat":      test_diag_repeat();
     default:            tb_fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -146,6 +146,12 @@ module tb_top;
   int unsigned denials;
   int unsigned results;
   int unsigned dones          [NUM_CTRL];
+  int unsigned starts         [NUM_CTRL];
+  int unsigned aborts         [NUM_CTRL];
+  bit          abort_open     [NUM_CTRL];
+  longint      abort_cycle    [NUM_CTRL];
+  longint      start_cycle    [NUM_CTRL];
+  longint      done_cycle     [NUM_CTRL];
   sno_err_e    last_deny      [N];
 
   initial begin
@@ -154,7 +160,10 @@ module tb_top;
     foreach (admit_open[c]) begin
       admit_open[c] = 1'b0;
       grant_open[c] = 1'b0;
+      abort_open[c] = 1'b0;
       dones[c]      = 0;
+      starts[c]     = 0;
+      aborts[c]     = 0;
     end
   end
 
@@ -169,6 +178,7 @@ module tb_top;
       foreach (admit_open[c]) begin
         admit_open[c] = 1'b0;
         grant_open[c] = 1'b0;
+        abort_open[c] = 1'b0;
       end
       weight_sum   = 0;
       budget_model = int'(BUDGET_RESET);
@@ -202,6 +212,8 @@ module tb_top;
             end
             default: begin
               dones[c]++;
+              done_cycle[c] = cycle;
+              abort_open[c] = 1'b0;
               if (admit_open[c] || grant_open[c]) begin
                 tb_fail($sformatf("controller %0d: DONE with an admission or grant open", c));
               end
@@ -212,8 +224,22 @@ module tb_top;
           local_index = int'(dut.sb_down[c].collar);
           gidx        = c * PER_CTRL + local_index;
           case (dut.sb_down[c].kind)
+            SB_START: begin
+              starts[c]++;
+              start_cycle[c] = cycle;
+              abort_open[c]  = 1'b0;
+            end
+            SB_ABORT: begin
+              aborts[c]++;
+              abort_open[c]  = 1'b1;
+              abort_cycle[c] = cycle;
+            end
             SB_GRANT: begin
               grants++;
+              if (abort_open[c]) begin
+                tb_fail($sformatf("controller %0d: GRANT of collar %0d %0d cycles after ABORT", c,
+                                  local_index, cycle - abort_cycle[c]));
+              end
               if (!admit_open[c] || open_collar[c] != local_index) begin
                 tb_fail($sformatf("controller %0d: GRANT of collar %0d without its ADMIT", c,
                                   local_index));
@@ -258,10 +284,15 @@ module tb_top;
   int unsigned corrupt_flit   [NUM_CTRL+1];
   int unsigned flit_index     [NUM_CTRL+1];
   int unsigned ring_corrupted;
+  longint      last_corrupt_cycle;
+  longint      hop0_corrupt_cycle;
+  longint      corrupt_log    [$];
 
   initial begin
     ring_corrupt_enable = 1'b0;
     ring_corrupted      = 0;
+    last_corrupt_cycle  = -1;
+    hop0_corrupt_cycle  = -1;
     foreach (ring_burst[i]) begin
       ring_burst[i]     = 0;
       corrupt_packet[i] = 1'b0;
@@ -286,9 +317,12 @@ module tb_top;
         corrupt_flit[i] = $urandom_range(2);
       end
       if (hops[i].valid && corrupt_packet[i] && flit_index[i] == corrupt_flit[i]) begin
-        hops[i].data      = hops[i].data ^ 16'(1 << $urandom_range(15));
-        corrupt_packet[i] = 1'b0;
-        hit               = 1'b1;
+        hops[i].data       = hops[i].data ^ 16'(1 << $urandom_range(15));
+        corrupt_packet[i]  = 1'b0;
+        hit                = 1'b1;
+        last_corrupt_cycle = cycle;
+        corrupt_log.push_back(cycle);
+        if (i == 0) hop0_corrupt_cycle = cycle;
         ring_corrupted++;
       end
       if (hops[i].valid) flit_index[i]++;
@@ -297,6 +331,88 @@ module tb_top;
       force dut.ring_hop = hops;
       @(posedge clk);
       #0.2 release dut.ring_hop;
+    end
+  end
+
+  // ==========================================================================
+  // Request monitor on link 0
+  // ==========================================================================
+
+  // A first send carries the next sequence number of its node with retry
+  // clear. A resend repeats the last request with retry set, and only its
+  // CRC flit differs.
+  bit          request_open;
+  longint      request_cycle;
+  bit          request_seen   [NUM_CTRL];
+  logic [15:0] request_flits  [$];
+  logic [15:0] last_request   [NUM_CTRL][$];
+  int unsigned resends_seen;
+
+  initial begin
+    request_open = 1'b0;
+    resends_seen = 0;
+    foreach (request_seen[c]) request_seen[c] = 1'b0;
+  end
+
+  function automatic void check_request(logic [15:0] flits[$]);
+    sno_pkt_hdr_t header;
+    int unsigned  node;
+    sno_pkt_hdr_t previous;
+    header = sno_pkt_hdr_t'(flits[0]);
+    node   = int'(header.node);
+    if (node >= NUM_CTRL) return;
+    if (flits[0][HDR_RETRY_BIT]) begin
+      resends_seen++;
+      if (!request_seen[node]) return;
+      if (flits.size() != last_request[node].size()) begin
+        tb_fail($sformatf("node %0d: resend %h without a matching first send", node, flits[0]));
+        return;
+      end
+      for (int i = 0; i < flits.size() - 1; i++) begin
+        if (flits[i] !== (last_request[node][i] | (i == 0 ? 16'(1 << HDR_RETRY_BIT) : 16'h0))) begin
+          tb_fail($sformatf("node %0d: resend flit %0d is %h, first send had %h", node, i, flits[i],
+                            last_request[node][i]));
+        end
+      end
+      return;
+    end
+    if (request_seen[node]) begin
+      previous = sno_pkt_hdr_t'(last_request[node][0]);
+      if (header.seq != previous.seq + 4'd1) begin
+        tb_fail($sformatf("node %0d: first send with sequence number %0d after %0d", node, header.seq,
+                          previous.seq));
+      end
+    end
+    request_seen[node] = 1'b1;
+    last_request[node] = flits;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    sno_flit_t    flit;
+    sno_pkt_hdr_t header;
+    if (!rst_n) begin
+      request_open = 1'b0;
+      foreach (request_seen[c]) request_seen[c] = 1'b0;
+    end else begin
+      flit = dut.ring_hop[0];
+      if (flit.valid) begin
+        if (flit.sop) begin
+          header         = sno_pkt_hdr_t'(flit.data);
+          request_open  = header.ptype == PKT_READ || header.ptype == PKT_WRITE;
+          request_cycle = cycle;
+          request_flits.delete();
+        end
+        if (request_open) request_flits.push_back(flit.data);
+        if (flit.eop && request_open) begin
+          request_open = 1'b0;
+          // A request damaged on link 0 hides its node, so every node starts over
+          if (hop0_corrupt_cycle >= request_cycle) begin
+            foreach (request_seen[c]) request_seen[c] = 1'b0;
+          end else if (request_flits.size() >= 3) begin
+            check_request(request_flits);
+          end
+        end
+      end
     end
   end
 
