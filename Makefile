@@ -31,7 +31,7 @@ SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test coverage model mutants format-check synth pnr versions clean FORCE
+.PHONY: ci lint elab test coverage model mutants format-check synth pnr gate versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -291,29 +291,40 @@ endef
 # Layout
 # ============================================================================
 
-# Outside CI. The full build is past 40,000 cells, so layout runs on the
-# reduced build of syn/sno_top_small.sv (1 controller of 2 collars) under the
-# same SDC. The run fails on an unrouted net, a router DRC violation, negative
-# setup or hold slack at either corner, or a routed netlist that is not proved
-# equal to the RTL.
-PNR_TOP       := sno_top_small
-PNR_SOURCES   := rtl/sno_top.f syn/$(PNR_TOP).sv
+# Outside CI. The full build is past 40,000 cells, so layout runs on two
+# parts under the same SDC and layout configuration: the reduced build of
+# syn/sno_top_small.sv (1 controller of 2 collars, every array in flops) and
+# the hub of the default build alone, whose repair table and fuse shadow are
+# register file macros. A run fails on an unrouted net, a router DRC
+# violation, negative setup or hold slack at either corner, or a routed
+# netlist that is not proved equal to the RTL.
+PNR_TOPS      := sno_top_small sno_hub
 PNR_CLOCKS    := clk_i tck_i
-PNR_DIR       := $(BUILD)/pnr
-PNR_REPORTS   := $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)/base
-PNR_RESULTS   := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
+PNR_SOURCES.sno_top_small := rtl/sno_top.f syn/sno_top_small.sv
+PNR_SOURCES.sno_hub       := rtl/sno_hub.f
 
-pnr:
+PNR_TARGETS   := $(addprefix pnr-,$(PNR_TOPS))
+
+.PHONY: $(PNR_TARGETS)
+
+pnr: $(PNR_TARGETS)
+
+pnr-%: PNR_DIR = $(BUILD)/pnr/$*
+pnr-%: PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$*/base
+pnr-%: PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$*/base
+
+$(PNR_TARGETS): pnr-%:
+	@[ -n "$(PNR_SOURCES.$*)" ] || { echo "pnr: no sources for $*"; exit 1; }
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
-	@echo "pnr: synthesis of $(PNR_TOP), log in $(PNR_DIR)/synth/synth.log"
-	@$(call SYNTH_RUN,$(PNR_SOURCES),$(PNR_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(PNR_DIR)/synth) \
+	@echo "pnr: synthesis of $*, log in $(PNR_DIR)/synth/synth.log"
+	@$(call SYNTH_RUN,$(PNR_SOURCES.$*),$*,$(SYNTH_SDC),$(SYNTH_CLOCKS),$(PNR_DIR)/synth) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/synth.log; echo "pnr: FAILED in synthesis"; exit 1; }
 	@$(call SYNTH_CHECK,$(PNR_DIR)/synth,$(SYNTH_CLOCKS))
-	@echo "pnr: layout, log in $(PNR_DIR)/layout.log"
-	@$(call LAYOUT_RUN,syn/config.mk,$(PNR_DIR)/flow,$(PNR_DIR)/synth/$(PNR_TOP).v,$(SYNTH_SDC)) \
+	@echo "pnr: layout of $*, log in $(PNR_DIR)/layout.log"
+	@DESIGN_NAME=$* $(call LAYOUT_RUN,syn/config.mk,$(PNR_DIR)/flow,$(PNR_DIR)/synth/$*.v,$(SYNTH_SDC)) \
 	  > $(PNR_DIR)/layout.log 2>&1 || { tail -n 20 $(PNR_DIR)/layout.log; echo "pnr: FAILED in layout"; exit 1; }
 	@status=0; signoff=$(PNR_REPORTS)/signoff.txt; \
-	for name in setup_WC hold_WC setup_BC hold_BC unrouted_nets; do \
+	for name in setup_WC hold_WC setup_BC hold_BC unrouted_nets macros; do \
 	  value=$$(awk -v name=$$name '$$1 == name { print $$2 }' $$signoff 2>/dev/null); \
 	  if ! [[ "$$value" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then echo "pnr: $$name not found"; status=1; \
 	  elif [[ $$name == unrouted_nets && $$value != 0 ]] || [[ "$$value" == -* ]]; then \
@@ -325,9 +336,45 @@ pnr:
 	elif [ -s $$drc ]; then echo "pnr: router DRC violations in $$drc"; status=1; \
 	else printf '  %-16s %12s\n' route_drc 0; fi; \
 	echo "pnr: equivalence of the routed netlist, log in $(PNR_DIR)/equiv/run.log"; \
-	if $(call EQUIV_RUN,$(PNR_DIR)/equiv,$(PNR_TOP),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_CLOCKS),$(PNR_SOURCES)); \
+	if $(call EQUIV_RUN,$(PNR_DIR)/equiv,$*,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_CLOCKS),$(PNR_SOURCES.$*)); \
 	then echo "  equivalence      proved"; else echo "  equivalence      FAIL"; status=1; fi; \
-	[ $$status -eq 0 ] && echo "pnr: clean" || { echo "pnr: FAILED"; exit 1; }
+	[ $$status -eq 0 ] && echo "pnr $*: clean" || { echo "pnr $*: FAILED"; exit 1; }
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+
+# Outside CI. The reduced build is synthesized as for layout, and
+# dv/gate/tb_gate.sv runs on its RTL and then on the netlist from X. It fails
+# on any unknown output after reset and on a wrong register read.
+GATE_TOP      := sno_top_small
+GATE_DIR      := $(BUILD)/gate
+GATE_BENCH    := -f $(MACRO_MODELS) -f dv/gate/tb_gate.f
+
+# $(call GATE_VERDICT,label,log): a PASS line and no FAIL line
+define GATE_VERDICT
+if grep -q '^FAIL' $(2) || ! grep -q '^PASS' $(2); then \
+  grep -E '^(FAIL|gate:)' $(2) | head -n 20; echo "gate: $(1) FAILED ($(2))"; exit 1; fi; \
+grep -E '^(PASS|gate:)' $(2) | sed 's/^/  /'; echo "gate: $(1) clean"
+endef
+
+gate:
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/synth
+	@echo "gate: RTL of $(GATE_TOP), log in $(GATE_DIR)/rtl.log"
+	@$(call SIM_RUN,$(PNR_SOURCES.$(GATE_TOP)) $(GATE_BENCH),tb_gate,1,,) > $(GATE_DIR)/rtl.log 2>&1 || true
+	@$(call GATE_VERDICT,RTL,$(GATE_DIR)/rtl.log)
+	@echo "gate: synthesis of $(GATE_TOP), log in $(GATE_DIR)/synth/synth.log"
+	@$(call SYNTH_RUN,$(PNR_SOURCES.$(GATE_TOP)),$(GATE_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(GATE_DIR)/synth) \
+	  > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(GATE_DIR)/synth/synth.log; echo "gate: FAILED in synthesis"; exit 1; }
+	@echo "gate: netlist from X, log in $(GATE_DIR)/netlist.log"
+	@$(call GATE_SIM_RUN,rtl/sno_pkg.sv $(GATE_DIR)/synth/$(GATE_TOP).v,$(GATE_BENCH),tb_gate,1) > $(GATE_DIR)/netlist.log 2>&1 || true
+	@$(call GATE_VERDICT,netlist,$(GATE_DIR)/netlist.log)
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+include dv/formal/formal.mk
 
 # ============================================================================
 # Reference model, mutants and formatting

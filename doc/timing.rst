@@ -21,16 +21,22 @@ The clocks and port delays of ``syn/sno_top.sdc`` are listed below. Every
 port has a separate minimum and maximum delay, the resets included. Times are
 in picoseconds, the unit of the ASAP7 libraries.
 
-=====================  ===========  ==============  ==============
-Clock or ports         Period (ps)  Max delay (ps)  Min delay (ps)
-=====================  ===========  ==============  ==============
-``clk``                3,000        \-              \-
-``tck``                20,000       \-              \-
-Core inputs, outputs   \-           900             150
-``rst_n_i`` (on clk)   \-           900             150
-JTAG inputs, outputs   \-           6,000           1,000
-``trst_n_i`` (on tck)  \-           6,000           1,000
-=====================  ===========  ==============  ==============
+======================  ===========  ==============  ==============
+Clock or ports          Period (ps)  Max delay (ps)  Min delay (ps)
+======================  ===========  ==============  ==============
+``clk``                 3,000        \-              \-
+``tck``                 20,000       \-              \-
+Core inputs, outputs    \-           900             150
+``rst_n_i`` (on clk)    \-           900             150
+JTAG inputs, outputs    \-           6,000           1,000
+``trst_n_i`` (on tck)   \-           6,000           1,000
+``ring_i`` (hub alone)  \-           300             150
+======================  ===========  ==============  ==============
+
+The same file constrains the hub when it is laid out alone. Its ring input
+is driven from a register inside ``sno_top`` (a link stage or the output
+register of the last node), so it is given the budget of that register
+instead of the 900 ps of a chip port.
 
 Every timing figure in this document is for the ASAP7 RVT cells. Setup is
 signed off at the slow corner (WC: SS, 0.63 V, 100 C) and hold at both the
@@ -46,81 +52,114 @@ setup slack, on a figure it cannot read, on a latch or combinational loop,
 and on a constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
 
-The figures of the last run are given below. The run took about 3 minutes on
-8 cores, so the full build is synthesized whole and not unit by unit.
+The figures of the last ``make synth`` run are given below. The run took
+about 3 minutes on 8 cores, so the full build is synthesized whole and not
+unit by unit.
 
 ================================  ==========
 Figure                            Value
 ================================  ==========
-Cells                             274,038
-Registers                         55,491
-Cell area                         39,690 um2
-Worst setup slack, clk            +424 ps
+Cells                             238,055
+Registers                         45,411
+Cell area, macros included        35,328 um2
+Register file macros              4 (917 um2)
+Worst setup slack, clk            +486 ps
 Worst setup slack, tck            +3,902 ps
-Layout estimate, clk              +225 ps
+Layout estimate, clk              +366 ps
 Latch, loop or undriven warnings  none
 Unconstrained ports or flops      none
 ================================  ==========
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The layout estimate also counts a clock tree, port buffers and wire
-loads by area. Its worst path runs from the collar pair register
-(``g_collar[48].u_collar.pair_q``) through the request logic of the collar
-to a macro request port (``mem_req_o``), which has an output delay of 900 ps.
+loads by area. Its worst path runs from the collar select register of a
+controller (``g_ctrl[1].u_ctrl.u_run.collar_q``) to a macro request port
+(``mem_req_o``), which has an output delay of 900 ps.
 
-The arrays behind the RAM wrapper (``sno_ram_1r1w``) are kept in flops. Two of
-them are over the 4,096-bit limit above which the wrapper is specified to
-map to a macro, and the wrapper has no macro mapping yet.
+Memory Arrays
+-------------
 
-=================================  =============  =====
-Array                              Words x bits   Bits
-=================================  =============  =====
-Repair table (``u_hub.u_table``)   64 x 79        5,056
-Fuse shadow (``u_hub.u_fuse``)     64 x 76        4,864
-Fail FIFO, each controller         32 x 60        1,920
-=================================  =============  =====
+The RAM wrapper (``sno_ram_1r1w``) keeps an array of up to 4,096 bits in
+flops. A larger array is built from the ASAP7 1R1W register file
+(``fakeregfile_64x64``, 64 words of 64 bits), with macros side by side for
+width and in banks of 64 words for depth. Every macro is written with all
+mask bits set, and unused data bits of the last column are tied off. The
+macro reads on the clock edge before the write of that edge lands, so a read
+of the word being written returns the old word, and its read data holds until
+the next read, as the flop array does. The synthesis memory limit is
+4,096 bits, so an array that is not mapped fails the run.
+
+The arrays of the default build are listed below.
+
+=================================  =============  =====  ====================
+Array                              Words x bits   Bits   Mapping
+=================================  =============  =====  ====================
+Repair table (``u_hub.u_table``)   64 x 79        5,056  2 macros side by side
+Fuse shadow (``u_hub.u_fuse``)     64 x 76        4,864  2 macros side by side
+Fail FIFO, each controller         32 x 60        1,920  flops
+=================================  =============  =====  ====================
+
+The macro model for simulation is ``rtl/models/fakeregfile_64x64.sv``, listed
+in ``rtl/models/macros.f``. Lint reads it with every build. Synthesis, the
+elaboration check, layout and the equivalence check take the macro from the
+platform's Liberty and LEF views as a black box. The Liberty view has one
+corner (TT, 0.7 V), which is used at both sign-off corners. The test
+``ram_unit`` runs the wrapper in flops and in macros, at full and partial
+depth, against a reference array.
 
 Worst Core Clock Paths
 ----------------------
 
 The ten endpoints with the least setup slack on ``clk`` are listed below.
-Every one starts at the row counter of the address generator of controller 2
-(``g_ctrl[2].u_ctrl.u_seq.u_addr.row_q[0]``) and ends at the retention pause
-counter of its sequencer (``g_ctrl[2].u_ctrl.u_seq.pause_q``). The path runs
+They start at the row counter of the address generator of controller 3 or 1
+(``g_ctrl[3].u_ctrl.u_seq.u_addr.row_q[0]``) and end at the retention pause
+counter of its sequencer (``g_ctrl[3].u_ctrl.u_seq.pause_q``). The path runs
 through 36 cells: the last-row compare of ``sno_addr``, the element advance of
 ``sno_seq`` and the load of the pause count from the next program word
 (``rtl/sno_seq.sv``, ``pause_q <= PAUSE_W'(enter_word)``). It meets the clock.
 
-=====  ===================  ===========
-Rank   Endpoint             Slack (ps)
-=====  ===================  ===========
-1      ``pause_q[23]``      +424.0
-2      ``pause_q[1]``       +436.7
-3      ``pause_q[3]``       +507.0
-4      ``pause_q[2]``       +511.2
-5      ``pause_q[4]``       +511.2
-6      ``pause_q[5]``       +511.2
-7      ``pause_q[6]``       +511.2
-8      ``pause_q[7]``       +511.2
-9      ``pause_q[8]``       +511.2
-10     ``pause_q[9]``       +516.7
-=====  ===================  ===========
+=====  =============================  ===========
+Rank   Endpoint                       Slack (ps)
+=====  =============================  ===========
+1      ``g_ctrl[3]`` ``pause_q[1]``   +486.5
+2      ``g_ctrl[3]`` ``pause_q[4]``   +486.5
+3      ``g_ctrl[3]`` ``pause_q[2]``   +524.7
+4      ``g_ctrl[3]`` ``pause_q[7]``   +524.7
+5      ``g_ctrl[3]`` ``pause_q[0]``   +528.0
+6      ``g_ctrl[1]`` ``pause_q[9]``   +534.4
+7      ``g_ctrl[1]`` ``pause_q[0]``   +575.9
+8      ``g_ctrl[1]`` ``pause_q[5]``   +575.9
+9      ``g_ctrl[1]`` ``pause_q[7]``   +575.9
+10     ``g_ctrl[1]`` ``pause_q[20]``  +575.9
+=====  =============================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 1,772 nets are over the slew limit and 19 over the capacitance
+Before layout, 1,466 nets are over the slew limit and 10 over the capacitance
 limit of the libraries. The largest is the synchronized core reset, which is
 left unbuffered before placement. The layout flow buffers these nets.
 
-Layout of a Reduced Build
-=========================
+Layout
+======
 
-The full build is past 40,000 cells, so ``make pnr`` lays out a reduced build
-under the same SDC file. ``syn/sno_top_small.sv`` instantiates ``sno_top``
-with the configuration below and keeps every unit. Its two collars are the
-deepest single-port and the widest dual-port memory of controller 1 of the
-default build.
+The full build is past 40,000 cells, so ``make pnr`` lays out two parts of it
+under the same SDC file and the same layout settings (``syn/config.mk``). The
+reduced build keeps every unit and holds all its arrays in flops. The hub of
+the default build, laid out alone, holds the four register file macros.
+
+The two parts are listed below.
+
+========================  ======================  ==============================
+Part                      Make target             Arrays over 4,096 bits
+========================  ======================  ==============================
+Reduced build             ``pnr-sno_top_small``   none, every array in flops
+Hub of the default build  ``pnr-sno_hub``         repair table and fuse shadow
+========================  ======================  ==============================
+
+``syn/sno_top_small.sv`` instantiates ``sno_top`` with the configuration
+below. Its two collars are the deepest single-port and the widest dual-port
+memory of controller 1 of the default build.
 
 ======================  ==============================================
 Parameter               Value
@@ -132,45 +171,82 @@ Parameter               Value
 Other fields            as ``SNO_CFG_DEFAULT``
 ======================  ==============================================
 
-The flow synthesizes the reduced build as ``make synth`` does, then runs
-placement, clock tree synthesis, routing and the final reports of the stock
-OpenROAD flow with the settings of ``syn/config.mk``. The routed netlist is
-then proved equal to the RTL. The run fails on an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner, or a failed proof.
+Each part is synthesized as ``make synth`` does. Placement, clock tree
+synthesis, routing and the final reports of the stock OpenROAD flow follow.
+The macros are placed by the flow's macro placer with a halo of 2 um, their
+LEF and Liberty views are added to the platform's, and their power pins are
+joined to the grid on M4 and M5. The routed netlist is then proved equal to
+the RTL. A run fails on an unrouted net, a router DRC violation, negative
+setup or hold slack at either corner, or a failed proof.
 
-The results of the last layout run are given below.
+The results of the last ``make pnr`` run are given below.
 
-==============================  ==========  ==========
-Figure                          WC          BC
-==============================  ==========  ==========
-Worst setup slack               +918 ps     +1,049 ps
-Worst hold slack                +57.2 ps    +23.8 ps
-Cells after synthesis           34,379
-Standard cells after layout     41,675
-Cell area after layout          6,119 um2
-Core utilization                44%
-Unrouted nets                   0
-Router DRC violations           0
-Antenna violations              0
-==============================  ==========  ==========
+==============================  ==================  ==================
+Figure                          ``sno_top_small``   ``sno_hub``
+==============================  ==================  ==================
+Worst setup slack, WC           +918 ps             +1,190 ps
+Worst hold slack, WC            +57.2 ps            +26.2 ps
+Worst setup slack, BC           +1,049 ps           +1,677 ps
+Worst hold slack, BC            +23.8 ps            +18.8 ps
+Cells after synthesis           34,379              14,586
+Standard cells after layout     41,675              19,131
+Macros placed                   0                   4 (936 um2)
+Area after layout, with macros  6,119 um2           3,601 um2
+Core utilization                44%                 43%
+Unrouted nets                   0                   0
+Router DRC violations           0                   0
+Antenna violations              0                   0
+Equivalence                     proved              proved, 4 boxes
+==============================  ==================  ==================
 
 Equivalence
 -----------
 
-The routed netlist of the reduced build is proved equal to its RTL, and
-``make pnr`` fails without that proof. The proof compares the outputs with
-registers free to be merged or moved, from any start state of the RTL. Two
-limits apply. The RTL holds x values (x constants and out-of-range
-indexes), which the proof lets take any value. With two clocks the check for
-glitches on clocks and resets and for clock crossings is off, so crossings
-rest on the synchronizer wrappers and their assertions.
+The routed netlist of each part is proved equal to its RTL, and ``make pnr``
+fails without that proof. The proof compares the outputs with registers free
+to be merged or moved, from any start state of the RTL. The macros are black
+boxes on both sides and are compared at their pins, so the proof covers the
+logic around them and not their contents. Two further limits apply. The RTL
+holds x values (x constants and out-of-range indexes), which the proof lets
+take any value. With two clocks the check for glitches on clocks and resets
+and for clock crossings is off, so crossings rest on the synchronizer
+wrappers and their assertions.
+
+Gate-Level Simulation
+=====================
+
+``make gate`` synthesizes the reduced build as ``make pnr`` does and runs the
+testbench ``dv/gate/tb_gate.sv`` first on the RTL and then on the netlist.
+The netlist runs with the ASAP7 cell models and without timing, and every
+register starts at X. The testbench drives every input to a known value from
+time zero and holds both resets for 20 core cycles. Eight core cycles after
+the resets are released it samples every output port of ``sno_top_small``
+and fails on any unknown bit. It then waits for ``repair_ready_o``, reads
+IDCODE over JTAG and ``HUB_ID`` over JTAG and APB, and samples every output
+again.
+
+The top-level testbench (``dv/tb/tb_top.sv``) does not run on the netlist,
+because its sideband monitor reads and its ring tests force signals inside
+``sno_top``, which synthesis flattens. The gate-level test is therefore a
+testbench of its own on the same drivers and OTP model.
+
+The results of the last ``make gate`` run are given below.
+
+=================================  ============  ============
+Check                              RTL           Netlist
+=================================  ============  ============
+Every output known after reset     pass          pass
+``repair_ready_o`` raised          327 cycles    327 cycles
+IDCODE over JTAG                   pass          pass
+``HUB_ID`` over JTAG and APB       pass          pass
+=================================  ============  ============
 
 Open Items
 ==========
 
 The following were not run at the time of writing:
 
-- The gate-level test of the synthesized netlist, and the check that every
-  control output is known after reset from an unknown start.
+- A top-level March test (``jtag_mats`` of the top-level testbench) on the
+  netlist.
 - The layout of the full build, and the equivalence proof of its netlist.
 - A layout of a build with more than one ring node.

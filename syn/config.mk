@@ -2,14 +2,26 @@
 # config.mk : layout of the reduced build on ASAP7
 # ============================================================================
 
-# The netlist comes from synthesis (SYNTH_NETLIST_FILES, set by make pnr).
+# The netlist comes from synthesis (SYNTH_NETLIST_FILES, set by make pnr),
+# which also names the design: the reduced build or the hub alone.
 
 export SYN_DIR            := $(abspath $(dir $(DESIGN_CONFIG)))
 
 export PLATFORM            = asap7
-export DESIGN_NAME         = sno_top_small
-export DESIGN_NICKNAME     = sno_top_small
+export DESIGN_NAME        ?= sno_top_small
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
 export SDC_FILE            = $(SYN_DIR)/sno_top.sdc
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+# The RAM wrapper maps arrays over 4,096 bits to the 1R1W register file. Its
+# Liberty file has one corner, which serves for both.
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
 
 # ============================================================================
 # Corners

@@ -36,4 +36,16 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted_nets $open_nets"
 
+# ============================================================================
+# Macros
+# ============================================================================
+
+set placed_macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock] && [$inst isPlaced]} {
+    incr placed_macros
+  }
+}
+puts $report "macros $placed_macros"
+
 close $report

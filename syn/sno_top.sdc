@@ -21,14 +21,27 @@ set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
 # Core ports
 # ============================================================================
 
-set core_inputs  [get_ports {apb_req_i* otp_rsp_i* por_run_i fn_req_i* quiesce_ack_i* mem_rsp_i*}]
-set core_outputs [get_ports {apb_rsp_o* otp_req_o* irq_o busy_o error_o repair_ready_o \
-                             fn_rsp_o* quiesce_req_o* mem_req_o*}]
+# The same file constrains the hub when it is laid out alone, so ports that
+# only one of the two has are looked up with -quiet.
+set core_inputs  [get_ports -quiet {apb_req_i* otp_rsp_i* por_run_i fn_req_i* quiesce_ack_i* \
+                                    mem_rsp_i* sb_down_ready_i* sb_up_i* chain_i}]
+set core_outputs [get_ports -quiet {apb_rsp_o* otp_req_o* irq_o busy_o error_o repair_ready_o \
+                                    fn_rsp_o* quiesce_req_o* mem_req_o* ring_o* sb_down_o* \
+                                    sb_up_ready_o* chain_o chain_shift_o chain_update_o}]
 
 set_input_delay  -clock clk -max [expr 0.30 * $core_period] $core_inputs
 set_input_delay  -clock clk -min [expr 0.05 * $core_period] $core_inputs
 set_output_delay -clock clk -max [expr 0.30 * $core_period] $core_outputs
 set_output_delay -clock clk -min [expr 0.05 * $core_period] $core_outputs
+
+# Inside sno_top the ring input of the hub comes straight from a register (a
+# link stage or the output register of the last node). The hub alone gets the
+# budget of that register rather than the one of a chip port.
+set ring_inputs [get_ports -quiet {ring_i*}]
+if {[llength $ring_inputs] > 0} {
+  set_input_delay -clock clk -max [expr 0.10 * $core_period] $ring_inputs
+  set_input_delay -clock clk -min [expr 0.05 * $core_period] $ring_inputs
+}
 
 # ============================================================================
 # JTAG ports

@@ -66,14 +66,21 @@ model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
 their versions, are listed in tools/README.rst.
 
+Synthesis and layout also run outside CI. `make synth` synthesizes and times
+the full default build. `make pnr` lays out two parts of it, the reduced
+build of syn/sno_top_small.sv (1 controller of 2 collars) and the hub alone,
+which holds the register file macros, and proves each routed netlist equal to
+its RTL. `make gate` runs the synthesized reduced build from X in the
+simulator. doc/timing.rst gives the results.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one module per file, with .f file lists for each build |
+| rtl/ | RTL, one module per file, with .f file lists for each build, and the simulation model of the register file macro in rtl/models/ |
 | include/ | Register header for software |
 | dv/ | Testbenches, unit tests, test cases and the mutant table |
 | doc/ | Specification, design review, protocol models, known issues |
 | model/ | Murphi models |
-| syn/ | Timing constraints |
+| syn/ | Timing constraints, the reduced build and the layout settings |
 | tools/ | Make include and notes for the team's synthesis, layout, simulation and equivalence tools |
