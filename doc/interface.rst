@@ -529,7 +529,10 @@ Offset Name              Access Reset   Fields
 PAIR[0] resets to MATS+ on a solid background, row-fast, port A. The other
 pairs reset to zero, which is a user program on a solid background. A write
 to a read-only register is ILLEGAL. DIAG registers may be written while the
-controller is STOPPED.
+controller is STOPPED. The diagnosis
+modes (stop on the nth fail with resume, restart from an address and the
+repeat-read filter) and their register rules are given in the diagnosis
+datasheet (doc/diagnosis.rst).
 
 Pair entries
 ------------
