@@ -27,7 +27,7 @@ collars cover all three port types, read latencies 1 to 3, mux factors 4,
 8 and 16, mirrored and plain halves and depths from 96 to 1,536 words. The
 eight controllers run concurrently, which keeps the run within a few
 minutes. With no spares there is no verify pass, so every fail of a session
-belongs to the one pass of the pair under test.
+belongs to one pass of its pair list.
 
 Fault models
 ============
@@ -93,11 +93,13 @@ March SS            SAF, TF, SOF, CFin, CFid, CFst, AF (all       [MA] sections 
 The references are the following.
 
 - [MA] *MBIST March Algorithms: MATS, March C- and March SS Operation
-  Sequences and Fault Coverage*, section 3 (the MATS family), section 4
-  (March C-), section 5 (March SS) and the summary table of section 6.
+  Sequences and Fault Coverage*, section 1 (March notation), section 2
+  (fault models), section 3 (the MATS family), section 4 (March C-),
+  section 5 (March SS) and the summary table of section 6.
 - [CB] *DFT March Algorithm and Checkerboard 2*, section 5.2 (how
-  address decoder faults are caught) and section 6.2 (why a checkerboard
-  background is used).
+  address decoder faults are caught), section 6.2 (why a checkerboard
+  background is used), section 6.3 (checkerboard and March) and section 7
+  (how algorithm and background are chosen).
 - [MC] *The March C Algorithm*, part one (memory fault models), for the
   definitions of CFin, CFid, CFst, the AND and OR bridges and the four
   address decoder faults.
@@ -110,17 +112,69 @@ the decoder faults because [MA] section 5 builds it on March C-, whose decoder
 coverage [CB] section 5.2 explains. RDF, DRDF and WDF are the read- and
 write-destructive faults that [MA] section 5 adds for March SS. Bridges and
 the intermittent cell are credited to no algorithm. Bridges are reported in
-section 6, and the intermittent cell exists for the repeat-read filter.
+section 7, and the intermittent cell exists for the repeat-read filter.
+
+Session pair lists
+==================
+
+A session runs a list of algorithm and background pairs, and the reference
+documents treat the algorithm and the background as independent choices
+whose combinations raise the coverage ([CB] section 6.3). The credit of an
+algorithm is therefore measured over a session whose list holds that
+algorithm with the backgrounds its credited classes need. The lists are
+given below, with w the width of the collar.
+
+================ ============================================ ==============
+Algorithm        Backgrounds of the pair list                 Pairs
+================ ============================================ ==============
+MATS+            Solid, checkerboard, inverse checkerboard    3
+MATS+ six-op     Solid, checkerboard, inverse checkerboard    3
+March C-         Solid, checkerboard, inverse checkerboard,   3 + clog2(w)
+                 intra-word 1 to clog2(w)
+March SS         Solid, checkerboard, inverse checkerboard,   3 + clog2(w)
+                 intra-word 1 to clog2(w)
+================ ============================================ ==============
+
+The collars of the ring build are 13 to 136 bits wide, so their March C- and
+March SS lists hold 7 to 11 pairs. The choice rests on the following.
+
+- The algorithms and their credit are stated on an all-zero initialization
+  ([MA] section 1), which is the solid background. SAF and TF are
+  single-cell classes and need nothing more, so the MATS+ lists hold the two
+  checkerboards only because the single-background trials of section 6 draw
+  from all three array backgrounds.
+- A fault between two cells shows only while the two cells hold opposite
+  values ([CB] section 6.2). [CB] sections 6.3 and 7 pair March C- with the
+  solid background for the cells themselves and with the checkerboard and
+  inverse checkerboard for neighbor interaction, and every list carries
+  that set.
+- The stuck-open model returns the value latched on the previous read of
+  the port. [MA] section 2 asks for a read after each transition, which the
+  model meets only when the previous read expected the opposite value. On
+  a solid background every read of an element expects the value of the read
+  before it, so SOF needs a checkerboard.
+- The mux factor is even, so a checkerboard gives every bit of one word the
+  same value, except across the mirror boundary of a mirrored collar.
+  Coupling between two bits of one word is therefore left to the intra-word
+  patterns. [MA] section 5 credits March SS with coupling inside a word
+  under word-oriented backgrounds, and March C- is credited with CFin and
+  CFst wherever the aggressor lies, so both get them. Pattern k sets bit b
+  to bit k − 1 of b. Two bits of a word differ in at least one of the
+  clog2(w) low digits of their index, so patterns 1 to clog2(w) give every
+  pair of bits unequal values at least once. Pattern 0 is the solid
+  background and is not repeated.
+
+Every pair of one session uses the same address order, drawn at random from
+row-fast and column-fast. The first three pairs are rotated so that pair 0
+carries the background drawn at random for the single-background trial.
 
 Detection rule
 ==============
 
-Each session runs one pair (algorithm, background, order) on one collar
-with scrambling on. The background is drawn from solid, checkerboard and
-inverse checkerboard, and the order from row-fast and column-fast. The
-testbench pops fail records while the session runs and after it ends. A
-record explains a fault when its row, mux position and bit range cover a
-cell of the fault, as listed below.
+Each session runs the pair list of one algorithm on one collar with
+scrambling on. The testbench pops fail records while the session runs and
+after it ends. A record explains a fault when its row, mux position and bit
+range cover a cell of the fault, as listed below.
 
 ================== =========================================================
 Class              Cells that explain a record
@@ -131,19 +185,33 @@ Bridges            Either cell
 Decoder faults     Any bit of word x or word y
 ================== =========================================================
 
-A record that no injected fault explains fails the test. Popping stops once
-every credited fault of the session has been explained, so the FIFO may be
-left with records that are not read. At the end of every session FIFO_COUNT
-plus the records popped plus OVERFLOW_COUNT must equal FAIL_COUNT, and the
-verdict must be FAIL exactly when FAIL_COUNT is nonzero.
+A fault is detected by an algorithm when any pair of its session reports a
+record that the fault explains. A record that no injected fault explains
+fails the test. Once every credited fault of the session has been
+explained, the testbench stops popping and writes RUN_ABORT, because the
+pairs still to come cannot change the outcome. The result of such a session
+must be ABORTED with error ABORTED, or FAIL when the abort crossed the
+result. A session with a credited fault still unexplained runs its whole
+list. At the end of every session FIFO_COUNT plus the records popped plus
+OVERFLOW_COUNT must equal FAIL_COUNT, and a session that was not aborted
+must end FAIL exactly when FAIL_COUNT is nonzero.
+
+The single-background figure counts a trial as detected when pair 0 of the
+session caught the fault, which is what a session of that one pair would
+report. Records leave the FIFO in issue order, and pair 1 cannot issue
+before ops × depth cycles after the start write, so a record popped earlier
+belongs to pair 0. For the first record of a fault popped later, the pair
+field of word 1 is read.
 
 Up to 12 faults share a collar in one session, fewer on small collars
 (rows / 8). Their cells lie in different words and at least two physical
-rows apart, so no fault can change the reads of another. When a session
-overflows the FIFO and a credited fault has not been explained, that fault
-runs again alone with the same pair. Because a fault-free collar reports no
-fail (checked at the start on every collar), a nonzero FAIL_COUNT of a
-solitary run that overflows again counts as a detection by count.
+rows apart, so no fault can change the reads of another. Records lost to
+overflow before the session settled leave in doubt a credited fault that no
+record explains, or one first seen after pair 0. Such a fault runs again
+alone, first on pair 0 and then, if still unseen, on the whole list.
+Because a fault-free collar reports no fail (checked at the start on every
+collar with the longest March SS list), a nonzero FAIL_COUNT of a solitary
+run that overflows again counts as a detection by count.
 
 Results
 =======
@@ -151,64 +219,69 @@ Results
 The detection test is the line ``fault_detection`` of the test list, which
 runs 4,000 faults drawn evenly from the credited classes and 400 bridges at
 seed 1 with a random start state of sno_top. Each fault runs under every
-algorithm that is credited with its class, and each such run is one trial.
-The measured results are given below.
+algorithm that is credited with its class, and each such pairing is one
+credited fault. The faults are placed by eight controllers at their own
+pace, so the split of the 4,000 over the collars is fixed by the design and
+the seed. The measured results are given below.
 
-=============================== ==================================================
-Quantity                        Result
-=============================== ==================================================
-Credited trials detected        8,375 of 8,595 (97.44 %)
-Target                          At least 99 %, not met
-Misses                          218 SOF runs on a solid background, 2 CFst runs
-                                with victim and aggressor in one word
-Records explained by no fault   None
-Overflow reruns                 3
-Sessions                        3,529, in 2.70 million clk cycles
-Run time                        80 s under the simulator on a loaded host
-=============================== ==================================================
+=================================== ==============================================
+Quantity                            Result
+=================================== ==============================================
+Credited faults detected in         8,562 of 8,562 (100.00 %)
+sessions
+Target                              At least 99 %, met
+Misses                              None
+Single-background trials detected   8,368 of 8,562 (97.73 %), for information
+Single-background misses            192 SOF on a solid background, 2 CFst with
+                                    victim and aggressor in one word
+Records explained by no fault       None
+Sessions, bridge runs included      3,292, of which 3,178 aborted once settled
+Overflow reruns                     48, no detection by count
+Simulated time                      4.59 million clk cycles
+Run time                            95 to 120 s under the simulator on a loaded
+                                    host
+=================================== ==============================================
 
-Every class other than SOF and CFst was detected in every credited trial.
-All SOF misses are March C- or March SS runs on a solid background. On a
-solid background every read of an element expects the same value as the
-previous read in sweep order, so the sense amplifier already holds the
-expected value and a stuck-open cell reads correctly. On a checkerboard the
-previous read comes from a physical neighbor of opposite value, and every
-SOF was caught. [MA] states the SOF credit for a fixed sense-amplifier
-output and needs a read after each transition, which holds for that model
-but not for the previous-read model used here. The CFst misses were a
-state coupling of two bits of one word that every background tested writes
-with equal values, so neither algorithm can set the aggressor state apart
-from the victim value.
+Every class was detected in every credited session. All SOF misses of the
+single-background trials are on a solid background, and the checkerboard
+pair of the same session caught every one of them. The two CFst misses are
+one fault, a state coupling between bits 0 and 3 of one word of a collar
+without mirroring, checked by March C- and March SS. Solid and both
+checkerboards write those bits with equal values, so the aggressor state
+cannot be set apart from the victim value. The intra-word pattern 1 caught
+it in both sessions. The run time is set by register traffic on the one APB
+port, which is busy for about 93 % of the simulated cycles.
 
 Bridge coverage
 ===============
 
 The 400 bridges (half AND, half OR) are placed between physical neighbors.
 Each one runs March C- on a solid and on a checkerboard background, with
-scrambling on (SESSION bit 0 set) and off. A plain checkerboard test
-(⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1) on a checkerboard background) is run alongside
-for comparison. The results of seed 1 are given below.
+scrambling on (SESSION bit 0 set) and off, each background in a session of
+its own. A plain checkerboard test (⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1) on a
+checkerboard background) is run alongside for comparison. The results of
+seed 1 are given below.
 
 =============================== =============== ===============
 Run                             Scramble on     Scramble off
 =============================== =============== ===============
-March C-, either background     400 (100 %)     400 (100 %)
-March C-, solid                 400             400
-March C-, checkerboard          400             400
-Checkerboard test               400 (100 %)     292 (73 %)
+March C-, either background     400 (100 %)     397 (99.25 %)
+March C-, solid                 397             397
+March C-, checkerboard          400             397
+Checkerboard test               400 (100 %)     289 (72.25 %)
 =============================== =============== ===============
 
 March C- drives every pair of words through both orders of values, so it
 catches every bridge between two words whatever the background. It can lose
 only a bridge inside one word, which occurs at the mirror boundary of a
-mirrored collar. Such a pair needs the physical checkerboard, and with the
-scramble table off it is written with equal values. The same seed without
-the random start state placed one such bridge, which March C- on the
-checkerboard caught with scrambling on and missed with it off. The
-checkerboard test shows the loss directly. With the scramble table off the
-logical checkerboard places equal values on about a quarter of the neighbor
-pairs, and those bridges are never excited. These figures are a report, not
-a pass criterion.
+mirrored collar. Three of the 400 bridges lie there. The solid background
+writes both cells with one value, so only the physical checkerboard with
+scrambling on excites them, and with the scramble table off the logical
+checkerboard writes them with equal values too. The checkerboard test
+shows the loss directly. With the scramble table off the logical
+checkerboard places equal values on about a quarter of the neighbor pairs,
+and those bridges are never excited. These figures are a report, not a
+pass criterion.
 
 Limits
 ======

@@ -7,17 +7,22 @@
 // ============================================================================
 
 typedef struct {
-  sno_alg_e alg;
-  sno_bg_e  bg;
-  bit       col_fast;
+  sno_alg_e    alg;
+  sno_bg_e     bg;
+  int unsigned intra_k;
+  bit          col_fast;
 } run_pair_t;
+
+typedef run_pair_t pair_list_t[$];
 
 typedef logic [31:0] element_list_t[$];
 
-function automatic run_pair_t make_run(sno_alg_e alg, sno_bg_e bg, bit col_fast = 1'b0);
+function automatic run_pair_t make_run(sno_alg_e alg, sno_bg_e bg, bit col_fast = 1'b0,
+                                       int unsigned intra_k = 0);
   run_pair_t pair;
   pair.alg      = alg;
   pair.bg       = bg;
+  pair.intra_k  = intra_k;
   pair.col_fast = col_fast;
   return pair;
 endfunction
@@ -27,6 +32,7 @@ function automatic logic [31:0] run_pair_word(run_pair_t pair);
   word       = '0;
   word[2:0]  = pair.alg;
   word[6:4]  = pair.bg;
+  word[11:8] = 4'(pair.intra_k);
   word[12]   = pair.col_fast;
   return word;
 endfunction
@@ -87,14 +93,14 @@ function automatic string kind_name(fault_kind_e kind);
   endcase
 endfunction
 
-function automatic string bg_name(sno_bg_e bg);
+function automatic string bg_name(sno_bg_e bg, int unsigned intra_k = 0);
   case (bg)
     BG_SOLID:       return "solid";
     BG_CHECKER:     return "checkerboard";
     BG_INV_CHECKER: return "inverse checkerboard";
     BG_ROW_STRIPE:  return "row stripe";
     BG_COL_STRIPE:  return "column stripe";
-    default:        return "intra-word";
+    default:        return $sformatf("intra-word %0d", intra_k);
   endcase
 endfunction
 
@@ -132,6 +138,55 @@ function automatic bit credited(algo_e algo, fault_kind_e kind);
           kind == FAULT_WDF;
     end
   endcase
+endfunction
+
+function automatic run_pair_t algo_run(algo_e algo, sno_bg_e bg, bit col_fast,
+                                       int unsigned intra_k = 0);
+  case (algo)
+    ALGO_MATS_PLUS:     return make_run(ALG_MATS_PLUS, bg, col_fast, intra_k);
+    ALGO_MATS_PLUS_SIX: return make_run(ALG_USER, bg, col_fast, intra_k);
+    ALGO_MARCH_CM:      return make_run(ALG_MARCH_CM, bg, col_fast, intra_k);
+    default:            return make_run(ALG_MARCH_SS, bg, col_fast, intra_k);
+  endcase
+endfunction
+
+// ============================================================================
+// Session pair lists
+// ============================================================================
+
+// Every algorithm runs the three array backgrounds. The one drawn for the
+// single-background trial goes first, so that pair 0 of the session is that
+// trial. March C- and March SS add the intra-word patterns 1 to
+// clog2(width), because coupling inside one word needs two bits of unequal
+// value and pattern 0 is the solid background.
+function automatic pair_list_t session_pairs(algo_e algo, sno_bg_e first, bit col_fast,
+                                             int unsigned width);
+  pair_list_t pairs;
+  sno_bg_e    array_bgs [3];
+  array_bgs = '{BG_SOLID, BG_CHECKER, BG_INV_CHECKER};
+  pairs.push_back(algo_run(algo, first, col_fast));
+  foreach (array_bgs[i]) begin
+    if (array_bgs[i] != first) pairs.push_back(algo_run(algo, array_bgs[i], col_fast));
+  end
+  if (algo == ALGO_MARCH_CM || algo == ALGO_MARCH_SS) begin
+    for (int k = 1; k <= int'(clog2(width)); k++) begin
+      pairs.push_back(algo_run(algo, BG_INTRA, col_fast, k));
+    end
+  end
+  return pairs;
+endfunction
+
+function automatic string list_name(pair_list_t pairs);
+  string       text;
+  int unsigned last_k;
+  text   = "";
+  last_k = 0;
+  foreach (pairs[p]) begin
+    if (pairs[p].bg == BG_INTRA) last_k = pairs[p].intra_k;
+    else text = {text, p == 0 ? "" : ", ", bg_name(pairs[p].bg)};
+  end
+  if (last_k != 0) text = {text, $sformatf(", intra-word 1 to %0d", last_k)};
+  return text;
 endfunction
 
 // Six-operation MATS+ of the reference listing, run as a user program
@@ -173,9 +228,12 @@ class placed_fault;
   int unsigned   rows       [$];
   bit            tried      [NUM_ALGOS];
   bit            detected   [NUM_ALGOS];
+  bit            first_hit  [NUM_ALGOS];
   bit            by_count   [NUM_ALGOS];
   sno_bg_e       bg         [NUM_ALGOS];
   bit            col_fast   [NUM_ALGOS];
+  string         pair_text  [NUM_ALGOS];
+  string         caught_by  [NUM_ALGOS];
   bit            overflowed [NUM_ALGOS];
 
   function new(fault_desc_t desc, int unsigned gidx, macro_geometry geo);
@@ -189,6 +247,7 @@ class placed_fault;
     foreach (tried[a]) begin
       tried[a]      = 1'b0;
       detected[a]   = 1'b0;
+      first_hit[a]  = 1'b0;
       by_count[a]   = 1'b0;
       overflowed[a] = 1'b0;
     end
@@ -361,29 +420,40 @@ endclass
 // ============================================================================
 
 class fault_tally;
-  int unsigned tried    [NUM_KINDS][NUM_ALGOS];
-  int unsigned detected [NUM_KINDS][NUM_ALGOS];
+  int unsigned tried        [NUM_KINDS][NUM_ALGOS];
+  int unsigned detected     [NUM_KINDS][NUM_ALGOS];
+  int unsigned first_found  [NUM_KINDS][NUM_ALGOS];
   int unsigned faults;
-  string       misses   [$];
+  string       misses       [$];
+  string       trial_misses [$];
 
   function new();
     foreach (tried[k, a]) begin
-      tried[k][a]    = 0;
-      detected[k][a] = 0;
+      tried[k][a]       = 0;
+      detected[k][a]    = 0;
+      first_found[k][a] = 0;
     end
     faults = 0;
   endfunction
 
   function void add(placed_fault fault);
+    string order;
     faults++;
     for (int a = 0; a < NUM_ALGOS; a++) begin
       if (!fault.tried[a]) continue;
+      order = fault.col_fast[a] ? "column-fast" : "row-fast";
       tried[fault.desc.kind][a]++;
       if (fault.detected[a]) detected[fault.desc.kind][a]++;
       else begin
-        misses.push_back($sformatf("%s, %s, %s, %s", fault.describe(), algo_name(algo_e'(a)),
-                                   bg_name(fault.bg[a]), fault.col_fast[a] ? "column-fast" :
-                                   "row-fast"));
+        misses.push_back($sformatf("%s, %s, pairs %s, %s", fault.describe(), algo_name(algo_e'(a)),
+                                   fault.pair_text[a], order));
+      end
+      if (fault.first_hit[a]) first_found[fault.desc.kind][a]++;
+      else begin
+        trial_misses.push_back($sformatf("%s, %s, %s, %s%s", fault.describe(),
+                                         algo_name(algo_e'(a)), bg_name(fault.bg[a]), order,
+                                         fault.caught_by[a] == "" ? "" :
+                                         {", caught in the session by ", fault.caught_by[a]}));
       end
     end
   endfunction
@@ -402,9 +472,19 @@ class fault_tally;
     return total;
   endfunction
 
-  function void print_table();
-    string line;
-    $display("INFO: detected / credited trials by class and algorithm");
+  function int unsigned total_first();
+    int unsigned total;
+    total = 0;
+    foreach (first_found[k, a]) total += first_found[k][a];
+    return total;
+  endfunction
+
+  // Sessions, or with first set the single-background trials of pair 0
+  function void print_table(bit first);
+    string       line;
+    int unsigned hits;
+    $display("INFO: detected / credited %s by class and algorithm",
+             first ? "single-background trials" : "faults in sessions");
     line = {"INFO:   ", pad("class", 16)};
     for (int a = 0; a < NUM_ALGOS; a++) line = {line, pad(algo_name(algo_e'(a)), 14)};
     $display("%s", line);
@@ -413,9 +493,9 @@ class fault_tally;
       any  = 1'b0;
       line = {"INFO:   ", pad(kind_name(fault_kind_e'(k)), 16)};
       for (int a = 0; a < NUM_ALGOS; a++) begin
+        hits = first ? first_found[k][a] : detected[k][a];
         if (tried[k][a] != 0) any = 1'b1;
-        line = {line, pad(tried[k][a] == 0 ? "-" : $sformatf("%0d/%0d", detected[k][a], tried[k][a]),
-                          14)};
+        line = {line, pad(tried[k][a] == 0 ? "-" : $sformatf("%0d/%0d", hits, tried[k][a]), 14)};
       end
       if (any) $display("%s", line);
     end

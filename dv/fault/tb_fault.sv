@@ -148,15 +148,30 @@ module tb_fault;
   // One session
   // ==========================================================================
 
+  // settle_overflow is OVERFLOW_COUNT when the last wanted fault was
+  // explained, or at the end when one never was
   typedef struct {
     int unsigned fails;
     int unsigned overflow;
+    int unsigned settle_overflow;
+    bit          aborted;
   } outcome_t;
 
+  // pair is the pair of the first record that a fault explains, -1 if none
+  typedef struct {
+    bit hit       [$];
+    bit first_hit [$];
+    int pair      [$];
+  } hits_t;
+
   int unsigned sessions;
-  int unsigned mask_now     [NUM_CTRL];
-  bit          scramble_now [NUM_CTRL];
+  int unsigned aborts;
+  int unsigned mask_now         [NUM_CTRL];
+  bit          scramble_now     [NUM_CTRL];
+  int unsigned pair_count_now   [NUM_CTRL];
+  logic [31:0] pair_word_now    [NUM_CTRL][MAX_PAIRS];
   int unsigned records_read;
+  int unsigned pair_reads;
   int unsigned unexplained;
 
   // Faults that must explain a record before the FIFO is left alone
@@ -167,19 +182,29 @@ module tb_fault;
 
   // Pops up to count records, until each wanted fault explains one. A record
   // that no injected fault explains is an error.
+  //
+  // The first record that explains a fault also gives the pair that caught
+  // it. Records come out in issue order, and pair 1 cannot issue before
+  // first_cost cycles after the start write, so a record popped earlier is
+  // from pair 0. For a later one the pair field of word 1 is read.
   task automatic pop_records(int unsigned ctrl, int unsigned count, placed_fault faults[$],
-                             bit wanted[$], bit scramble, ref bit hit[$], ref int unsigned popped,
+                             bit wanted[$], bit scramble, longint start, int unsigned first_cost,
+                             int unsigned pair_count, ref hits_t hits, ref int unsigned popped,
                              input string what);
     logic [31:0] low;
+    logic [31:0] high;
     bit          explained;
-    for (int r = 0; r < int'(count) && !all_found(wanted, hit); r++) begin
+    bit          fresh;
+    int          pair;
+    for (int r = 0; r < int'(count) && !all_found(wanted, hits.hit); r++) begin
       regs.read(ctrl_reg(ctrl, CTRL_FIFO_POP), low);
       records_read++;
       popped++;
       explained = 1'b0;
+      fresh     = 1'b0;
       foreach (faults[i]) begin
         if (faults[i].explains(low, scramble)) begin
-          hit[i]    = 1'b1;
+          if (!hits.hit[i]) fresh = 1'b1;
           explained = 1'b1;
         end
       end
@@ -189,14 +214,48 @@ module tb_fault;
                           what, low[11:0], low[15:12], low[23:16], low[31:24]));
         foreach (faults[i]) $display("INFO:   injected %s", faults[i].describe());
       end
+
+      pair = 0;
+      if (fresh && cycle - start >= longint'(first_cost)) begin
+        regs.read(ctrl_reg(ctrl, CTRL_FIFO_HIGH), high);
+        pair_reads++;
+        tb_check(high[31] && int'(high[22:19]) < int'(pair_count),
+                 $sformatf("%s: popped record word 1 %h, not valid or pair outside the list",
+                           what, high));
+        pair = int'(high[22:19]);
+      end
+      foreach (faults[i]) begin
+        if (hits.hit[i] || !faults[i].explains(low, scramble)) continue;
+        hits.hit[i]       = 1'b1;
+        hits.first_hit[i] = pair == 0;
+        hits.pair[i]      = pair;
+      end
     end
   endtask
 
-  // Runs one pair on one collar and drains the FIFO while it runs
-  task automatic run_session(int unsigned ctrl, int unsigned local_index, run_pair_t pair,
+  task automatic load_pairs(int unsigned ctrl, pair_list_t pairs);
+    logic [31:0] word;
+    foreach (pairs[p]) begin
+      word = run_pair_word(pairs[p]);
+      if (pair_word_now[ctrl][p] !== word) begin
+        regs.write(ctrl_reg(ctrl, CTRL_PAIR_BASE + 12'(4 * p)), word);
+        pair_word_now[ctrl][p] = word;
+      end
+    end
+    if (pair_count_now[ctrl] != pairs.size()) begin
+      regs.write(ctrl_reg(ctrl, CTRL_PAIR_COUNT), pairs.size());
+      pair_count_now[ctrl] = pairs.size();
+    end
+  endtask
+
+  // Runs a pair list on one collar and drains the FIFO while it runs. Once
+  // every wanted fault has explained a record the session is aborted,
+  // because the pairs still to come cannot change its outcome.
+  task automatic run_session(int unsigned ctrl, int unsigned local_index, pair_list_t pairs,
                              bit scramble, int unsigned ops_per_word, placed_fault faults[$],
-                             bit wanted[$], output outcome_t outcome, output bit hit[$]);
+                             bit wanted[$], output outcome_t outcome, output hits_t hits);
     int unsigned gidx;
+    int unsigned first_cost;
     int unsigned expected;
     int unsigned gap;
     int unsigned popped;
@@ -204,14 +263,25 @@ module tb_fault;
     logic [31:0] count;
     longint      start;
     bit          done;
+    bit          settled;
     string       what;
-    gidx     = ctrl * PER_CTRL + local_index;
-    expected = ops_per_word * int'(CFG.collar[gidx].depth);
-    gap      = expected / 2 < 1000 ? 1000 : (expected / 2 > 12000 ? 12000 : expected / 2);
-    popped   = 0;
-    what     = $sformatf("collar %0d pair %h scramble %0d", gidx, run_pair_word(pair), scramble);
-    hit.delete();
-    foreach (faults[i]) hit.push_back(1'b0);
+    gidx       = ctrl * PER_CTRL + local_index;
+    first_cost = ops_per_word * int'(CFG.collar[gidx].depth);
+    expected   = first_cost * pairs.size();
+    gap        = first_cost / 2 < 1000 ? 1000 : (first_cost / 2 > 12000 ? 12000 : first_cost / 2);
+    popped     = 0;
+    what       = $sformatf("collar %0d pair 0 %h of %0d, scramble %0d", gidx,
+                           run_pair_word(pairs[0]), pairs.size(), scramble);
+    hits.hit.delete();
+    hits.first_hit.delete();
+    hits.pair.delete();
+    foreach (faults[i]) begin
+      hits.hit.push_back(1'b0);
+      hits.first_hit.push_back(1'b0);
+      hits.pair.push_back(-1);
+    end
+    outcome.aborted         = 1'b0;
+    outcome.settle_overflow = 0;
     if (mask_now[ctrl] != local_index) begin
       regs.write(ctrl_reg(ctrl, CTRL_MASK), 32'(1) << local_index);
       mask_now[ctrl] = local_index;
@@ -220,19 +290,29 @@ module tb_fault;
       regs.write(ctrl_reg(ctrl, CTRL_SESSION), 32'(scramble));
       scramble_now[ctrl] = scramble;
     end
-    regs.write(ctrl_reg(ctrl, CTRL_PAIR_BASE), run_pair_word(pair));
+    load_pairs(ctrl, pairs);
+    start = cycle;
     regs.write({4'h0, HUB_RUN_START}, 32'(1) << ctrl);
     sessions++;
 
-    start = cycle;
-    done  = 1'b0;
+    done    = 1'b0;
+    settled = 1'b0;
     while (!done) begin
-      wait_cycles(gap);
-      if (cycle - start < expected && !all_found(wanted, hit)) begin
+      wait_cycles(settled ? 200 : gap);
+      if (!settled) begin
         regs.read(ctrl_reg(ctrl, CTRL_FIFO_COUNT), count);
-        pop_records(ctrl, count, faults, wanted, scramble, hit, popped, what);
+        pop_records(ctrl, count, faults, wanted, scramble, start, first_cost, pairs.size(), hits,
+                    popped, what);
+        if ((1'b1 inside {wanted}) && all_found(wanted, hits.hit)) begin
+          settled = 1'b1;
+          regs.read(ctrl_reg(ctrl, CTRL_OVERFLOW_COUNT), data);
+          outcome.settle_overflow = int'(data);
+          regs.write({4'h0, HUB_RUN_ABORT}, 32'(1) << ctrl);
+          outcome.aborted = 1'b1;
+          aborts++;
+        end
       end
-      if (cycle - start >= expected) begin
+      if (settled || cycle - start >= expected) begin
         regs.read({4'h0, HUB_RUN_STATUS}, data);
         done = data[8+ctrl] && !data[ctrl];
       end
@@ -251,10 +331,19 @@ module tb_fault;
     tb_check(count + popped + outcome.overflow == outcome.fails,
              $sformatf("%s: FIFO %0d + pops %0d + overflow %0d != fails %0d", what, count, popped,
                        outcome.overflow, outcome.fails));
-    pop_records(ctrl, count, faults, wanted, scramble, hit, popped, what);
+    pop_records(ctrl, count, faults, wanted, scramble, start, first_cost, pairs.size(), hits,
+                popped, what);
+    if (!settled) outcome.settle_overflow = outcome.overflow;
+
+    // An abort that crosses the result leaves the result standing
     regs.read(ctrl_reg(ctrl, CTRL_RESULT_BASE + 12'(4 * local_index)), data);
-    tb_check(data[2:0] == (outcome.fails != 0 ? VERDICT_FAIL : VERDICT_PASS),
-             $sformatf("%s: verdict %0d after %0d fails", what, data[2:0], outcome.fails));
+    if (outcome.aborted && data[2:0] == VERDICT_ABORTED) begin
+      tb_check(data[8:5] == ERR_ABORTED,
+               $sformatf("%s: aborted result with error %0d", what, data[8:5]));
+    end else begin
+      tb_check(data[2:0] == (outcome.fails != 0 ? VERDICT_FAIL : VERDICT_PASS),
+               $sformatf("%s: verdict %0d after %0d fails", what, data[2:0], outcome.fails));
+    end
   endtask
 
   // ==========================================================================
@@ -266,15 +355,7 @@ module tb_fault;
   int unsigned faults_per_run;
   int unsigned placed;
   int unsigned alone_runs;
-
-  function automatic run_pair_t algo_pair(algo_e algo, sno_bg_e bg, bit col_fast);
-    case (algo)
-      ALGO_MATS_PLUS:     return make_run(ALG_MATS_PLUS, bg, col_fast);
-      ALGO_MATS_PLUS_SIX: return make_run(ALG_USER, bg, col_fast);
-      ALGO_MARCH_CM:      return make_run(ALG_MARCH_CM, bg, col_fast);
-      default:            return make_run(ALG_MARCH_SS, bg, col_fast);
-    endcase
-  endfunction
+  int unsigned count_detections;
 
   function automatic int unsigned algo_cost(algo_e algo);
     case (algo)
@@ -303,15 +384,44 @@ module tb_fault;
     return rows < faults_per_run ? rows : faults_per_run;
   endfunction
 
+  // Runs one fault alone on the collar. With no other fault present, a fail
+  // count that overflows again can only be its own.
+  task automatic run_alone(int unsigned ctrl, int unsigned local_index, pair_list_t pairs,
+                           algo_e algo, placed_fault fault, output bit found,
+                           output string caught);
+    placed_fault alone [$];
+    outcome_t    outcome;
+    hits_t       hits;
+    macro_model  mem;
+    mem = memories[ctrl*PER_CTRL+local_index];
+    mem.clear_faults();
+    mem.add_fault(fault.desc);
+    alone = '{fault};
+    run_session(ctrl, local_index, pairs, 1'b1, algo_cost(algo), alone, '{1'b1}, outcome, hits);
+    alone_runs++;
+    found  = hits.hit[0] || outcome.overflow != 0;
+    caught = "";
+    if (hits.pair[0] > 0) caught = bg_name(pairs[hits.pair[0]].bg, pairs[hits.pair[0]].intra_k);
+    if (!hits.hit[0] && outcome.overflow != 0) begin
+      fault.by_count[algo] = 1'b1;
+      caught               = "fail count";
+      count_detections++;
+    end
+  endtask
+
   task automatic campaign_batch(int unsigned ctrl, int unsigned local_index, fault_placer placer,
                                 fault_kind_e pool[$]);
     placed_fault faults [$];
     outcome_t    outcome;
-    bit          hit    [$];
+    hits_t       hits;
     bit          wanted [$];
+    bit          found;
+    string       caught;
+    bit          rerun;
     sno_bg_e     bg;
     bit          col_fast;
-    run_pair_t   pair;
+    pair_list_t  pairs;
+    pair_list_t  first_pair;
     macro_model  mem;
     int unsigned gidx;
     gidx = ctrl * PER_CTRL + local_index;
@@ -326,38 +436,47 @@ module tb_fault;
       wanted.delete();
       foreach (faults[i]) wanted.push_back(credited(algo_e'(a), faults[i].desc.kind));
       if (!(1'b1 inside {wanted})) continue;
-      bg       = sno_bg_e'($urandom_range(2));
-      col_fast = $urandom_range(1);
-      pair     = algo_pair(algo_e'(a), bg, col_fast);
-      run_session(ctrl, local_index, pair, 1'b1, algo_cost(algo_e'(a)), faults, wanted, outcome,
-                  hit);
+      bg         = sno_bg_e'($urandom_range(2));
+      col_fast   = $urandom_range(1);
+      pairs      = session_pairs(algo_e'(a), bg, col_fast, int'(CFG.collar[gidx].width));
+      first_pair = '{pairs[0]};
+      run_session(ctrl, local_index, pairs, 1'b1, algo_cost(algo_e'(a)), faults, wanted, outcome,
+                  hits);
       foreach (faults[i]) begin
         if (!wanted[i]) continue;
-        faults[i].tried[a]    = 1'b1;
-        faults[i].bg[a]       = bg;
-        faults[i].col_fast[a] = col_fast;
-        faults[i].detected[a] = hit[i];
+        faults[i].tried[a]     = 1'b1;
+        faults[i].bg[a]        = bg;
+        faults[i].col_fast[a]  = col_fast;
+        faults[i].pair_text[a] = list_name(pairs);
+        faults[i].detected[a]  = hits.hit[i];
+        faults[i].first_hit[a] = hits.first_hit[i];
+        if (hits.pair[i] > 0) begin
+          faults[i].caught_by[a] = bg_name(pairs[hits.pair[i]].bg, pairs[hits.pair[i]].intra_k);
+        end
       end
 
-      // Records lost to overflow: each fault not yet seen runs again alone,
-      // where any fail at all is its own
-      if (outcome.overflow == 0 || all_found(wanted, hit)) continue;
+      // Records lost to overflow before the session settled leave a fault
+      // that no record explains, or one first seen after pair 0, in doubt.
+      // Each such fault runs again alone, first on pair 0 and then, if still
+      // unseen, on the whole list.
+      if (outcome.settle_overflow == 0) continue;
+      rerun = 1'b0;
       foreach (faults[i]) begin
-        placed_fault alone [$];
-        bit          alone_hit [$];
-        if (!wanted[i] || faults[i].detected[a]) continue;
+        if (!wanted[i] || faults[i].first_hit[a]) continue;
         faults[i].overflowed[a] = 1'b1;
-        alone = '{faults[i]};
-        mem.clear_faults();
-        mem.add_fault(faults[i].desc);
-        run_session(ctrl, local_index, pair, 1'b1, algo_cost(algo_e'(a)), alone, '{1'b1}, outcome,
-                    alone_hit);
-        alone_runs++;
-        faults[i].detected[a] = alone_hit[0] || outcome.overflow != 0;
-        faults[i].by_count[a] = !alone_hit[0] && outcome.overflow != 0;
+        rerun = 1'b1;
+        run_alone(ctrl, local_index, first_pair, algo_e'(a), faults[i], found, caught);
+        faults[i].first_hit[a] = found;
+        if (found) faults[i].detected[a] = 1'b1;
+        if (faults[i].detected[a]) continue;
+        run_alone(ctrl, local_index, pairs, algo_e'(a), faults[i], found, caught);
+        faults[i].detected[a]  = found;
+        faults[i].caught_by[a] = caught;
       end
-      mem.clear_faults();
-      foreach (faults[i]) mem.add_fault(faults[i].desc);
+      if (rerun) begin
+        mem.clear_faults();
+        foreach (faults[i]) mem.add_fault(faults[i].desc);
+      end
     end
     foreach (faults[i]) tally.add(faults[i]);
   endtask
@@ -380,7 +499,7 @@ module tb_fault;
   task automatic bridge_batch(int unsigned ctrl, int unsigned local_index, fault_placer placer);
     placed_fault faults  [$];
     outcome_t    outcome;
-    bit          hit     [$];
+    hits_t       hits;
     bit          march   [$];
     bit          wanted  [$];
     bit          same;
@@ -413,11 +532,11 @@ module tb_fault;
           1:       pair = make_run(ALG_MARCH_CM, BG_CHECKER);
           default: pair = make_run(ALG_USER, BG_CHECKER);
         endcase
-        run_session(ctrl, local_index, pair, 1'(scramble), v == 2 ? 4 : 10, faults, wanted,
-                    outcome, hit);
+        run_session(ctrl, local_index, '{pair}, 1'(scramble), v == 2 ? 4 : 10, faults, wanted,
+                    outcome, hits);
         foreach (faults[i]) begin
           same = faults[i].words[0] == faults[i].words[1];
-          if (hit[i]) begin
+          if (hits.hit[i]) begin
             bridge_hits[scramble][v]++;
             if (same) bridge_word_hits[scramble][v]++;
             if (v < 2) march[i] = 1'b1;
@@ -460,13 +579,15 @@ module tb_fault;
     end
   endtask
 
-  // A collar without faults must pass every algorithm
+  // A collar without faults must pass the longest pair list
   task automatic clean_check(int unsigned ctrl);
     outcome_t    outcome;
+    hits_t       hits;
     placed_fault none   [$];
     bit          wanted [$];
-    bit          hit    [$];
-    run_session(ctrl, 0, make_run(ALG_MARCH_SS, BG_CHECKER), 1'b1, 22, none, wanted, outcome, hit);
+    pair_list_t  pairs;
+    pairs = session_pairs(ALGO_MARCH_SS, BG_CHECKER, 1'b0, int'(CFG.collar[ctrl*PER_CTRL].width));
+    run_session(ctrl, 0, pairs, 1'b1, 22, none, wanted, outcome, hits);
     tb_check(outcome.fails == 0, $sformatf("controller %0d: %0d fails on a fault-free collar", ctrl,
                                            outcome.fails));
   endtask
@@ -480,7 +601,7 @@ module tb_fault;
     longint      start;
     int unsigned detected;
     int unsigned credited_trials;
-    int unsigned by_count;
+    int unsigned first_detected;
 
     rst_n   = 1'b1;
     cycle   = 0;
@@ -519,8 +640,10 @@ module tb_fault;
       regs.write(ctrl_reg(c, CTRL_PAIR_COUNT), 32'h1);
       regs.write(ctrl_reg(c, CTRL_MASK), 32'h1);
       regs.write(ctrl_reg(c, CTRL_SESSION), 32'h1);
-      mask_now[c]     = 0;
-      scramble_now[c] = 1'b1;
+      mask_now[c]       = 0;
+      scramble_now[c]   = 1'b1;
+      pair_count_now[c] = 1;
+      for (int p = 0; p < MAX_PAIRS; p++) pair_word_now[c][p] = 'x;
     end
 
     start = cycle;
@@ -539,14 +662,22 @@ module tb_fault;
     end
     wait fork;
 
-    // Detection figure
+    // Detection figures
     detected        = tally.total_detected();
     credited_trials = tally.total_tried();
-    by_count        = 0;
-    tally.print_table();
+    first_detected  = tally.total_first();
+    tally.print_table(1'b1);
+    foreach (tally.trial_misses[i]) begin
+      $display("INFO: single-background miss: %s", tally.trial_misses[i]);
+    end
+    $display("INFO: single-background trials (pair 0 of each session): %0d of %0d detected (%s)",
+             first_detected, credited_trials, percent(first_detected, credited_trials));
+    tally.print_table(1'b0);
     foreach (tally.misses[i]) $display("INFO: miss: %s", tally.misses[i]);
-    $display("INFO: %0d faults placed in %0d sessions, %0d records read, %0d alone reruns after overflow",
-             tally.faults, sessions, records_read, alone_runs);
+    $display("INFO: %0d faults placed in %0d sessions, %0d of them aborted once settled",
+             tally.faults, sessions, aborts);
+    $display("INFO: %0d records read, %0d pair fields read, %0d alone reruns after overflow (%0d detections by count)",
+             records_read, pair_reads, alone_runs, count_detections);
     $display("INFO: %0d clk cycles from the first session to the last, %0d register accesses taking %0d cycles",
              cycle - start, apb_port.accesses, apb_port.busy_cycles);
     $display("fault detection: %0d of %0d credited faults detected (%s)", detected, credited_trials,
