@@ -1,0 +1,29 @@
+# ============================================================================
+# cmp.sby : comparator fail accounting
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 48
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS sno_pkg.sv sno_bg.sv sno_ram_1r1w.sv sno_cmp_fifo.sv sno_cmp.sv sno_fv_cmp.sv --top sno_fv_cmp
+prep -top sno_fv_cmp
+
+[files]
+rtl/sno_pkg.sv
+rtl/sno_bg.sv
+rtl/sno_ram_1r1w.sv
+rtl/sno_cmp_fifo.sv
+rtl/sno_cmp.sv
+dv/formal/sno_fv_cmp.sv

@@ -1,0 +1,181 @@
+// ============================================================================
+// sno_fv_cmp.sv : comparator fail accounting proof
+// ============================================================================
+
+module sno_fv_cmp (
+    input logic                                           clk_i,
+    input logic                                           rst_n_i,
+    input logic                                           clear_i,
+    input logic                                           collar_start_i,
+    input logic                   [sno_pkg::COLLAR_W-1:0] collar_i,
+    input sno_pkg::sno_seq_op_t                           issue_i,
+    input sno_pkg::sno_tbus_rsp_t                         tbus_rsp_i,
+    input logic                                           pop_i
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  // One controller with three 8-bit collars at read latency 1, 2 and 3
+  localparam int unsigned COLLARS = 3;
+  localparam int unsigned FULL = FIFO_DEPTH;
+
+  function automatic sno_cfg_t small_cfg();
+    sno_cfg_t cfg;
+    cfg                  = '0;
+    cfg.num_ctrl         = 4'd1;
+    cfg.collars_per_ctrl = 5'(COLLARS);
+    cfg.spare_rows       = 3'd2;
+    cfg.spare_cols       = 2'd1;
+    cfg.fail_list        = 5'd4;
+    for (int i = 0; i < COLLARS; i++) begin
+      cfg.collar[i] = collar_entry(PORT_SP, 64, 8, i + 1, 4, perm_identity(), 1'b0, 1);
+    end
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t CFG = small_cfg();
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  logic                        pop_valid;
+  sno_fail_rec_t               pop_rec;
+  logic                        pop_hit;
+  logic          [        5:0] fifo_count;
+  logic          [COUNT_W-1:0] fail_count;
+  logic          [COUNT_W-1:0] overflow_count;
+  logic          [COUNT_W-1:0] pop_count;
+  logic                        fail_valid;
+  sno_fail_rec_t               fail_rec;
+  logic          [ DATA_W-1:0] fail_syndrome;
+  logic                        busy;
+  logic                        fail_seen;
+
+  sno_cmp #(
+      .CFG(CFG),
+      .IDX(0)
+  ) u_cmp (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .clear_i         (clear_i),
+      .collar_start_i  (collar_start_i),
+      .collar_i        (collar_i),
+      .issue_i         (issue_i),
+      .tbus_rsp_i      (tbus_rsp_i),
+      .pop_i           (pop_i),
+      .pop_valid_o     (pop_valid),
+      .pop_rec_o       (pop_rec),
+      .pop_hit_o       (pop_hit),
+      .fifo_count_o    (fifo_count),
+      .fail_count_o    (fail_count),
+      .overflow_count_o(overflow_count),
+      .pop_count_o     (pop_count),
+      .fail_valid_o    (fail_valid),
+      .fail_rec_o      (fail_rec),
+      .fail_syndrome_o (fail_syndrome),
+      .busy_o          (busy),
+      .fail_seen_o     (fail_seen)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n_i);
+    assume (collar_i < COLLARS);
+  end
+
+  // ==========================================================================
+  // Reference counts
+  // ==========================================================================
+
+  // Built from the fail pulses and the pop requests alone. A full FIFO that is
+  // popped in the same cycle still stores the fail.
+  logic [        5:0] model_count_q;
+  logic [COUNT_W-1:0] model_fail_q;
+  logic [COUNT_W-1:0] model_overflow_q;
+  logic [COUNT_W-1:0] model_pop_q;
+  logic               pop_empty_q;
+  logic               past_valid_q;
+  logic               model_pop;
+  logic               model_store;
+
+  assign model_pop   = pop_i && (model_count_q != '0);
+  assign model_store = fail_valid && ((model_count_q != 6'(FULL)) || model_pop);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      model_count_q    <= '0;
+      model_fail_q     <= '0;
+      model_overflow_q <= '0;
+      model_pop_q      <= '0;
+      pop_empty_q      <= 1'b0;
+      past_valid_q     <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+      pop_empty_q  <= pop_i && (fifo_count == '0);
+      if (clear_i) begin
+        model_count_q    <= '0;
+        model_fail_q     <= '0;
+        model_overflow_q <= '0;
+        model_pop_q      <= '0;
+      end else begin
+        model_count_q    <= model_count_q + 6'(model_store) - 6'(model_pop);
+        model_fail_q     <= model_fail_q + COUNT_W'(fail_valid);
+        model_overflow_q <= model_overflow_q + COUNT_W'(fail_valid && !model_store);
+        model_pop_q      <= model_pop_q + COUNT_W'(model_pop);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  counts_balance :
+  assert property (@(posedge clk_i)
+    !rst_n_i || COUNT_W'(fifo_count) + pop_count + overflow_count == fail_count);
+
+  fifo_count_in_range :
+  assert property (@(posedge clk_i) !rst_n_i || fifo_count <= 6'(FULL));
+
+  fail_count_exact :
+  assert property (@(posedge clk_i) !rst_n_i || fail_count == model_fail_q);
+
+  fifo_count_exact :
+  assert property (@(posedge clk_i) !rst_n_i || fifo_count == model_count_q);
+
+  overflow_count_exact :
+  assert property (@(posedge clk_i) !rst_n_i || overflow_count == model_overflow_q);
+
+  pop_count_exact :
+  assert property (@(posedge clk_i) !rst_n_i || pop_count == model_pop_q);
+
+  empty_pop_removes_nothing :
+  assert property (@(posedge clk_i)
+    !rst_n_i || !past_valid_q || !pop_empty_q || (pop_valid && !pop_hit && pop_rec == '0));
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_n_i) begin
+      cover_fail : cover (fail_valid && !clear_i);
+      cover_full_pop_fail : cover (fail_valid && pop_i && fifo_count == 6'(FULL));
+      cover_overflow : cover (fail_valid && !pop_i && fifo_count == 6'(FULL));
+      cover_empty_pop : cover (past_valid_q && pop_empty_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,238 @@
+// ============================================================================
+// sno_fv_collar.sv : collar ownership and read timing proof
+// ============================================================================
+
+module sno_fv_collar #(
+    parameter int unsigned GIDX = 0
+) (
+    input logic                   clk_i,
+    input logic                   rst_n_i,
+    input sno_pkg::sno_fn_req_t   fn_req_i,
+    input sno_pkg::sno_mem_rsp_t  mem_rsp_i,
+    input sno_pkg::sno_tbus_req_t tbus_req_i,
+    input logic                   chain_i,
+    input logic                   chain_shift_i,
+    input logic                   chain_update_i
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  // One controller with four 8-bit collars, picked by GIDX
+  function automatic sno_cfg_t small_cfg();
+    sno_cfg_t cfg;
+    cfg                  = '0;
+    cfg.num_ctrl         = 4'd1;
+    cfg.collars_per_ctrl = 5'd4;
+    cfg.spare_rows       = 3'd2;
+    cfg.spare_cols       = 2'd1;
+    cfg.fail_list        = 5'd4;
+    cfg.collar[0]        = collar_entry(PORT_SP, 64, 8, 1, 4, perm_identity(), 1'b0, 1);
+    cfg.collar[1]        = collar_entry(PORT_SP, 64, 8, 3, 4, perm_identity(), 1'b0, 1);
+    cfg.collar[2]        = collar_entry(PORT_2P, 64, 8, 2, 4, perm_identity(), 1'b0, 1);
+    cfg.collar[3]        = collar_entry(PORT_DP, 64, 8, 3, 4, perm_identity(), 1'b0, 1);
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t CFG = small_cfg();
+  localparam sno_collar_cfg_t GEOM = CFG.collar[GIDX];
+  localparam int unsigned LATENCY = int'(GEOM.latency);
+  localparam logic IS_SP = GEOM.port_type == PORT_SP;
+  localparam logic IS_2P = GEOM.port_type == PORT_2P;
+  localparam logic IS_DP = GEOM.port_type == PORT_DP;
+  localparam logic [DATA_W-1:0] MASK = {DATA_W{1'b1}} >> (DATA_W - int'(GEOM.width));
+  localparam int unsigned AGE_W = 3;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  sno_fn_rsp_t   fn_rsp;
+  sno_mem_req_t  mem_req;
+  sno_tbus_rsp_t tbus_rsp;
+  logic          chain_out;
+
+  sno_collar #(
+      .CFG (CFG),
+      .GIDX(GIDX)
+  ) u_collar (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .fn_req_i      (fn_req_i),
+      .fn_rsp_o      (fn_rsp),
+      .mem_req_o     (mem_req),
+      .mem_rsp_i     (mem_rsp_i),
+      .tbus_req_i    (tbus_req_i),
+      .tbus_rsp_o    (tbus_rsp),
+      .chain_i       (chain_i),
+      .chain_o       (chain_out),
+      .chain_shift_i (chain_shift_i),
+      .chain_update_i(chain_update_i)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // The test bus and the functional ports are left free, so the proof also
+  // covers a controller that sends operations before it has seen own_gnt.
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n_i);
+  end
+
+  // ==========================================================================
+  // Observers
+  // ==========================================================================
+
+  logic          named;
+  logic          own_gnt;
+  logic          fn_read;
+  logic          port_a_takes;
+  logic          port_b_takes;
+  logic          accepted_read;
+  sno_mem_port_t expect_fn_a;
+  sno_mem_port_t expect_fn_b;
+
+  assign named         = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(GIDX));
+  assign own_gnt       = tbus_rsp.own_gnt;
+  assign fn_read       = (fn_rsp.gnt_a && !fn_req_i.a.we) || (fn_rsp.gnt_b && !fn_req_i.b.we);
+  assign port_a_takes  = IS_SP || IS_DP || !fn_req_i.a.we;
+  assign port_b_takes  = IS_DP || (IS_2P && fn_req_i.b.we);
+  assign accepted_read = named && own_gnt && tbus_req_i.op.en && !tbus_req_i.op.we;
+
+  always_comb begin
+    expect_fn_a       = '0;
+    expect_fn_a.en    = 1'b1;
+    expect_fn_a.we    = fn_req_i.a.we;
+    expect_fn_a.addr  = fn_req_i.a.addr;
+    expect_fn_a.wdata = fn_req_i.a.wdata & MASK;
+    expect_fn_a.bwe   = fn_req_i.a.bwe & MASK;
+    expect_fn_b       = '0;
+    expect_fn_b.en    = 1'b1;
+    expect_fn_b.we    = fn_req_i.b.we;
+    expect_fn_b.addr  = fn_req_i.b.addr;
+    expect_fn_b.wdata = fn_req_i.b.wdata & MASK;
+    expect_fn_b.bwe   = fn_req_i.b.bwe & MASK;
+  end
+
+  // Cycles since the last functional read grant, saturating
+  logic [  AGE_W-1:0] read_age_q;
+  // Cycles own has been waiting for own_gnt
+  logic [  AGE_W-1:0] wait_q;
+  // Previous-cycle test bus acceptance
+  logic               test_op_q;
+  logic               test_read_q;
+  logic               test_read_b_q;
+  logic [ ADDR_W-1:0] test_addr_q;
+  logic               named_q;
+  logic               past_valid_q;
+  // Accepted reads on their way back, entry k accepted k + 1 cycles ago
+  logic [LATENCY+1:0] read_line_q;
+  logic [LATENCY+1:0] read_b_line_q;
+  logic [ DATA_W-1:0] return_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      read_age_q    <= '1;
+      wait_q        <= '0;
+      test_op_q     <= 1'b0;
+      test_read_q   <= 1'b0;
+      test_read_b_q <= 1'b0;
+      test_addr_q   <= '0;
+      named_q       <= 1'b0;
+      past_valid_q  <= 1'b0;
+      read_line_q   <= '0;
+      read_b_line_q <= '0;
+      return_data_q <= '0;
+    end else begin
+      past_valid_q  <= 1'b1;
+      read_age_q    <= fn_read ? AGE_W'(1) : (read_age_q == '1) ? read_age_q : read_age_q + 1'b1;
+      wait_q        <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
+      test_op_q     <= named && own_gnt && (tbus_req_i.op.en || tbus_req_i.pair.en);
+      test_read_q   <= accepted_read;
+      test_read_b_q <= IS_DP && tbus_req_i.main_b;
+      test_addr_q   <= tbus_req_i.op.addr;
+      named_q       <= named;
+      read_line_q   <= {read_line_q[LATENCY:0], accepted_read};
+      read_b_line_q <= {read_b_line_q[LATENCY:0], IS_DP && tbus_req_i.main_b};
+      return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // Exclusive ownership
+  test_op_needs_grant :
+  assert property (@(posedge clk_i) !rst_n_i ||
+    ((!mem_req.a.en || fn_rsp.gnt_a || own_gnt) && (!mem_req.b.en || fn_rsp.gnt_b || own_gnt)));
+
+  owned_op_was_accepted :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q ||
+    !own_gnt || !(mem_req.a.en || mem_req.b.en) || test_op_q);
+
+  no_functional_while_owned :
+  assert property (@(posedge clk_i) !rst_n_i ||
+    !(named || own_gnt) || (!fn_rsp.gnt_a && !fn_rsp.gnt_b));
+
+  functional_passes_through :
+  assert property (@(posedge clk_i) !rst_n_i || own_gnt ||
+    ((mem_req.a == (fn_rsp.gnt_a ? expect_fn_a : '0)) &&
+     (mem_req.b == (fn_rsp.gnt_b ? expect_fn_b : '0))));
+
+  functional_granted_when_free :
+  assert property (@(posedge clk_i) !rst_n_i || named || own_gnt ||
+    ((fn_rsp.gnt_a == (fn_req_i.a.req && port_a_takes)) &&
+     (fn_rsp.gnt_b == (fn_req_i.b.req && port_b_takes))));
+
+  grant_after_drain :
+  assert property (@(posedge clk_i) !rst_n_i || !own_gnt || read_age_q > AGE_W'(LATENCY));
+
+  grant_only_when_named :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !own_gnt || named_q);
+
+  // Progress
+  grant_within_latency :
+  assert property (@(posedge clk_i) !rst_n_i || wait_q <= AGE_W'(LATENCY));
+
+  // Read timing
+  test_read_at_macro :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !test_read_q ||
+    (test_read_b_q ? (mem_req.b.en && !mem_req.b.we && mem_req.b.addr == test_addr_q)
+                   : (mem_req.a.en && !mem_req.a.we && mem_req.a.addr == test_addr_q)));
+
+  read_returns_on_time :
+  assert property (@(posedge clk_i) !rst_n_i || tbus_rsp.rvalid == read_line_q[LATENCY+1]);
+
+  read_data_returned :
+  assert property (@(posedge clk_i) !rst_n_i ||
+    tbus_rsp.rdata == (tbus_rsp.rvalid ? return_data_q : '0));
+
+  // Port use by type
+  port_use_by_type :
+  assert property (@(posedge clk_i) !rst_n_i ||
+    ((!IS_SP || mem_req.b == '0) && (!IS_2P || (!mem_req.a.we && mem_req.b.we == mem_req.b.en))));
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_n_i) begin
+      cover_drain_wait : cover (wait_q == AGE_W'(LATENCY));
+      cover_grant_after_read : cover (own_gnt && read_age_q == AGE_W'(LATENCY + 1));
+      cover_test_read : cover (test_read_q && past_valid_q);
+      cover_read_back : cover (tbus_rsp.rvalid && tbus_rsp.rdata != '0);
+      cover_functional : cover ((fn_rsp.gnt_a || fn_rsp.gnt_b) && !own_gnt && past_valid_q);
+    end
+  end
+
+endmodule

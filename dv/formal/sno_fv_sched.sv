@@ -1,0 +1,369 @@
+// ============================================================================
+// sno_fv_sched.sv : scheduler budget, quiesce and grant proof
+// ============================================================================
+
+module sno_fv_sched #(
+    parameter int unsigned PART = 0
+) (
+    input logic                        clk_i,
+    input logic                        rst_n_i,
+    input logic                        run_start_i,
+    input logic                 [ 1:0] run_start_mask_i,
+    input logic                        run_abort_i,
+    input logic                 [ 1:0] run_abort_mask_i,
+    input logic                 [15:0] budget_i,
+    input logic                 [15:0] quiesce_timeout_i,
+    input logic                 [31:0] watchdog_i,
+    input logic                        por_run_i,
+    input logic                        repair_ready_i,
+    input logic                 [ 1:0] sb_down_ready_i,
+    input sno_pkg::sno_sb_up_t  [ 1:0] sb_up_i,
+    input logic                 [ 3:0] quiesce_ack_i,
+    input sno_pkg::sno_repair_t        table_rdata_i
+);
+
+  import sno_pkg::*;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  // Two controllers of two collars. Controllers answer a GRANT within
+  // RESULT_MAX cycles. The quiesce timeout and the watchdog are held
+  // constant and kept short.
+  localparam int unsigned NUM_CTRL = 2;
+  localparam int unsigned CPC = 2;
+  localparam int unsigned COLLARS = NUM_CTRL * CPC;
+  localparam int unsigned RESULT_MAX = 4;
+  localparam int unsigned TIMEOUT_MAX = 3;
+  localparam int unsigned WATCHDOG_MAX = 15;
+  localparam int unsigned CLOSE_MAX = 10;
+  localparam int unsigned AGE_W = 6;
+  localparam logic [COLLARS-1:0][7:0] WEIGHT = {8'd4, 8'd2, 8'd5, 8'd3};
+
+  function automatic sno_cfg_t small_cfg();
+    sno_cfg_t cfg;
+    cfg                  = '0;
+    cfg.num_ctrl         = 4'(NUM_CTRL);
+    cfg.collars_per_ctrl = 5'(CPC);
+    cfg.spare_rows       = 3'd2;
+    cfg.spare_cols       = 2'd1;
+    cfg.fail_list        = 5'd4;
+    for (int i = 0; i < COLLARS; i++) begin
+      cfg.collar[i] = collar_entry(PORT_SP, 64, 8, 1, 4, perm_identity(), 1'b0, WEIGHT[i]);
+    end
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t CFG = small_cfg();
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  logic         [NUM_CTRL-1:0] running;
+  logic         [NUM_CTRL-1:0] done;
+  logic         [NUM_CTRL-1:0] error;
+  logic         [        15:0] weight_sum;
+  logic                        watchdog_event;
+  logic                        run_done_event;
+  logic                        run_error_event;
+  sno_sb_down_t [NUM_CTRL-1:0] sb_down;
+  logic         [NUM_CTRL-1:0] sb_up_ready;
+  logic         [ COLLARS-1:0] quiesce_req;
+  logic                        table_re;
+  logic         [         1:0] table_raddr;
+  logic                        table_we;
+  logic         [         1:0] table_waddr;
+  sno_repair_t                 table_wdata;
+
+  sno_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .run_start_i      (run_start_i),
+      .run_start_mask_i (run_start_mask_i),
+      .run_abort_i      (run_abort_i),
+      .run_abort_mask_i (run_abort_mask_i),
+      .budget_i         (budget_i),
+      .quiesce_timeout_i(quiesce_timeout_i),
+      .watchdog_i       (watchdog_i),
+      .por_run_i        (por_run_i),
+      .repair_ready_i   (repair_ready_i),
+      .running_o        (running),
+      .done_o           (done),
+      .error_o          (error),
+      .weight_sum_o     (weight_sum),
+      .watchdog_event_o (watchdog_event),
+      .run_done_event_o (run_done_event),
+      .run_error_event_o(run_error_event),
+      .sb_down_o        (sb_down),
+      .sb_down_ready_i  (sb_down_ready_i),
+      .sb_up_i          (sb_up_i),
+      .sb_up_ready_o    (sb_up_ready),
+      .quiesce_req_o    (quiesce_req),
+      .quiesce_ack_i    (quiesce_ack_i),
+      .table_re_o       (table_re),
+      .table_raddr_o    (table_raddr),
+      .table_rdata_i    (table_rdata_i),
+      .table_we_o       (table_we),
+      .table_waddr_o    (table_waddr),
+      .table_wdata_o    (table_wdata)
+  );
+
+  // ==========================================================================
+  // Controller models
+  // ==========================================================================
+
+  // Each controller keeps the sideband rules: ADMIT only while running with
+  // nothing open, RESULT only for its granted collar and within RESULT_MAX
+  // cycles of the GRANT, DONE only with nothing open. A functional client
+  // may raise or drop its acknowledge at any time while the request is high,
+  // and drops it at most one cycle after the request falls. Down-channel
+  // ready is never low two cycles running. Repair entries are data the
+  // scheduler only carries, so they are held at zero.
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  logic [NUM_CTRL-1:0]               down_take;
+  logic [NUM_CTRL-1:0]               up_take;
+  logic [NUM_CTRL-1:0]               ctrl_run_q;
+  logic [NUM_CTRL-1:0]               admit_open_q;
+  logic [NUM_CTRL-1:0]               grant_open_q;
+  logic [NUM_CTRL-1:0][COLLAR_W-1:0] admit_collar_q;
+  logic [NUM_CTRL-1:0][COLLAR_W-1:0] grant_collar_q;
+  logic [NUM_CTRL-1:0][   AGE_W-1:0] grant_age_q;
+  logic [NUM_CTRL-1:0]               aborted_q;
+  logic [NUM_CTRL-1:0]               stalled_q;
+  logic [        15:0]               budget_q;
+  logic [ COLLARS-1:0]               quiesce_req_q;
+  logic [        15:0]               timeout_q;
+  logic [        31:0]               watchdog_q;
+  logic                              settings_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      down_take[c] = sb_down[c].valid && sb_down_ready_i[c];
+      up_take[c]   = sb_up_i[c].valid && sb_up_ready[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ctrl_run_q     <= '0;
+      admit_open_q   <= '0;
+      grant_open_q   <= '0;
+      admit_collar_q <= '0;
+      grant_collar_q <= '0;
+      grant_age_q    <= '0;
+      aborted_q      <= '0;
+      stalled_q      <= '0;
+      budget_q       <= '0;
+      quiesce_req_q  <= '0;
+      timeout_q      <= '0;
+      watchdog_q     <= '0;
+      settings_q     <= 1'b0;
+    end else begin
+      budget_q      <= budget_i;
+      quiesce_req_q <= quiesce_req;
+      timeout_q     <= quiesce_timeout_i;
+      watchdog_q    <= watchdog_i;
+      settings_q    <= 1'b1;
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        stalled_q[c] <= sb_down[c].valid && !sb_down_ready_i[c];
+        if (grant_open_q[c]) grant_age_q[c] <= grant_age_q[c] + 1'b1;
+
+        if (up_take[c]) begin
+          unique case (sb_up_i[c].kind)
+            SB_ADMIT: begin
+              admit_open_q[c]   <= 1'b1;
+              admit_collar_q[c] <= sb_up_i[c].collar;
+            end
+            SB_RESULT: grant_open_q[c] <= 1'b0;
+            default:   ctrl_run_q[c] <= 1'b0;
+          endcase
+        end
+
+        if (down_take[c]) begin
+          unique case (sb_down[c].kind)
+            SB_START: begin
+              ctrl_run_q[c] <= 1'b1;
+              aborted_q[c]  <= 1'b0;
+            end
+            SB_ABORT: aborted_q[c] <= 1'b1;
+            SB_GRANT: begin
+              admit_open_q[c]   <= 1'b0;
+              grant_open_q[c]   <= 1'b1;
+              grant_collar_q[c] <= sb_down[c].collar;
+              grant_age_q[c]    <= '0;
+            end
+            SB_DENY:  admit_open_q[c] <= 1'b0;
+            default:  ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!started) assume (!rst_n_i);
+    assume (table_rdata_i == '0);
+    assume (quiesce_timeout_i <= 16'(TIMEOUT_MAX));
+    assume (watchdog_i <= 32'(WATCHDOG_MAX));
+    if (settings_q) assume (quiesce_timeout_i == timeout_q && watchdog_i == watchdog_q);
+    if (running != '0) assume (budget_i == budget_q);
+    assume ((quiesce_ack_i & ~(quiesce_req | quiesce_req_q)) == '0);
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      if (stalled_q[c]) assume (sb_down_ready_i[c]);
+      assume (sb_up_i[c].result.repair == '0);
+      if (sb_up_i[c].valid) begin
+        assume (sb_up_ready[c]);
+        assume (sb_up_i[c].kind != 2'd3);
+        if (sb_up_i[c].kind == SB_ADMIT) begin
+          assume (ctrl_run_q[c] && !admit_open_q[c] && !grant_open_q[c]);
+          assume (sb_up_i[c].collar < COLLAR_W'(CPC));
+        end
+        if (sb_up_i[c].kind == SB_RESULT) begin
+          assume (grant_open_q[c] && sb_up_i[c].collar == grant_collar_q[c]);
+        end
+        if (sb_up_i[c].kind == SB_DONE) begin
+          assume (ctrl_run_q[c] && !admit_open_q[c] && !grant_open_q[c]);
+        end
+      end
+      if (grant_open_q[c] && grant_age_q[c] == AGE_W'(RESULT_MAX - 1)) begin
+        assume (sb_up_i[c].valid && sb_up_i[c].kind == SB_RESULT);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Granted collars
+  // ==========================================================================
+
+  // A collar holds its weight from the grant decision to its RESULT. The
+  // decision is taken from the scheduler, the release from the sideband.
+  logic [ COLLARS-1:0] held_q;
+  logic [        15:0] held_weight;
+  logic                grant_now;
+  logic [         1:0] grant_ctrl_sel;
+  logic [COLLAR_W-1:0] grant_collar;
+
+  assign grant_now      = u_sched.serve_grant;
+  assign grant_ctrl_sel = u_sched.serve_sel_q;
+  assign grant_collar   = u_sched.serve_collar_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      held_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        for (int k = 0; k < CPC; k++) begin
+          if (up_take[c] && sb_up_i[c].kind == SB_RESULT && sb_up_i[c].collar == COLLAR_W'(k)) begin
+            held_q[c*CPC+k] <= 1'b0;
+          end
+          if (grant_now && grant_ctrl_sel[c] && grant_collar == COLLAR_W'(k)) begin
+            held_q[c*CPC+k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_weight = '0;
+    for (int k = 0; k < COLLARS; k++) begin
+      if (held_q[k]) held_weight = held_weight + 16'(WEIGHT[k]);
+    end
+  end
+
+  logic [COLLARS-1:0]            released_q;
+  logic [COLLARS-1:0][AGE_W-1:0] held_age_q;
+  logic                          past_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      released_q   <= '0;
+      held_age_q   <= '0;
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+      for (int k = 0; k < COLLARS; k++) begin
+        held_age_q[k] <= held_q[k] ? held_age_q[k] + 1'b1 : '0;
+      end
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        for (int k = 0; k < CPC; k++) begin
+          released_q[c*CPC+k] <= up_take[c] && sb_up_i[c].kind == SB_RESULT &&
+                                 sb_up_i[c].collar == COLLAR_W'(k);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic [NUM_CTRL-1:0] answer_ok;
+  logic [NUM_CTRL-1:0] no_grant_after_abort;
+  logic [ COLLARS-1:0] closed_in_time;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      answer_ok[c] = !sb_down[c].valid ||
+                     !(sb_down[c].kind == SB_GRANT || sb_down[c].kind == SB_DENY) ||
+                     (admit_open_q[c] && sb_down[c].collar == admit_collar_q[c]);
+      no_grant_after_abort[c] = !sb_down[c].valid || !aborted_q[c] || sb_down[c].kind != SB_GRANT;
+    end
+    for (int k = 0; k < COLLARS; k++) closed_in_time[k] = held_age_q[k] < AGE_W'(CLOSE_MAX);
+  end
+
+  // Budget and exclusive use
+  if (PART == 0 || PART == 1) begin : g_safety
+    weight_sum_matches_grants :
+    assert property (@(posedge clk_i) !rst_n_i || weight_sum == held_weight);
+
+    weight_within_budget :
+    assert property (@(posedge clk_i) !rst_n_i || weight_sum <= budget_i);
+
+    granted_collar_quiesced :
+    assert property (@(posedge clk_i) !rst_n_i || (held_q & ~quiesce_req) == '0);
+
+    result_releases_collar :
+    assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || (released_q & quiesce_req) == '0);
+
+    answer_only_to_admission :
+    assert property (@(posedge clk_i) !rst_n_i || (&answer_ok));
+  end
+
+  // Message order
+  if (PART == 0 || PART == 2) begin : g_order
+    no_grant_after_abort_sent :
+    assert property (@(posedge clk_i) !rst_n_i || (&no_grant_after_abort));
+  end
+
+  // Progress
+  if (PART == 0 || PART == 3) begin : g_progress
+    grant_closed_in_time :
+    assert property (@(posedge clk_i) !rst_n_i || (&closed_in_time));
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_n_i) begin
+      cover_two_granted : cover (held_q[0] && held_q[3]);
+      cover_budget_full : cover (held_q != '0 && weight_sum == budget_i);
+      cover_release : cover (released_q != '0);
+      cover_grant_sent : cover (sb_down[1].valid && sb_down[1].kind == SB_GRANT);
+      cover_deny_timeout :
+      cover (sb_down[0].valid && sb_down[0].kind == SB_DENY &&
+                                  sb_down[0].reason == ERR_QUIESCE_TIMEOUT);
+      cover_long_grant : cover (held_age_q[1] == AGE_W'(CLOSE_MAX - 1));
+    end
+  end
+
+endmodule

@@ -1,0 +1,154 @@
+// ============================================================================
+// sva_collar.sv : collar ownership and read timing checks
+// ============================================================================
+
+module sno_sva_collar #(
+    parameter sno_pkg::sno_cfg_t CFG        = sno_pkg::SNO_CFG_DEFAULT,
+    parameter int unsigned       GIDX       = 0,
+    parameter type               fn_req_t   = sno_pkg::sno_fn_req_t,
+    parameter type               fn_rsp_t   = sno_pkg::sno_fn_rsp_t,
+    parameter type               mem_req_t  = sno_pkg::sno_mem_req_t,
+    parameter type               mem_rsp_t  = sno_pkg::sno_mem_rsp_t,
+    parameter type               tbus_req_t = sno_pkg::sno_tbus_req_t,
+    parameter type               tbus_rsp_t = sno_pkg::sno_tbus_rsp_t
+) (
+    input logic      clk_i,
+    input logic      rst_n_i,
+    input fn_req_t   fn_req_i,
+    input fn_rsp_t   fn_rsp_o,
+    input mem_req_t  mem_req_o,
+    input mem_rsp_t  mem_rsp_i,
+    input tbus_req_t tbus_req_i,
+    input tbus_rsp_t tbus_rsp_o
+);
+
+  import sno_pkg::*;
+
+  localparam sno_collar_cfg_t GEOM = CFG.collar[GIDX];
+  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
+  localparam int unsigned LATENCY = int'(GEOM.latency);
+  localparam logic IS_SP = GEOM.port_type == PORT_SP;
+  localparam logic IS_2P = GEOM.port_type == PORT_2P;
+  localparam logic IS_DP = GEOM.port_type == PORT_DP;
+  localparam logic [DATA_W-1:0] MASK = {DATA_W{1'b1}} >> (DATA_W - int'(GEOM.width));
+  localparam int unsigned AGE_W = 3;
+
+  // ==========================================================================
+  // Observers
+  // ==========================================================================
+
+  logic               named;
+  logic               own_gnt;
+  logic               fn_read;
+  logic               accepted_read;
+  logic [  AGE_W-1:0] read_age_q;
+  logic [  AGE_W-1:0] wait_q;
+  logic [LATENCY+1:0] read_line_q;
+  logic [LATENCY+1:0] read_b_line_q;
+  logic [ DATA_W-1:0] return_data_q;
+
+  assign named         = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(LOCAL));
+  assign own_gnt       = tbus_rsp_o.own_gnt;
+  assign fn_read       = (fn_rsp_o.gnt_a && !fn_req_i.a.we) || (fn_rsp_o.gnt_b && !fn_req_i.b.we);
+  assign accepted_read = named && own_gnt && tbus_req_i.op.en && !tbus_req_i.op.we;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      read_age_q    <= '1;
+      wait_q        <= '0;
+      read_line_q   <= '0;
+      read_b_line_q <= '0;
+      return_data_q <= '0;
+    end else begin
+      read_age_q    <= fn_read ? AGE_W'(1) : (read_age_q == '1) ? read_age_q : read_age_q + 1'b1;
+      wait_q        <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
+      read_line_q   <= {read_line_q[LATENCY:0], accepted_read};
+      read_b_line_q <= {read_b_line_q[LATENCY:0], IS_DP && tbus_req_i.main_b};
+      return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
+    end
+  end
+
+  // ==========================================================================
+  // Exclusive ownership
+  // ==========================================================================
+
+  test_op_needs_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    (mem_req_o.a.en && !fn_rsp_o.gnt_a) || (mem_req_o.b.en && !fn_rsp_o.gnt_b) |-> own_gnt);
+
+  owned_op_was_accepted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !(named && own_gnt && (tbus_req_i.op.en || tbus_req_i.pair.en)) |=>
+      !own_gnt || !(mem_req_o.a.en || mem_req_o.b.en));
+
+  no_functional_while_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    named || own_gnt |-> !fn_rsp_o.gnt_a && !fn_rsp_o.gnt_b);
+
+  functional_passes_through_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !own_gnt |-> mem_req_o.a.en == fn_rsp_o.gnt_a && mem_req_o.b.en == fn_rsp_o.gnt_b &&
+      (!fn_rsp_o.gnt_a || (mem_req_o.a.we == fn_req_i.a.we && mem_req_o.a.addr == fn_req_i.a.addr &&
+                           mem_req_o.a.wdata == (fn_req_i.a.wdata & MASK) &&
+                           mem_req_o.a.bwe == (fn_req_i.a.bwe & MASK))) &&
+      (!fn_rsp_o.gnt_b || (mem_req_o.b.we == fn_req_i.b.we && mem_req_o.b.addr == fn_req_i.b.addr &&
+                           mem_req_o.b.wdata == (fn_req_i.b.wdata & MASK) &&
+                           mem_req_o.b.bwe == (fn_req_i.b.bwe & MASK))));
+
+  functional_granted_when_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !named && !own_gnt |->
+      fn_rsp_o.gnt_a == (fn_req_i.a.req && (IS_SP || IS_DP || !fn_req_i.a.we)) &&
+      fn_rsp_o.gnt_b == (fn_req_i.b.req && (IS_DP || (IS_2P && fn_req_i.b.we))));
+
+  grant_after_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt |-> read_age_q > AGE_W'(LATENCY));
+
+  grant_only_when_named_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !named |=> !own_gnt);
+
+  // ==========================================================================
+  // Progress and read timing
+  // ==========================================================================
+
+  grant_within_latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) wait_q <= AGE_W'(LATENCY));
+
+  test_read_at_macro_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) accepted_read |=> (IS_DP && $past(
+      tbus_req_i.main_b
+  )) ? (mem_req_o.b.en && !mem_req_o.b.we && mem_req_o.b.addr == $past(
+      tbus_req_i.op.addr
+  )) : (mem_req_o.a.en && !mem_req_o.a.we && mem_req_o.a.addr == $past(
+      tbus_req_i.op.addr
+  )));
+
+  read_returns_on_time_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    tbus_rsp_o.rvalid == read_line_q[LATENCY+1]);
+
+  read_data_returned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    tbus_rsp_o.rdata == (tbus_rsp_o.rvalid ? return_data_q : '0));
+
+endmodule
+
+bind sno_collar sno_sva_collar #(
+    .CFG       (CFG),
+    .GIDX      (GIDX),
+    .fn_req_t  (fn_req_t),
+    .fn_rsp_t  (fn_rsp_t),
+    .mem_req_t (mem_req_t),
+    .mem_rsp_t (mem_rsp_t),
+    .tbus_req_t(tbus_req_t),
+    .tbus_rsp_t(tbus_rsp_t)
+) u_sva_collar (
+    .clk_i     (clk_i),
+    .rst_n_i   (rst_n_i),
+    .fn_req_i  (fn_req_i),
+    .fn_rsp_o  (fn_rsp_o),
+    .mem_req_o (mem_req_o),
+    .mem_rsp_i (mem_rsp_i),
+    .tbus_req_i(tbus_req_i),
+    .tbus_rsp_o(tbus_rsp_o)
+);
