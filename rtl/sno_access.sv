@@ -88,6 +88,7 @@ module sno_access #(
   ) u_cdc_tck (
       .tck_i         (tck_i),
       .rst_n_i       (tck_rst_n),
+      .core_rst_n_i  (rst_n_i),
       .capture_i     (capture),
       .capture_word_o(capture_word),
       .update_i      (update),

@@ -10,6 +10,7 @@ module sno_access_cdc_tck #(
 ) (
     input  logic        tck_i,
     input  logic        rst_n_i,
+    input  logic        core_rst_n_i,
     input  logic        capture_i,
     output access_out_t capture_word_o,
     input  logic        update_i,
@@ -40,6 +41,7 @@ module sno_access_cdc_tck #(
   logic                         overrun_q;
   logic                         reported_pending_q;
 
+  logic                         ack_rst_n;
   logic                         ack_sync;
   logic                         core_ready_sync;
   logic                         pending;
@@ -53,11 +55,18 @@ module sno_access_cdc_tck #(
   // Synchronizers
   // ==========================================================================
 
+  // The core reset also clears the acknowledge synchronizer. It drops ack_i
+  // and resets the tag and response behind it at once, and the two flops
+  // would otherwise still show the old acknowledge next to reset values for
+  // up to two tck edges. The release is safe because ack_i stays low until
+  // the core has settled after its reset.
+  assign ack_rst_n = rst_n_i && core_rst_n_i;
+
   sno_sync #(
       .RESET_VALUE(1'b0)
   ) u_ack_sync (
       .clk_i  (tck_i),
-      .rst_n_i(rst_n_i),
+      .rst_n_i(ack_rst_n),
       .d_i    (ack_i),
       .q_o    (ack_sync)
   );
@@ -164,7 +173,7 @@ module sno_access_cdc_tck #(
             req_q    <= 1'b0;
             phase_q  <= PHASE_IDLE;
           end else if (ack_sync) begin
-            // An acknowledge for another tag. Drop the request, wait for the
+            // Not expected (ack_tag_match_a). Drop the request, wait for the
             // acknowledge to fall, and ask again.
             req_q   <= 1'b0;
             phase_q <= PHASE_ARM;
@@ -195,6 +204,12 @@ module sno_access_cdc_tck #(
   req_after_ack_low_a :
   assert property (@(posedge tck_i) disable iff (!rst_n_i) $rose(req_q) |-> !$past(ack_sync))
   else $error("request raised while the acknowledge is high");
+
+  // The core acknowledges only the request in flight, also across its reset
+  ack_tag_match_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i)
+    (phase_q == PHASE_REQ) && ack_sync |-> ack_tag_i == tag_q)
+  else $error("acknowledge for another tag");
 
   one_action_a :
   assert property (@(posedge tck_i) disable iff (!rst_n_i) !(capture_i && update_i))

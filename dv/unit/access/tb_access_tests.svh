@@ -479,6 +479,111 @@
   endtask
 
   // ==========================================================================
+  // Short core reset swept across a TAP access
+  // ==========================================================================
+
+  // JTAG takes of the controller 1 lock
+  int unsigned jtag_takes = 0;
+  realtime     jtag_take_time;
+  bit          ctrl1_jtag = 0;
+
+  always @(owner) begin
+    if (owner[1] == OWNER_JTAG && !ctrl1_jtag) begin
+      jtag_takes++;
+      jtag_take_time = $realtime;
+    end
+    ctrl1_jtag = (owner[1] == OWNER_JTAG);
+  end
+
+  realtime pulse_start;
+  realtime pulse_end;
+
+  // Two clk periods long, from the given time after the falling tck edge in
+  // Update-DR. The release follows on the second clk edge, as behind the
+  // reset synchronizer of the top.
+  task automatic pulse_after_update(realtime offset);
+    @(posedge dut.update);
+    @(negedge tck);
+    #(offset);
+    pulse_start = $realtime;
+    core_reset_on();
+    #(4 * CLK_HALF);
+    @(posedge clk);
+    core_reset_off();
+    pulse_end = $realtime;
+  endtask
+
+  // A lock write ends in the arbiter and a register read in the core. Every
+  // result must carry the new tag. OK must come from exactly one execution
+  // with its own data, and NOT_READY from none after the reset.
+  task automatic test_rst_sweep();
+    int unsigned outcomes[2][2];
+    select_ir(IR_ACCESS);
+    fixed_delay = 1;
+    for (int target = 0; target < 2; target++) begin
+      bit write = (target == 0);
+      bit [15:0] addr = write ? 16'(HUB_LOCK_CTRL) : 16'h0A00;
+      bit [31:0] wdata = write ? 32'h0000_0002 : 32'h0;
+      for (int step = 0; step < 40; step++) begin
+        int unsigned takes;
+        int unsigned base_count;
+        int unsigned runs;
+        int unsigned runs_after;
+        string name;
+        name = $sformatf("%s at %0.1f ns", write ? "lock write" : "read", 0.5 + 3.0 * step);
+        if (owner[1] == OWNER_JTAG) lock_tap(32'h0000_0200, ST_OK);
+        takes      = jtag_takes;
+        base_count = executed.size();
+        fork
+          pulse_after_update(0.5 + 3.0 * step);
+          access_scan(0, write, addr, wdata, cap);
+        join
+        tap_tag = !tap_tag;
+        tap_wait(cap);
+        repeat (40) @(posedge clk);
+
+        check(cap.tag == tap_tag, $sformatf("%s: tag %0d, expected %0d", name, cap.tag, tap_tag));
+        check(!cap.overrun, $sformatf("%s: overrun", name));
+        check(cap.status == ST_OK || cap.status == ST_NOT_READY,
+              $sformatf("%s: status %s", name, cap.status.name()));
+        if (write) begin
+          runs       = jtag_takes - takes;
+          runs_after = (owner[1] == OWNER_JTAG);
+          check(runs <= 1, $sformatf("%s: lock taken %0d times", name, runs));
+          if (runs == 1 && owner[1] != OWNER_JTAG)
+            check(jtag_take_time < pulse_start, $sformatf("%s: lock lost after the reset", name));
+        end else begin
+          runs       = executed.size() - base_count;
+          runs_after = 0;
+          for (int e = base_count; e < executed.size(); e++)
+            if (executed[e].accepted > pulse_end) runs_after++;
+          check(runs <= 1, $sformatf("%s: executed %0d times", name, runs));
+        end
+        if (cap.status == ST_OK) begin
+          outcomes[target][0]++;
+          check(runs == 1, $sformatf("%s: OK after %0d executions", name, runs));
+          check(cap.rdata == (write ? 32'h0 : model.read_word(addr)),
+                $sformatf("%s: OK with data %h", name, cap.rdata));
+        end else if (cap.status == ST_NOT_READY) begin
+          outcomes[target][1]++;
+          check(runs_after == 0, $sformatf("%s: NOT_READY but executed after the reset", name));
+          check(cap.rdata == 0, $sformatf("%s: NOT_READY with data %h", name, cap.rdata));
+        end
+        if (owner[1] == OWNER_JTAG) model.owner[1] = OWNER_JTAG;
+      end
+      check(outcomes[target][0] > 0 && outcomes[target][1] > 0,
+            $sformatf("%s sweep: %0d OK, %0d NOT_READY", write ? "lock write" : "read",
+                      outcomes[target][0], outcomes[target][1]));
+      $display("[%0t] %s sweep: %0d OK, %0d NOT_READY", $realtime,
+               write ? "lock write" : "read", outcomes[target][0], outcomes[target][1]);
+    end
+    fixed_delay = 0;
+    core_reset(4);
+    check_owners();
+    check(rdata == 0, "locks not free after the sweep");
+  endtask
+
+  // ==========================================================================
   // First cycle after each reset
   // ==========================================================================
 
@@ -563,6 +668,7 @@
       "contend":        test_contend();
       "trst_mid":       test_trst_mid();
       "rst_mid":        test_rst_mid();
+      "rst_sweep":      test_rst_sweep();
       "first_cycle":    test_first_cycle();
       default:          fail({"unknown test ", name});
     endcase
@@ -591,6 +697,7 @@
     run("contend");
     run("trst_mid");
     run("rst_mid");
+    run("rst_sweep");
     run("first_cycle");
     repeat (10) @(posedge clk);
     if (errors == 0) $display("PASS tb_access %s, tck offset %0.3f ns", test_name, tck_offset);
