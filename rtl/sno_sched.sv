@@ -153,6 +153,7 @@ module sno_sched #(
   // Per-cycle events
   logic [NUM_CTRL-1:0] up_accept, admit, result, done_msg;
   logic [NUM_CTRL-1:0] release_collar, record_repair;
+  logic [NUM_CTRL-1:0] revoke, revoked_q, deny_out_q, release_weight;
   logic [NUM_CTRL-1:0] start_now, abort_now, deny_queued;
   logic [NUM_CTRL-1:0] arrive_deny, arrive_queue;
   sno_err_e [NUM_CTRL-1:0] arrive_reason;
@@ -219,6 +220,17 @@ module sno_sched #(
           arrive_queue[c] = 1'b1;
         end
       end
+    end
+  end
+
+  // A GRANT decided but not yet sent when its controller is aborted becomes
+  // DENY(ABORTED), so GRANT never follows ABORT on one channel. The weight
+  // and quiesce request go when that denial leaves on the channel.
+  always_comb begin
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      revoke[c] = aborting_q[c] && answer_owed_q[c] && (answer_kind_q[c] == SB_GRANT);
+      release_weight[c] = release_collar[c] ||
+                          (deny_out_q[c] && down_q[c].valid && sb_down_ready_i[c]);
     end
   end
 
@@ -458,7 +470,7 @@ module sno_sched #(
   always_comb begin
     release_sum = '0;
     for (int c = 0; c < NUM_CTRL; c++) begin
-      if (release_collar[c]) release_sum = release_sum + SUM_W'(held_q[c]);
+      if (release_weight[c]) release_sum = release_sum + SUM_W'(held_q[c]);
     end
   end
 
@@ -474,7 +486,7 @@ module sno_sched #(
       weight_sum_q <= weight_sum_q + (serve_grant ? SUM_W'(serve_weight_q) : '0) - release_sum;
 
       for (int c = 0; c < NUM_CTRL; c++) begin
-        if (release_collar[c]) begin
+        if (release_weight[c]) begin
           held_q[c]                                      <= '0;
           quiesce_q[table_index(c, granted_collar_q[c])] <= 1'b0;
         end
@@ -511,7 +523,7 @@ module sno_sched #(
         .clk_i      (clk_i),
         .rst_n_i    (rst_n_i),
         .grant_i    (serve_grant && serve_sel_q[c]),
-        .release_i  (release_collar[c]),
+        .release_i  (release_weight[c]),
         .ack_i      (granted_ack[c]),
         .timeout_i  (quiesce_timeout_i),
         .msg_valid_o(watch_valid[c]),
@@ -528,6 +540,8 @@ module sno_sched #(
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       answer_owed_q   <= '0;
+      revoked_q       <= '0;
+      deny_out_q      <= '0;
       answer_kind_q   <= '{default: SB_DENY};
       answer_collar_q <= '0;
       answer_reason_q <= '{default: ERR_NONE};
@@ -535,6 +549,17 @@ module sno_sched #(
     end else begin
       for (int c = 0; c < NUM_CTRL; c++) begin
         if (take_answer[c]) answer_owed_q[c] <= 1'b0;
+
+        if (down_q[c].valid && sb_down_ready_i[c]) deny_out_q[c] <= 1'b0;
+        if (take_answer[c]) begin
+          revoked_q[c]  <= 1'b0;
+          deny_out_q[c] <= revoked_q[c];
+        end
+        if (revoke[c]) begin
+          answer_kind_q[c]   <= SB_DENY;
+          answer_reason_q[c] <= ERR_ABORTED;
+          revoked_q[c]       <= 1'b1;
+        end
 
         if (arrive_deny[c]) begin
           answer_owed_q[c]   <= 1'b1;
