@@ -242,8 +242,9 @@ module sno_fv_sched #(
   // Granted collars
   // ==========================================================================
 
-  // A collar holds its weight from the grant decision to its RESULT. The
-  // decision is taken from the scheduler, the release from the sideband.
+  // A collar holds its weight from the grant decision to its RESULT, or to
+  // the denial that revokes it after an abort. The decision is taken from the
+  // scheduler, the release from the sideband.
   logic [ COLLARS-1:0] held_q;
   logic [        15:0] held_weight;
   logic                grant_now;
@@ -261,6 +262,10 @@ module sno_fv_sched #(
       for (int c = 0; c < NUM_CTRL; c++) begin
         for (int k = 0; k < CPC; k++) begin
           if (up_take[c] && sb_up_i[c].kind == SB_RESULT && sb_up_i[c].collar == COLLAR_W'(k)) begin
+            held_q[c*CPC+k] <= 1'b0;
+          end
+          // A grant revoked by an abort is released by its denial
+          if (down_take[c] && sb_down[c].kind == SB_DENY && sb_down[c].collar == COLLAR_W'(k)) begin
             held_q[c*CPC+k] <= 1'b0;
           end
           if (grant_now && grant_ctrl_sel[c] && grant_collar == COLLAR_W'(k)) begin

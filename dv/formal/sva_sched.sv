@@ -76,6 +76,10 @@ module sno_sva_sched #(
           if (up_take[c] && sb_up_i[c].kind == SB_RESULT && sb_up_i[c].collar == COLLAR_W'(k)) begin
             held_q[c*CPC+k] <= 1'b0;
           end
+          // A grant revoked by an abort is released by its denial
+          if (down_take[c] && sb_down_o[c].kind == SB_DENY && sb_down_o[c].collar == COLLAR_W'(k)) begin
+            held_q[c*CPC+k] <= 1'b0;
+          end
           if (grant_i && grant_sel_i[c] && grant_collar_i == COLLAR_W'(k)) begin
             held_q[c*CPC+k] <= 1'b1;
           end
@@ -100,7 +104,6 @@ module sno_sva_sched #(
       sb_down_o[c].valid && (sb_down_o[c].kind == SB_GRANT || sb_down_o[c].kind == SB_DENY) |->
         admit_open_q[c] && sb_down_o[c].collar == admit_collar_q[c]);
 
-    // Known to fail: a grant taken in the cycle of RUN_ABORT is sent after the ABORT
     no_grant_after_abort_sent_a :
     assert property (@(posedge clk_i) disable iff (!rst_n_i)
       sb_down_o[c].valid && aborted_q[c] |-> sb_down_o[c].kind != SB_GRANT);

@@ -4,3 +4,4 @@ rtl/sno_bira.sv
 dv/unit/bira/tb_bira_pkg.sv
 dv/unit/bira/tb_bira_unit.sv
 dv/unit/bira/tb_bira.sv
+dv/formal/sva_bira.sv

@@ -6,3 +6,4 @@ rtl/sno_cmp.sv
 dv/unit/collar/tb_sno_ref_pkg.sv
 dv/unit/cmp/tb_cmp_bench.sv
 dv/unit/cmp/tb_cmp.sv
+dv/formal/sva_cmp_fifo.sv

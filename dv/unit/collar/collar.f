@@ -6,3 +6,4 @@ dv/unit/collar/tb_sno_ref_pkg.sv
 dv/unit/collar/tb_collar_macro.sv
 dv/unit/collar/tb_collar_bench.sv
 dv/unit/collar/tb_collar.sv
+dv/formal/sva_collar.sv

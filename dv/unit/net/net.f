@@ -7,3 +7,4 @@ dv/unit/net/tb_net_pkg.sv
 dv/unit/net/tb_net_regs.sv
 dv/unit/net/tb_net_ring.sv
 dv/unit/net/tb_net.sv
+dv/formal/sva_net_node.sv

@@ -9,3 +9,4 @@ rtl/sno_repair_table.sv
 dv/unit/sched/tb_sched_if.sv
 dv/unit/sched/tb_sched_pkg.sv
 dv/unit/sched/tb_sched.sv
+dv/formal/sva_sched.sv
