@@ -549,7 +549,8 @@ Bits   Field     Values
                  4 column stripe, 5 intra-word, 6 and 7 reserved
 11:8   intra_k   Intra-word pattern 0 to 8, 9 to 15 reserved
 12     order     0 row-fast, 1 column-fast
-13     main_b    Main port B (dual-port collars)
+13     main_b    Main port B (dual-port collars). On a 2P collar it has no
+                 effect, and fail records show port a.
 ====== ========= =============================================================
 
 Element words

@@ -481,7 +481,8 @@ module sno_seq #(
     issue_op.pair_desc.row_parity = prev_row_parity;
     issue_op.pair_desc.col_parity = prev_col_parity;
     issue_op.pair_desc.invert = prog_left[element_q];
-    issue_op.main_b = entry_q.main_b;
+    // Only a dual-port collar has a second read port
+    issue_op.main_b = entry_q.main_b && (port_type_q == PORT_DP);
     issue_op.element = element_q;
     issue_op.op = op_index_q;
     issue_op.pair = pair_q;

@@ -275,7 +275,7 @@ package tb_seq_pkg;
               item.op.pair_desc.col_parity = pc[0];
               item.op.pair_desc.invert     = value_out;
             end
-            item.op.main_b  = entry[13];
+            item.op.main_b  = entry[13] && geometry.port_type == PORT_DP;
             item.op.element = ELEM_W'(element_index);
             item.op.op      = OPIDX_W'(k);
             item.op.pair    = PAIR_W'(pair);
