@@ -497,7 +497,8 @@ Offset Name              Access Reset   Fields
                                         session error, 13:12 program state
                                         (0 EMPTY, 1 COMMITTED, 2 REJECTED),
                                         16:14 reject reason
-0x004  MASK              RW C   0       15:0 collars to test
+0x004  MASK              RW C   all     15:0 collars to test, reset to every
+                                        collar of the controller
 0x008  SESSION           RW C   1       0 scramble enable
 0x00C  PAIR_COUNT        RW C   1       4:0 pairs, 1 to 16
 0x010  PROG_LEN          RW C   0       4:0 elements, 0 to 16

@@ -77,6 +77,10 @@ module sno_ctrl_regs
   // ==========================================================================
 
   localparam int unsigned RESULT_W = 12;
+
+  // A run with the reset values, such as the power-on run, tests every collar
+  localparam logic [MAX_COLLARS_PER_CTRL-1:0] ALL_COLLARS =
+      MAX_COLLARS_PER_CTRL'((1 << COLLARS_PER_CTRL) - 1);
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_RUNNING = 2'd1;
   localparam logic [1:0] STATE_STOPPED = 2'd2;
@@ -246,7 +250,7 @@ module sno_ctrl_regs
       req_q          <= '0;
       rsp_valid_q    <= 1'b0;
       rsp_q          <= '0;
-      mask_q         <= '0;
+      mask_q         <= ALL_COLLARS;
       scramble_q     <= 1'b1;
       pair_count_q   <= 5'd1;
       prog_len_q     <= '0;

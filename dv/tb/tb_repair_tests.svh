@@ -255,7 +255,8 @@ endtask
 // Power-on run
 // ============================================================================
 
-// The strap starts every controller with the reset values of its registers
+// The strap starts every controller with the reset values of its registers,
+// which test every collar with MATS+
 task automatic test_power_on_run();
   logic [31:0] data;
   bit          ok;
@@ -263,13 +264,32 @@ task automatic test_power_on_run();
   int unsigned starts_before [NUM_CTRL];
   int unsigned dones_before  [NUM_CTRL];
   int unsigned aborts_before [NUM_CTRL];
+  session_cfg  sessions      [NUM_CTRL];
   foreach (starts_before[c]) begin
     starts_before[c] = starts[c];
     dones_before[c]  = dones[c];
   end
   admits_before = admits;
-  power_up(1'b1);
-  apb_regs.poll(hub(HUB_RUN_STATUS), 32'h0000_FFFF, 32'h0000_0F00, 200, ok, data);
+
+  // Reset values: every collar, PAIR[0] = MATS+ solid row-fast port A, scrambling on
+  for (int c = 0; c < NUM_CTRL; c++) begin
+    session_cfg session;
+    session      = new(c);
+    session.mask = 16'((1 << PER_CTRL) - 1);
+    session.pairs.push_back(make_pair(ALG_MATS_PLUS));
+    sessions[c]  = session;
+  end
+
+  // The scoreboard is cleared by the core reset, so the sessions are expected
+  // from its release on
+  fork
+    power_up(1'b1);
+    begin
+      @(posedge rst_n);
+      foreach (sessions[c]) sb.expect_session(sessions[c]);
+    end
+  join
+  apb_regs.poll(hub(HUB_RUN_STATUS), 32'h0000_FFFF, 32'h0000_0F00, 40000, ok, data);
   tb_check(data[15:0] == 16'h0F00, $sformatf("RUN_STATUS %h after the power-on run", data));
   tb_check(data[23:16] == 0, $sformatf("RUN_STATUS %h has error bits", data));
   for (int c = 0; c < NUM_CTRL; c++) begin
@@ -279,13 +299,15 @@ task automatic test_power_on_run();
     tb_check(start_cycle[c] >= ready_cycle,
              $sformatf("controller %0d started %0d cycles before repair_ready_o", c,
                        ready_cycle - start_cycle[c]));
-    for (int k = 0; k < PER_CTRL; k++) begin
-      apb_regs.read_check(ctrl_reg(c, CTRL_RESULT_BASE + 12'(4 * k)), 32'h0,
-                          $sformatf("RESULT %0d.%0d after the power-on run with MASK 0", c, k));
-    end
+    check_results(apb_regs, sessions[c]);
   end
-  tb_check(admits == admits_before, $sformatf("%0d admissions with MASK at its reset value",
-                                              admits - admits_before));
+  apb_regs.lock(8'h0F);
+  for (int c = 0; c < NUM_CTRL; c++) begin
+    check_fifo(apb_regs, c);
+  end
+  tb_check(admits == admits_before + NUM_CTRL * PER_CTRL,
+           $sformatf("%0d admissions in the power-on run, expected one per collar",
+                     admits - admits_before));
   apb_regs.read_check(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_DONE), "INT_STATUS after the power-on run",
                       32'(1 << INT_RUN_DONE) | 32'(1 << INT_RUN_ERROR));
 
