@@ -7,46 +7,66 @@ Known Issues
 Features not built
 ==================
 
-The features listed below are specified in the interface specification but
-are not in this release. Each has its reason.
+The features listed below are specified but not in this release, each with
+its reason.
 
 =================================== ==========================================================
-Feature                             State in this release
+Feature                             State
 =================================== ==========================================================
 Repair readback                     Not built. FUSE_CTRL bit 1 is ILLEGAL, because the
                                     collars cannot capture their update stage.
-Recovery after a chain failure      After CHAIN the table shows the fused spares with
-                                    applied clear, and a test run does not apply them. The
-                                    integrator must keep clients off those memories or reset
-                                    to retry the load.
-Diagnosis modes                     Not built. Stop-on-nth-fail, resume, restart-from-address
-                                    and the repeat-read filter are refused: a nonzero write to
-                                    DIAG_STOP, DIAG_CTRL, RESTART_ELEM or RESTART_ADDR is
-                                    ILLEGAL. The intermittent flag of a fail record is zero.
-Fault-detection measurement         Not built. The 4,000-fault run, the per-algorithm credit
-                                    and the neighbor-bridge coverage with scrambling on and
-                                    off have no test yet. The macro model injects stuck-at
-                                    and transition faults only.
-Repair-analysis measurement         Not built, because BIRA is not built.
-Robustness measurement              The ring is tested against corruption, but the combined
-                                    run with fuse-copy damage and the 2 ms bound is not.
-Coverage, formal and layout targets Not built: make coverage, make formal, make pnr and make
-                                    synth do not exist yet.
+Recovery after a chain failure      After CHAIN the table shows the fused spares with applied
+                                    clear, and a test run does not apply them. The integrator
+                                    must keep clients off those memories or reset to retry the
+                                    load.
+BIRA after a restart                After restart-from-address the replayed fails reach BIRA a
+                                    second time, so the ALLOC registers of a diagnostic collar
+                                    are for information only. Diagnostic results never reach
+                                    the repair table.
 =================================== ==========================================================
 
-Failing tests
-=============
+Failing tests and missed targets
+================================
 
-No test in the test list is marked as a known failure.
+The tests of the test list marked as known failures, and the targets that
+are not met, are listed below. Each stays in and does not fail CI.
+
+=================================== ==========================================================
+Item                                Reason
+=================================== ==========================================================
+top_resets (known failure)          A core reset of 6 ns swept across the launch of a TAP
+                                    write ends the access with the tag of the previous access
+                                    for some offsets. Executed or refused is reported
+                                    correctly. The access unit test of short resets passes,
+                                    so the cause is in how the tagged handshake meets the
+                                    top-level reset synchronizer.
+Coverage, 90% of lines and branches make coverage was built but has not finished a run over the
+                                    whole test list within the time available. A partial run
+                                    over 15 unit tests gave 52.9% of lines and 46.2% of
+                                    branches. Coverage is therefore not part of CI.
+Layout of the full build            make pnr lays out a reduced build (1 controller of 2
+                                    collars) and the hub alone, because the full build is far
+                                    past 40,000 cells. No layout has more than one ring node.
+Gate-level top-level test           The netlist passes its own gate-level test (make gate),
+                                    not a test of the top-level testbench, which reads nets
+                                    inside sno_top that synthesis flattens.
+=================================== ==========================================================
 
 Weaknesses
 ==========
 
-The weaknesses listed below were found by reasoning or by a probe and are
-not yet fixed.
+The weaknesses listed below were found by reasoning, by a probe or by the
+tools, and are not yet fixed.
 
 =================================== ==========================================================
 Weakness                            Detail
 =================================== ==========================================================
-None recorded
+Fault-detection placement           The faults of the measurement are placed as each
+                                    controller reaches them, so a change of timing changes
+                                    which faults are drawn at a given seed.
+Power-on run time                   A power-on run tests every collar with MATS+, one collar
+                                    at a time per controller, so it lasts about 5 × the
+                                    largest controller's total depth in clk cycles.
+Verilator builds                    The top-level testbench takes over ten minutes to build in
+                                    Verilator, which is why coverage has not completed.
 =================================== ==========================================================
