@@ -169,13 +169,18 @@ module tb_access;
 
   // Port checks that hold in every test. They start after the first clock
   // edge, which applies the reset held since time zero.
+  // Values are sampled before the edge, because a test may apply the core
+  // reset in the same time step as a clock edge.
   bit checking = 0;
-  always @(posedge clk) begin
-    checking <= 1'b1;
-    if (checking && !rst_n && apb_rsp.pready) fail("PREADY high during core reset");
-    if (rst_n && apb_rsp.pready && !(apb_req.psel && apb_req.penable))
-      fail("PREADY outside an access phase");
-  end
+  always @(posedge clk) checking <= 1'b1;
+
+  pready_in_reset_a :
+  assert property (@(posedge clk) checking && !rst_n |-> !apb_rsp.pready)
+  else fail("PREADY high during core reset");
+
+  pready_in_access_a :
+  assert property (@(posedge clk) rst_n && apb_rsp.pready |-> apb_req.psel && apb_req.penable)
+  else fail("PREADY outside an access phase");
 
   int unsigned forced_pulses[MAX_CTRL];
   always @(posedge clk) begin
@@ -252,42 +257,76 @@ module tb_access;
     repeat (count) jtag_step(1'b0, 1'b0);
   endtask
 
+  // ==========================================================================
+  // Scan and transfer servers
+  // ==========================================================================
+
+  // Scans, APB transfers and checked accesses each run in one server
+  // process, and the tasks called by the tests only post a request and wait
+  // for it. Verilator would otherwise inline the whole clocked body at every
+  // call site, and the build took longer than ten minutes.
+  typedef enum {
+    SCAN_IR,
+    SCAN_DR
+  } scan_kind_e;
+
+  scan_kind_e  scan_kind;
+  int unsigned scan_length;
+  logic [63:0] scan_in;
+  logic [63:0] scan_out;
+  int unsigned scan_pause;
+  int unsigned scan_posted = 0;
+  int unsigned scan_served = 0;
+  realtime     last_update;
+
   // Scans start and end in Run-Test/Idle.
-  task automatic ir_scan(logic [IR_W-1:0] ir, output logic [IR_W-1:0] captured);
-    jtag_step(1'b1, 1'b0);
-    jtag_step(1'b1, 1'b0);
-    jtag_step(1'b0, 1'b0);
-    jtag_step(1'b0, 1'b0);
-    for (int i = 0; i < IR_W; i++) begin
-      jtag_step(i == IR_W - 1, ir[i]);
-      captured[i] = tdo;
-      if (!tdo_en) fail("TDO not enabled in Shift-IR");
+  initial begin
+    forever begin
+      wait (scan_posted != scan_served);
+      scan_out = '0;
+      jtag_step(1'b1, 1'b0);
+      if (scan_kind == SCAN_IR) jtag_step(1'b1, 1'b0);
+      jtag_step(1'b0, 1'b0);
+      jtag_step(1'b0, 1'b0);
+      for (int i = 0; i < int'(scan_length); i++) begin
+        jtag_step(i == int'(scan_length) - 1, scan_in[i]);
+        scan_out[i] = tdo;
+        if (!tdo_en) fail(scan_kind == SCAN_IR ? "TDO not enabled in Shift-IR" :
+                                                 "TDO not enabled in Shift-DR");
+      end
+      if (scan_pause != 0) begin
+        jtag_step(1'b0, 1'b0);
+        repeat (scan_pause) jtag_step(1'b0, 1'b0);
+        jtag_step(1'b1, 1'b0);
+      end
+      jtag_step(1'b1, 1'b0);
+      if (scan_kind == SCAN_DR) last_update = $realtime;
+      jtag_step(1'b0, 1'b0);
+      scan_served++;
     end
-    jtag_step(1'b1, 1'b0);
-    jtag_step(1'b0, 1'b0);
+  end
+
+  task automatic scan(scan_kind_e kind, int unsigned length, logic [63:0] data_in,
+                      output logic [63:0] data_out, input int unsigned pause);
+    if (scan_posted != scan_served) fail("overlapping JTAG scans");
+    scan_kind   = kind;
+    scan_length = length;
+    scan_in     = data_in;
+    scan_pause  = pause;
+    scan_posted++;
+    wait (scan_served == scan_posted);
+    data_out = scan_out;
   endtask
 
-  realtime last_update;
+  task automatic ir_scan(logic [IR_W-1:0] ir, output logic [IR_W-1:0] captured);
+    logic [63:0] data_out;
+    scan(SCAN_IR, IR_W, 64'(ir), data_out, 0);
+    captured = data_out[IR_W-1:0];
+  endtask
 
   task automatic dr_scan(int unsigned length, logic [63:0] data_in, output logic [63:0] data_out,
                          input int unsigned pause = 0);
-    data_out = '0;
-    jtag_step(1'b1, 1'b0);
-    jtag_step(1'b0, 1'b0);
-    jtag_step(1'b0, 1'b0);
-    for (int i = 0; i < int'(length); i++) begin
-      jtag_step(i == int'(length) - 1, data_in[i]);
-      data_out[i] = tdo;
-      if (!tdo_en) fail("TDO not enabled in Shift-DR");
-    end
-    if (pause != 0) begin
-      jtag_step(1'b0, 1'b0);
-      repeat (pause) jtag_step(1'b0, 1'b0);
-      jtag_step(1'b1, 1'b0);
-    end
-    jtag_step(1'b1, 1'b0);
-    last_update = $realtime;
-    jtag_step(1'b0, 1'b0);
+    scan(SCAN_DR, length, data_in, data_out, pause);
   endtask
 
   task automatic select_ir(logic [IR_W-1:0] ir);
@@ -346,8 +385,8 @@ module tb_access;
   bit tap_tag = 0;
 
   // Launch, wait and check one TAP access against the reference.
-  task automatic tap_access(bit write, bit [15:0] addr, bit [31:0] wdata,
-                            output sno_status_e status, output bit [31:0] rdata);
+  task automatic run_tap_access(bit write, bit [15:0] addr, bit [31:0] wdata,
+                                output sno_status_e status, output bit [31:0] rdata);
     capture_t result;
     int unsigned base_count;
     bit forward;
@@ -387,34 +426,63 @@ module tb_access;
   // APB driver
   // ==========================================================================
 
+  logic        xfer_write;
+  logic [15:0] xfer_addr;
+  logic [31:0] xfer_wdata;
+  logic [ 3:0] xfer_strb;
+  logic [31:0] xfer_rdata;
+  logic        xfer_slverr;
+  realtime     xfer_started;
+  int unsigned xfer_waits;
+  int unsigned xfer_posted = 0;
+  int unsigned xfer_served = 0;
+
+  initial begin
+    forever begin
+      wait (xfer_posted != xfer_served);
+      @(posedge clk);
+      apb_req.psel    <= 1'b1;
+      apb_req.penable <= 1'b0;
+      apb_req.pwrite  <= xfer_write;
+      apb_req.paddr   <= xfer_addr;
+      apb_req.pwdata  <= xfer_write ? xfer_wdata : $urandom;
+      apb_req.pstrb   <= xfer_write ? xfer_strb : 4'h0;
+      apb_req.pprot   <= 3'($urandom);
+      @(posedge clk);
+      apb_req.penable <= 1'b1;
+      xfer_started = $realtime;
+      xfer_waits   = 0;
+      do begin
+        @(negedge clk);
+        if (!apb_rsp.pready) xfer_waits++;
+      end while (!apb_rsp.pready);
+      xfer_rdata  = apb_rsp.prdata;
+      xfer_slverr = apb_rsp.pslverr;
+      @(posedge clk);
+      apb_req.psel    <= 1'b0;
+      apb_req.penable <= 1'b0;
+      xfer_served++;
+    end
+  end
+
   task automatic apb_xfer(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                           output bit [31:0] rdata, output bit slverr,
                           output realtime started, output int unsigned waits);
-    @(posedge clk);
-    apb_req.psel    <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite  <= write;
-    apb_req.paddr   <= addr;
-    apb_req.pwdata  <= write ? wdata : $urandom;
-    apb_req.pstrb   <= write ? strb : 4'h0;
-    apb_req.pprot   <= 3'($urandom);
-    @(posedge clk);
-    apb_req.penable <= 1'b1;
-    started = $realtime;
-    waits   = 0;
-    do begin
-      @(negedge clk);
-      if (!apb_rsp.pready) waits++;
-    end while (!apb_rsp.pready);
-    rdata  = apb_rsp.prdata;
-    slverr = apb_rsp.pslverr;
-    @(posedge clk);
-    apb_req.psel    <= 1'b0;
-    apb_req.penable <= 1'b0;
+    if (xfer_posted != xfer_served) fail("overlapping APB transfers");
+    xfer_write = write;
+    xfer_addr  = addr;
+    xfer_wdata = wdata;
+    xfer_strb  = strb;
+    xfer_posted++;
+    wait (xfer_served == xfer_posted);
+    rdata   = xfer_rdata;
+    slverr  = xfer_slverr;
+    started = xfer_started;
+    waits   = xfer_waits;
   endtask
 
-  task automatic apb_access(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                            output sno_status_e status, output bit [31:0] rdata);
+  task automatic run_apb_access(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                                output sno_status_e status, output bit [31:0] rdata);
     int unsigned base_count;
     bit forward;
     bit slverr;
@@ -451,6 +519,67 @@ module tb_access;
                                           expect_rdata));
     status = slverr ? expect_status : ST_OK;
     rdata  = seen;
+  endtask
+
+  // ==========================================================================
+  // Checked access servers
+  // ==========================================================================
+
+  typedef struct {
+    bit        write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+    bit [3:0]  strb;
+  } request_t;
+
+  request_t    tap_request;
+  sno_status_e tap_status;
+  bit [31:0]   tap_rdata;
+  int unsigned tap_posted = 0;
+  int unsigned tap_served = 0;
+
+  initial begin
+    forever begin
+      wait (tap_posted != tap_served);
+      run_tap_access(tap_request.write, tap_request.addr, tap_request.wdata, tap_status,
+                     tap_rdata);
+      tap_served++;
+    end
+  end
+
+  task automatic tap_access(bit write, bit [15:0] addr, bit [31:0] wdata,
+                            output sno_status_e status, output bit [31:0] rdata);
+    if (tap_posted != tap_served) fail("overlapping TAP accesses");
+    tap_request = '{write: write, addr: addr, wdata: wdata, strb: 4'hF};
+    tap_posted++;
+    wait (tap_served == tap_posted);
+    status = tap_status;
+    rdata  = tap_rdata;
+  endtask
+
+  request_t    apb_request;
+  sno_status_e apb_status;
+  bit [31:0]   apb_rdata;
+  int unsigned apb_posted = 0;
+  int unsigned apb_served = 0;
+
+  initial begin
+    forever begin
+      wait (apb_posted != apb_served);
+      run_apb_access(apb_request.write, apb_request.addr, apb_request.wdata, apb_request.strb,
+                     apb_status, apb_rdata);
+      apb_served++;
+    end
+  end
+
+  task automatic apb_access(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                            output sno_status_e status, output bit [31:0] rdata);
+    if (apb_posted != apb_served) fail("overlapping APB accesses");
+    apb_request = '{write: write, addr: addr, wdata: wdata, strb: strb};
+    apb_posted++;
+    wait (apb_served == apb_posted);
+    status = apb_status;
+    rdata  = apb_rdata;
   endtask
 
   `include "tb_access_tests.svh"

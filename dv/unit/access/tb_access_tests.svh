@@ -548,7 +548,7 @@
               $sformatf("%s: status %s", name, cap.status.name()));
         if (write) begin
           runs       = jtag_takes - takes;
-          runs_after = (owner[1] == OWNER_JTAG);
+          runs_after = (owner[1] == OWNER_JTAG) ? 1 : 0;
           check(runs <= 1, $sformatf("%s: lock taken %0d times", name, runs));
           if (runs == 1 && owner[1] != OWNER_JTAG)
             check(jtag_take_time < pulse_start, $sformatf("%s: lock lost after the reset", name));
