@@ -667,6 +667,7 @@ task automatic test_resets();
   logic [31:0]     idcode;
   logic [31:0]     data;
   int unsigned     not_ready;
+  logic            launched_tag;
   for (int g = 1; g < 6; g++) client_traffic[g] = 1'b1;
   client_traffic[16 + 4] = 1'b1;
 
@@ -709,12 +710,14 @@ task automatic test_resets();
       jtag_port.access_scan(1'b0, 1'b1, hub(HUB_LOCK_CTRL), 32'h2, captured);
     join
     jtag_port.tag = ~jtag_port.tag;
+    launched_tag  = jtag_port.tag;
     jtag_result(captured);
     wait_repair_ready();
+    // The read below launches an access of its own and moves the tag on
     jtag_regs.read(hub(HUB_LOCK_STATUS), data);
-    tb_check(captured.tag == jtag_port.tag && (captured.status == ST_OK || captured.status == ST_NOT_READY),
+    tb_check(captured.tag == launched_tag && (captured.status == ST_OK || captured.status == ST_NOT_READY),
              $sformatf("step %0d: access across a short core reset: status %0d tag %0d, expected tag %0d, overrun %0d, LOCK_STATUS %h",
-                       step, captured.status, captured.tag, jtag_port.tag, captured.overrun, data));
+                       step, captured.status, captured.tag, launched_tag, captured.overrun, data));
     if (captured.status == ST_NOT_READY) begin
       not_ready++;
       tb_check(data == 32'h0, $sformatf("step %0d: access answered NOT_READY was executed (LOCK_STATUS %h)",
