@@ -274,7 +274,10 @@ rst_n low         All core state is reset: locks FREE, ring idle, node caches
                   The TAP keeps its state. A TAP request that is already high
                   when the core leaves reset is answered NOT_READY and never
                   executed, even when the reset pulse was shorter than one
-                  tck period.
+                  tck period. An access the core executed just before
+                  the reset, whose acknowledge had not yet reached the
+                  TAP, is also reported NOT_READY, because the reset
+                  erased its effect.
 trst_n low        TAP state machine in Test-Logic-Reset, IR holds IDCODE,
                   OVERRUN clear, no access pending, tag 0. The core keeps its
                   state. An access the core is executing when its request

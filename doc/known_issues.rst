@@ -34,12 +34,6 @@ are not met, are listed below. Each stays in and does not fail CI.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-top_resets (known failure)          A core reset of 6 ns swept across the launch of a TAP
-                                    write ends the access with the tag of the previous access
-                                    for some offsets. Executed or refused is reported
-                                    correctly. The access unit test of short resets passes,
-                                    so the cause is in how the tagged handshake meets the
-                                    top-level reset synchronizer.
 Coverage, 90% of lines and branches make coverage was built but has not finished a run over the
                                     whole test list within the time available. A partial run
                                     over 15 unit tests gave 52.9% of lines and 46.2% of
