@@ -152,7 +152,7 @@ weight_within_budget         sno_sched      2 x 2       pdr         pass   \-   
 granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        61
 result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        61
 answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        61
-no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        FAIL   cex at 13 12
+no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        pass   20        14
 grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        37
 repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        86
 spares_within_build          sno_bira       2/1, F = 4  bmc         pass   18        86
@@ -193,7 +193,7 @@ sva_cmp_fifo.sv   sno_cmp_fifo   Counts, empty pop and pop order against a refer
 sva_collar.sv     sno_collar     Every collar property
 sva_access_arb.sv sno_access_arb Order, lock and step-by-step service properties
 sva_net_node.sv   sno_net_node   Every node property
-sva_sched.sv      sno_sched      Weight sum, release, answers and the failing order property
+sva_sched.sv      sno_sched      Weight sum, release, answers and the message order
 sva_bira.sv       sno_bira       Every BIRA property, over all failing bits of a run
 ================= ============== ===========================================================
 
@@ -221,10 +221,10 @@ no_double_pass assertions of the RTL together give the bound.
 Counterexample
 ==============
 
-no_grant_after_abort_sent fails. The interface specification (Scheduler)
-requires that an admission granted but not yet sent to an aborted
-controller is denied with ABORTED, so that GRANT never follows ABORT on one
-channel. The shortest case, 13 cycles from reset, is listed below.
+no_grant_after_abort_sent found the case below. The interface specification
+(Scheduler) requires that an admission granted but not yet sent to an
+aborted controller is denied with ABORTED, so that GRANT never follows ABORT
+on one channel.
 
 ===== =================================================================
 Cycle Event
@@ -239,11 +239,12 @@ Cycle Event
       ABORTED RESULT
 ===== =================================================================
 
-Expected: DENY with reason ABORTED after the ABORT, or no GRANT at all.
-Seen: ABORT, then GRANT. The controller answers such a GRANT with an
-ABORTED RESULT, so the run still ends, but the channel breaks the stated
-order. The same failure shows in the scheduler unit test at seed 2 with 40
-random rounds when sva_sched.sv is in its file list.
+The scheduler now turns a GRANT that is owed but not yet sent into
+DENY(ABORTED) when its controller is aborted, and releases the weight and
+the quiesce request when that denial leaves on the channel. The proof model
+and sva_sched.sv release a collar on such a denial as well. The property
+passes to depth 20, and the scheduler unit test passes at seeds 1 to 4 with
+40 random rounds and sva_sched.sv in its file list.
 
 Limits
 ======
