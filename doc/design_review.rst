@@ -46,7 +46,7 @@ DR-07 high     A must-repair check against thresholds recomputed with the    Per
                remaining spares calls a repairable map unrepairable. The     Rs0 and Cs0. The cascade and the exhaustive assignment run in  2,000 random maps against an
                cascade does not fit in one cycle.                            the final search.                                              exhaustive allocator)
 DR-08 high     The 5n MATS+ misses 1-to-0 transition faults but the          The 5n MATS+ is credited with SAF only. The six-operation      fault_detection, with the
-               reference document credits MATS+ with them.                   listing runs as a user program credited with SAF and TF.       credit of doc/fault_coverage
+               reference document credits MATS+ with them.                   listing runs as a user program credited with SAF and TF.       credit table of fault_coverage.rst
 DR-09 medium   A paired write to the next address refreshes a cell before    The paired write goes to the previous address in sweep order   seq_user, top_port_interaction
                its own read and hides faults.                                with the value the element left. Built-ins do not set the
                                                                              flag.

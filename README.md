@@ -37,31 +37,48 @@ The features listed below are in this release. The interface specification
 (doc/interface.rst) gives every port, register and rule, and
 doc/known_issues.rst lists what is specified but not yet built.
 
-| Feature | State |
+| Feature | Where |
 |---|---|
-| IEEE 1149.1 TAP with IDCODE, BYPASS and a tagged ACCESS register, APB4 slave, tagged four-phase clock crossing, per-controller locks | built |
-| Packet ring with sequence numbers, CRC-16, resend on timeout or CRC error, malformed-packet drop counters | built |
-| Scheduler with power budget, oldest-first admission, quiesce handshake with timeout, pause and resume, abort, run watchdog | built |
-| Microcoded March sequencer with MATS+, March C-, March SS and user programs, address generator with scramble tables, backgrounds from physical row and column | built |
-| Collars for single-port, 1R1W and dual-port macros with request/grant bypass and repair register | built |
-| Comparator with latency-aligned expected data and a 32-entry fail FIFO with exact overflow count | built |
-| Redundancy analysis, fuse controller, repair chain load, diagnosis modes | see doc/known_issues.rst |
+| IEEE 1149.1 TAP with IDCODE, BYPASS and a tagged ACCESS register, APB4 slave, tagged four-phase clock crossing, per-controller locks with JTAG force-release | sno_access |
+| Packet ring of up to 8 nodes: sequence numbers, retry bit, CRC-16, resend on timeout or CRC error, node response cache, malformed-packet drop counters | sno_net |
+| Microcoded March sequencer: MATS+, March C-, March SS and user programs of 16 elements, repeat counts, pauses, port interaction, one operation per cycle | sno_seq |
+| Address generator: up, down, row-fast, column-fast, any row count, per-collar row permutation, mux 4 to 16, mirrored halves | sno_addr |
+| Backgrounds from physical row and column: solid, checkerboard, inverse, row and column stripes, intra-word patterns | sno_bg |
+| Collars for single-port, 1R1W and dual-port macros, request/grant bypass, repair register | sno_collar |
+| Comparator aligned to read latency, 32-entry fail FIFO with exact overflow count, stop-on-nth-fail, restart-from-address, repeat-read filter | sno_cmp, sno_ctrl |
+| On-the-fly redundancy analysis with verify passes | sno_bira |
+| Fuse controller: duplicated CRC-checked OTP records, append programming with verify, repair chain load with marker and CRC | sno_fuse |
+| Scheduler: power budget, oldest-first admission, quiesce handshake with timeout, pause and resume, abort, watchdog, power-on run | sno_sched |
+
+What is specified but not built, the targets not met and the known
+weaknesses are listed in doc/known_issues.rst.
 
 ## Measured results
 
-The figures below are measured by the make target named in each row.
+The figures below are measured by the make target named in each row. The
+targets are the customer's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| March C-, 16,384 words, RL 2, grant to result | 10n + 32 | not yet measured | make test |
-| March SS, 16,384 words, RL 2, grant to result | 22n + 32 | not yet measured | make test |
+| March C-, 16,384 words, RL 2, grant to result | 10n + 32 | 10n + 24, no idle cycle | make test (top_cycles_16k) |
+| March SS, 16,384 words, RL 2, grant to result | 22n + 32 | 22n + 24, no idle cycle | make test (top_cycles_16k) |
+| Fault detection, 4,000 faults, credited classes, sessions of algorithm and background pairs | at least 99% | 100.00% (8,562 of 8,562 trials); 97.73% with one background per trial | make test (fault_detection) |
+| Neighbor bridges, March C- solid and checkerboard, scramble on / off | report | 100% / 99.25%; plain checkerboard test 100% / 72.25% | make test (fault_detection) |
+| BIRA against an exhaustive allocator, 2,000 random maps | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,123 of 1,123), none | make test (bira_unit) |
+| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 10,247 cycles | make test (top_robustness_1, top_robustness_2) |
+| Power-up fuse load, default build | within 2 ms | 9,999 to 15,206 cycles | make test (fuse_unit_1) |
+| Core clock, slow corner, full build | 3.0 ns | +486 ps slack | make synth |
+| Line and branch coverage | 90% | not measured over the whole list (see known issues) | make coverage |
 
 ## Use
 
 `make ci` is the test command. It runs `make lint` (Verilator and slang on
 every shipped build), `make elab` (synthesis lint for latches, loops and
-undriven or multiply driven nets), `make mutants` once the mutant table has
-rows, and `make test` (unit and top-level tests in the simulator). `make
+undriven or multiply driven nets), `make formal` (SymbiYosys proofs,
+doc/formal.rst), `make mutants` (the planted faults of
+dv/mutants/mutants.tsv), the OpenOCD test of the TAP (`make
+access-openocd`) and `make test` (unit and top-level tests in the
+simulator, dv/tests.list). The verification plan is doc/verification_plan.rst. `make
 model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
 their versions, are listed in tools/README.rst.
