@@ -37,7 +37,7 @@ module sno_fv_sched #(
   localparam int unsigned RESULT_MAX = 4;
   localparam int unsigned TIMEOUT_MAX = 3;
   localparam int unsigned WATCHDOG_MAX = 15;
-  localparam int unsigned CLOSE_MAX = 10;
+  localparam int unsigned CLOSE_MAX = 8;
   localparam int unsigned AGE_W = 6;
   localparam logic [COLLARS-1:0][7:0] WEIGHT = {8'd4, 8'd2, 8'd5, 8'd3};
 
