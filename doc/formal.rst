@@ -244,7 +244,9 @@ DENY(ABORTED) when its controller is aborted, and releases the weight and
 the quiesce request when that denial leaves on the channel. The proof model
 and sva_sched.sv release a collar on such a denial as well. The property
 passes to depth 20, and the scheduler unit test passes at seeds 1 to 4 with
-40 random rounds and sva_sched.sv in its file list.
+40 random rounds and sva_sched.sv in its file list. Without the late GRANT a
+grant is now held at most 7 cycles in the proof environment, so the bound of
+grant_closed_in_time was lowered from 10 to 8 cycles, which its cover reaches.
 
 Limits
 ======
