@@ -1,6 +1,6 @@
 ..
    ===========================================================================
-   verification_plan.rst : tests, cover points and coverage targets
+   verification_plan.rst : tests, proofs, cover points and targets
    ===========================================================================
 
 =================
@@ -12,535 +12,755 @@ Verification Plan
 Design
 ======
 
-Sinoite-MBIST is verified against the interface specification by
-self-checking testbenches. Each testbench has its own reference model or an
-independent implementation, written from the specification, and compares
-every result with it. The hardest units (network, scheduler, redundancy
-analysis, register access, sequencer, comparator and collar) have unit
-testbenches, and the top-level testbench drives sno_top through its JTAG
-and APB ports with macro and client models.
+Sinoite-MBIST is verified against the interface specification
+(doc/interface.rst) and the datasheets it refers to. Every testbench is
+self-checking. It carries its own reference model or an independent
+implementation written from the specification, and compares every result
+with it. The units with the most state (network, scheduler, redundancy
+analysis, register access, sequencer, fuse controller, comparator, collar
+and RAM wrapper) have unit testbenches. The top-level testbench drives
+sno_top through its JTAG and APB ports, with behavioural macro models that
+carry physical faults, functional clients and a scoreboard that follows
+every operation on the macro port of each watched collar.
 
-The tests that count are the lines of the test list (``dv/tests.list``).
-``make test`` runs them under the simulator, and ``make coverage`` runs the
-same list under Verilator with the cover point modules of ``dv/cov`` bound
-into the design. A testbench that exists but has no line in the list
-verifies nothing in this plan.
+Simulation is backed by formal proofs of seven units (doc/formal.rst) and by
+Murphi models of the ring and sideband protocols (doc/models.rst). The
+proofs hold the invariants that random simulation reaches least often, and
+the models fix the ordering and replay rules that the RTL follows.
+
+The tests that count are the lines of ``dv/tests.list``. ``make test`` runs
+them under the simulator and fails on any test that fails and carries no
+xfail mark. No line of the list carries an xfail mark. The status of each
+test is the one reported by the last ``make test`` run, and this plan does
+not repeat it. A testbench or test task with no line in the list verifies
+nothing in this plan.
 
 Tests
 =====
 
-The tests of the list are given below, grouped by testbench. Every test has
-a fixed seed. A test whose init field names a module starts that module
-from random state. A test marked xfail is in the known-issues list.
+Each test has a fixed seed. A start of X means that the design starts
+from X. A module name means that every instance of that module, and all
+below it, starts from random values drawn from the seed. The tests are
+listed below by testbench.
 
-===================== ================ ===================================================
-Tests                 Testbench        What they check
-===================== ================ ===================================================
-net_seed1, net_seed2, tb_net           Three rings (0, 1 and 3 repeater stages) against a
-net_node_rand,                         scoreboard: every status, one fault on every
-net_master_rand                        header, payload, CRC and framing bit, bursts of 1
-                                       to 16 bits, LINK, stale flits, node and core
-                                       resets, refused resends, lost first sends, the
-                                       node-down limit and random corrupted traffic
-sched_unit_1,         tb_sched         Scheduler, hub registers and repair table with
-sched_unit_2                           stub controllers: power-on run, arrival order,
-                                       oversized collar, quiesce timeout, pause and
-                                       resume, RUN_ABORT in every admission state,
-                                       watchdog, BUSY rules, random runs
-bira_unit,            tb_bira          Directed repair cases and random fail maps for
-bira_unit_rand,                        five builds against an exhaustive allocator
-bira_unit_maps17
-seq_bg, seq_loader,   tb_seq           Background expander, loader legality and commit
-seq_builtin,                           reasons, built-in algorithms, pair lists, user
-seq_pairs, seq_user,                   programs with repeat, pause and interaction, hold,
-seq_hold, seq_abort,                   abort and the whole set from random state
-seq_all_rand
-access_all,           tb_access        IDCODE, BYPASS, TAP and APB accesses, PSTRB,
-access_rand_init                       PENDING and OVERRUN, locks and lock rejects, TAP
-                                       and APB contention, trst and core reset in mid
-                                       access, an access in the first cycle after reset
-fuse_unit_1 to        tb_fuse          Power-up load (empty, records, superseded, one bad
-fuse_unit_3                            copy, both bad, copies differ, blank copy A, chain
-                                       faults), program and verify, OTP full, random
-                                       damage, load time
-collar_unit,          tb_collar        Functional and test traffic on every port type,
-collar_unit_rinit                      ownership handover, repair register
-ram_unit              tb_ram           RAM wrapper
-cmp_unit,             tb_cmp           Comparator, FIFO and counters, repeat-read groups,
-cmp_unit_rinit                         pops under traffic
-tb_model_check        tb_model_check   Reference and macro models against each other
-top_jtag_mats,        tb_top           sno_top through JTAG and APB with macro and client
-top_jtag_mats_rand,                    models: MATS+ runs, injected faults, geometries,
-top_apb_mats,                          the 16,384-word cycle count, the last address of
-top_faults_mats,                       the 1,536-word collar, FIFO overflow, quiesce
-top_march_geometries,                  timeout and rerun, ABORT crossings, budget, ring
-top_cycles_16k,                        corruption and BIRA
-top_last_addr_1536,
-top_overflow,
-top_quiesce_timeout_rerun,
-top_abort_cross,
-top_budget,
-top_ring_corrupt,
-top_bira_mats
-top_resets,           tb_top           Resets and locks at the top level (xfail)
-top_locks
-fault_detection       tb_fault         The 4,000-fault detection run (xfail)
-===================== ================ ===================================================
+tb_net
+------
+
+tb_net runs three rings side by side, with 0, 1 and 3 repeater stages on
+every link, against a scoreboard.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+net_seed1                  1    X              Every status, one fault on every header, payload, CRC and framing bit,
+                                               bursts of 1 to 16 bits, LINK, stale flits, node and core resets,
+                                               refused resends, lost first sends and the node-down limit
+net_seed2                  2    X              The same tests at a second seed
+net_node_rand              4    sno_net_node   The same tests with every node starting from random state
+net_master_rand            5    sno_net_master The same tests with the master starting from random state
+========================== ==== ============== ======================================================================
+
+tb_sched
+--------
+
+tb_sched holds the scheduler, the hub registers and the repair table, with
+stub controllers, functional clients that acknowledge after a set delay or
+never, and sva_sched.sv bound.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+sched_unit_1               1    sno_sched      Power-on run, arrival order, oversized collar, quiesce timeout, pause
+                                               and resume, RUN_ABORT in every admission state, watchdog, BUSY rules
+                                               and random runs
+sched_unit_2               2    sno_sched      The same scenarios with 40 random runs (+rounds=40)
+========================== ==== ============== ======================================================================
+
+tb_bira
+-------
+
+tb_bira runs six builds of the redundancy analysis against an exhaustive
+allocator, with sva_bira.sv bound. Five of them make up the measured set.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+bira_unit                  1    X              Directed cases (stuck bit in an applied spare, crossing spare, the
+                                               must-repair map of the design review) and 2,000 random fail maps
+bira_unit_rand             5    sno_bira       The same cases from random state
+bira_unit_maps17           17   sno_bira       A second set of random maps (+bira_seed=17)
+========================== ==== ============== ======================================================================
+
+tb_seq
+------
+
+tb_seq drives the sequencer, the address generator and the background
+expander, and checks every operation and every idle cycle against the March
+reference.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+seq_bg                     1    X              Background expander for every background, intra-word pattern and
+                                               mirrored half
+seq_loader                 2    X              Element word legality and every PROG_COMMIT reject reason
+seq_builtin                3    X              MATS+, March C- and March SS on several geometries, the 1,536-word
+                                               collar in every order and its direction change at index 1,535
+seq_pairs                  4    X              Pair lists with every background, intra-word k, both orders and main
+                                               port B on every port type
+seq_user                   5    X              User programs with repeat, pause and port interaction on SP, 2P and DP
+                                               collars
+seq_hold                   6    X              Hold in the middle of elements, pauses and repeats
+seq_abort                  7    X              Abort in the middle of a run, then a clean run
+seq_diag                   8    X              Repeat reads, stop at a group boundary and restart from a position
+seq_diag_rand              9    sno_seq        The diagnosis tests from random state
+seq_all_rand               11   sno_seq        Every tb_seq test in one run from random state
+========================== ==== ============== ======================================================================
+
+tb_access
+---------
+
+tb_access drives the register access unit through its TAP and APB ports
+against a model of the core.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+access_all                 1    X              IDCODE, BYPASS, TAP and APB round trips, PSTRB, PENDING and OVERRUN
+                                               (also when the access ends during the shift), locks and lock rejects,
+                                               TAP and APB contention, trst and core reset in mid access, short core
+                                               resets swept across a TAP access, an access in the first cycle after
+                                               reset
+access_rand_init           7    sno_access     The same tests from random state
+========================== ==== ============== ======================================================================
+
+tb_fuse
+-------
+
+tb_fuse holds the fuse controller with its registers, the repair table, a
+chain of repair registers and an OTP model.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+fuse_unit_1                1    X              Power-up load (empty, records, superseded, one bad copy, both bad,
+                                               copies differ, blank copy A, chain faults), program and verify, OTP
+                                               full, random damage and load time
+fuse_unit_2                2    sno_fuse       The same tests from random state
+fuse_unit_3                3    sno_fuse       The same tests from random state at another seed
+========================== ==== ============== ======================================================================
+
+tb_collar
+---------
+
+tb_collar runs SP, 2P and DP collars of the default build at RL 1 to 3,
+widths up to 144, mirrored and plain, with sva_collar.sv bound.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+collar_unit                1    X              Functional and test traffic on every port type, drain before own_gnt,
+                                               no test operation before the grant, release, repair register load and
+                                               chain
+collar_unit_rinit          5    sno_collar     The same tests from random state
+========================== ==== ============== ======================================================================
+
+tb_ram
+------
+
+tb_ram runs six RAM wrapper arrays, built from flops or the register file
+macro, against a reference array.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+ram_unit                   1    X              Writes, reads of the word being written and read data held between
+                                               reads, checked every cycle
+========================== ==== ============== ======================================================================
+
+tb_cmp
+------
+
+tb_cmp runs the comparator of two controllers against a reference of the
+FIFO and counters, with sva_cmp_fifo.sv bound.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+cmp_unit                   1    X              Fails on every collar with pops mixed in, back-to-back fails on one
+                                               row, overflow, a pop and a fail while full, clear, repeat-read groups
+                                               and a long random run
+cmp_unit_rinit             5    sno_cmp        The same tests from random state
+cmp_unit_rinit9            9    sno_cmp        The same tests from random state at another seed
+========================== ==== ============== ======================================================================
+
+tb_model_check
+--------------
+
+tb_model_check checks the reference models of the top-level testbench
+against each other, without RTL.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+tb_model_check             1    X              Physical backgrounds, sweeps, and stuck-at and transition faults under
+                                               MATS+, between the March model and the macro model
+========================== ==== ============== ======================================================================
+
+tb_top
+------
+
+tb_top drives sno_top in the default build. Every session that a test runs
+has its results, counters and fail records compared with the scoreboard, and
+the FIFO is read until empty.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+top_jtag_mats              1    X              IDCODE, a lock and MATS+ on the 1,536-word collar over JTAG, with
+                                               functional traffic on its neighbors
+top_jtag_mats_rand         3    sno_top        top_jtag_mats from random state
+top_apb_mats               1    X              top_jtag_mats over APB
+top_faults_mats            5    sno_top        Unrepairable and repairable stuck-at and transition maps, then a clean
+                                               rerun
+top_march_geometries       1    X              Four controllers at once over mixed collars, all three algorithms,
+                                               both orders, port B, scrambling on and off
+top_cycles_16k             1    X              Grant-to-result cycles of March C- and March SS on the 16,384-word
+                                               collar at RL 2
+top_last_addr_1536         1    X              A stuck cell at the last sweep index of the 1,536-word collar and the
+                                               direction change there
+top_overflow               1    X              FIFO overflow from 40 stuck words and from a stuck IO, with exact
+                                               counters
+top_quiesce_timeout_rerun  1    X              Acknowledge dropped in element 1 and never returned, then a clean
+                                               rerun
+top_abort_cross            1    X              RUN_ABORT swept across the grant and across the result of a collar
+top_budget                 1    X              A collar above BUDGET denied, two controllers sharing a budget, BUDGET
+                                               write BUSY during a run
+top_resets                 1    X              Core reset alone in mid test, short core resets across a TAP write,
+                                               TAP reset alone
+top_locks                  1    X              Lock rules, JTAG force, LOCK_EVENT, irq_o, PSTRB, DECODE and diagnosis
+                                               writes to an idle controller
+top_ring_corrupt           1    X              Register traffic with 1 packet in 500 corrupted, a burst past the
+                                               retry limit, resent FIFO pops
+top_bira_mats              1    X              Repairable and unrepairable maps under March C- against the exhaustive
+                                               allocator
+top_diag_stop              1    X              Stop on the third fail, writes while stopped, resume to the end
+top_diag_restart           1    X              Restart 40 sweep steps before the stop, no false fail, DIAGNOSTIC
+                                               result
+top_diag_repeat            1    X              Repeat reads (R = 3) with a cell failing one read in three
+top_diag_stop_rand         7    sno_top        top_diag_stop from random state
+top_user_programs          1    X              Loader rejects, ILLEGAL_PROGRAM sessions, repeats, pauses, every
+                                               direction, 16 elements
+top_port_interaction       1    X              Paired writes on 2P and DP, none on SP, and March SS at RL 3 on a
+                                               read-destructive cell
+top_power_on_run           1    X              Power-on run of every collar with reset values, RUN_ABORT while idle,
+                                               then a configured run
+top_fuse_load              1    X              Power-up load of planted records, fused spares in use, programming a
+                                               BIRA result, reload
+top_robustness_1           1    X              Sessions under ring corruption and fuse damage, each correct or
+                                               reported within 2 ms
+top_robustness_2           2    X              top_robustness_1 at a second seed
+top_fail_one_in_three      1    X              A cell failing one read in three on four collars over three power-ups
+========================== ==== ============== ======================================================================
+
+tb_fault
+--------
+
+tb_fault runs the fault-detection measurement on the ring build (8
+controllers of one collar, no spares), as described in
+doc/fault_coverage.rst.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+fault_detection            1    sno_top        4,000 faults of the credited classes and 400 bridges, each record
+                                               explained by an injected fault
+========================== ==== ============== ======================================================================
 
 Features
 ========
 
-Each feature of the interface specification is listed below with the tests
-that check it and the cover points that show it was reached. "None" means
-that no test of the list checks the feature. A family name (net, sched,
-bira, seq, access, fuse, collar, cmp, top) stands for the tests of that
-testbench.
+The features of the interface specification are listed below by its
+sections, with the tests, proofs and models that check them and the cover
+points that show they were reached. "None" means that nothing checks the
+feature. The short names of the table below stand for groups of tests.
 
-Register access and resets
---------------------------
+========== ============================================================
+Name       Tests
+========== ============================================================
+net        net_seed1, net_seed2, net_node_rand, net_master_rand
+sched      sched_unit_1, sched_unit_2
+bira       bira_unit, bira_unit_rand, bira_unit_maps17
+access     access_all, access_rand_init
+fuse       fuse_unit_1, fuse_unit_2, fuse_unit_3
+collar     collar_unit, collar_unit_rinit
+cmp        cmp_unit, cmp_unit_rinit, cmp_unit_rinit9
+top        every test of tb_top
+========== ============================================================
 
-The access features are listed below.
+A proof is named by its file in dv/formal, for example formal sched. The
+Murphi models are the ring model and the sideband model. A cover point is
+named by covergroup and bin, or by covergroup alone for all of its bins.
 
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Configuration rules (cfg_check)           None                          None
-Core reset alone, access in the first     access, net, top_resets       cg_node_response.not_ready,
-cycle after it                            (xfail)                       cg_tap_capture.not_ready
-TAP reset alone                           access                        cg_tap_capture.idle
-Status codes per source                   access, top                   cg_access_status
-APB4 slave (wait state, PSLVERR, PSTRB)   access, top_apb_mats          cg_access_status
-TAP instructions and ACCESS register      access                        cg_tap_capture
-rules (PENDING, OVERRUN, IDLE, NOT_READY)
-Arbitration and locks, JTAG force         access, top_locks (xfail)     cg_access_status, cg_access_lock
-========================================= ============================= ==================================
+Configuration and ports
+-----------------------
 
-Registers
----------
+The configuration and port features are listed below.
+
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Configuration rules (cfg_check)        None (make lint and make elab take None                     None
+                                       legal builds only)
+sno_top ports and observed nets        top                                None                     None
+Unit boundary rules                    net (register answers within       formal net_node, formal  None
+                                       REG_RSP_MAX), access               access_arb
+Macro port use by port type            collar, top                        formal collar            cg_collar_op
+                                                                          (port_use_by_type)
+Redundancy pins                        collar, top_fuse_load              None                     cg_collar_owner.cp_repair_load
+====================================== ================================== ======================== ======================================
+
+Clocks, resets and register access
+----------------------------------
+
+The reset and access features are listed below.
+
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Core reset alone                       access, net, top_resets            ring model (node reset)  cg_node_response.not_ready,
+                                                                                                   cg_tap_capture.not_ready
+Access in the first cycle after reset  access_all, top_resets             None                     cg_access_status
+TAP reset alone                        access, top_resets                 None                     cg_tap_capture.idle
+Status codes per source                access, top_locks,                 None                     cg_access_status, cg_tap_capture
+                                       top_ring_corrupt
+APB4 slave (wait, PSLVERR, PSTRB)      access, top_locks, every APB top   None                     cg_access_status
+                                       test
+TAP instructions and ACCESS rules      access, top_jtag_mats, top_resets  None                     cg_tap_capture
+Arbitration, locks and JTAG force      access, top_locks                  formal access_arb        cg_access_status, cg_access_lock
+====================================== ================================== ======================== ======================================
+
+Register map
+------------
 
 The register features are listed below.
 
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-RUN_START, RUN_ABORT, RUN_STATUS, BUSY    sched, top                    cg_sched_down, cg_sched_run
-BUDGET, QUIESCE_TIMEOUT, WATCHDOG,        sched, top_budget,            cg_sched_run
-WEIGHT_SUM                                top_quiesce_timeout_rerun
-INT_STATUS, INT_ENABLE, irq_o, error_o    sched, top_ring_corrupt       cg_sched_run
-NET_RETRY, NET_LINK, NET_DROP             net, top_ring_corrupt         cg_master_access, cg_master_drop
-REPAIR read-back                          sched, fuse                   None
-LOCK_STATUS, LOCK_CTRL, LOCK_EVENT        access, top_locks (xfail)     cg_access_lock
-FUSE_CTRL, FUSE_STATUS, FUSE_WARN         fuse                          cg_fuse_run, cg_fuse_event
-Controller window, pair entries, element  seq_loader, top               None
-words, PROG_COMMIT checks
-RESULT and ALLOC registers                top                           cg_ctrl_result
-FIFO_POP, FIFO_HIGH and the fail counters cmp, top_overflow             cg_fifo
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+RUN_START, RUN_ABORT, RUN_STATUS       sched, top, top_power_on_run,      None                     cg_sched_down, cg_sched_run
+                                       top_fuse_load (BUSY before
+                                       repair_ready_o)
+BUDGET, WEIGHT_SUM and BUSY rules      sched, top_budget                  formal sched             cg_sched_run.cp_budget_full
+QUIESCE_TIMEOUT, WATCHDOG              sched, top_quiesce_timeout_rerun   None                     cg_sched_run.cp_watchdog
+INT_STATUS, INT_ENABLE, irq_o, error_o sched, top_locks,                  None                     cg_sched_run, cg_access_lock
+                                       top_ring_corrupt,
+                                       top_power_on_run, top_fuse_load
+NET_RETRY, NET_LINK, NET_DROP          net, top_ring_corrupt              None                     cg_master_access, cg_master_drop
+LOCK_STATUS, LOCK_CTRL, LOCK_EVENT     access, top_locks                  formal access_arb        cg_access_lock
+FUSE_CTRL, FUSE_STATUS, FUSE_WARN      fuse, top_fuse_load                None                     cg_fuse_run, cg_fuse_event
+REPAIR read-back                       sched, top_fuse_load,              None                     None
+                                       top_abort_cross
+Controller window and C rules          seq_loader, top_user_programs,     None                     None
+                                       top_locks, top_ring_corrupt
+Pair entries                           seq_pairs, top_march_geometries,   None                     None
+                                       top_ring_corrupt
+Element words and PROG_COMMIT          seq_loader, top_user_programs      None                     cg_ctrl_done.illegal_program
+RESULT and ALLOC                       top                                None                     cg_ctrl_result
+====================================== ================================== ======================== ======================================
 
 Test network
 ------------
 
 The network features are listed below.
 
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Links, packets and CRC-16                 net, top_ring_corrupt         cg_node_request
-Master resend on timeout or bad CRC,      net, top_ring_corrupt         cg_master_access
-retry limit and LINK
-Node-down limit                           net                           cg_master_access.node_down
-Master drops                              net, top_ring_corrupt         cg_master_drop
-Node execution rules and drops            net, top_ring_corrupt         cg_node_fault, cg_node_response
-Node cache, replay and NOT_READY resend   net, top_ring_corrupt         cg_node_request, cg_node_fault,
-                                                                        cg_node_response
-Stale flits during a response             net                           cg_node_fault
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Links, packets and CRC-16              net, top_ring_corrupt,             ring model               cg_node_request
+                                       top_robustness_1 and 2
+Master resend, retry limit and LINK    net, top_ring_corrupt              ring model               cg_master_access
+Sequence numbers after LINK            net                                ring model               cg_master_access.link
+Node-down limit                        net                                ring model               cg_master_access.cp_node_down
+Master drops                           net, top_ring_corrupt              None                     cg_master_drop
+Node execution rules and drops         net, top_ring_corrupt              formal net_node          cg_node_fault.cp_drop
+Node cache, replay, NOT_READY resend   net, top_ring_corrupt              formal net_node, ring    cg_node_request,
+                                                                          model                    cg_node_fault.cp_replay
+Stale flits during a response          net                                None                     cg_node_fault.cp_stale
+====================================== ================================== ======================== ======================================
 
-Scheduler and sideband
+Sideband and scheduler
 ----------------------
 
-The scheduler features are listed below. The sched tests use stub
-controllers, so they check the hub side of the sideband only.
+The sideband and scheduler features are listed below. The sched tests use
+stub controllers, so they check the hub side of the sideband only.
 
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Admission in arrival order, budget        sched, top_budget             cg_sched_down, cg_sched_run
-denial, weight sum
-Quiesce handshake and timeout             sched,                        cg_sched_down
-                                          top_quiesce_timeout_rerun
-PAUSE, RESUME and ABORT_COLLAR            sched                         cg_sched_down
-RUN_ABORT over queued, waiting and        sched, top_abort_cross        cg_sched_down
-granted admissions
-Run watchdog                              sched                         cg_sched_down, cg_sched_run
-Power-on run                              sched                         cg_sched_down
-Controller side of the sideband and the   top_abort_cross               cg_ctrl_down
-crossings of the ordering table
-Collar results and session errors         top                           cg_ctrl_result, cg_ctrl_done
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Admission order and budget denial      sched, top_budget                  formal sched, sideband   cg_sched_down.deny_budget, cg_sched_up
+                                                                          model
+Quiesce handshake and timeout          sched, top_quiesce_timeout_rerun   formal sched, sideband   cg_sched_down.deny_timeout
+                                                                          model
+PAUSE, RESUME and ABORT_COLLAR         sched, top_quiesce_timeout_rerun   sideband model           cg_sched_down, cg_ctrl_down
+                                       (ABORT_COLLAR)
+RUN_ABORT in every admission state     sched, top_abort_cross             formal sched, sideband   cg_sched_down.deny_aborted
+                                                                          model
+Run watchdog                           sched                              None                     cg_sched_down.abort_watchdog
+Power-on run                           sched, top_power_on_run            None                     cg_sched_down.start
+Controller side of the sideband        top_abort_cross,                   sideband model           cg_ctrl_down, cg_ctrl_done
+                                       top_quiesce_timeout_rerun,
+                                       top_budget
+====================================== ================================== ======================== ======================================
 
-March execution, collar and comparator
+Test bus and collar
+-------------------
+
+The collar features are listed below.
+
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Ownership, drain and own_gnt           collar, top                        formal collar            cg_collar_owner.cp_grant
+Operation timing at RL 1 to 3          collar, top_port_interaction       formal collar            cg_collar_op
+Functional path                        collar, top_jtag_mats,             formal collar            cg_collar_owner.cp_functional_blocked
+                                       top_apb_mats
+Repair register and chain              collar, fuse, top_fuse_load        None                     cg_collar_owner
+====================================== ================================== ======================== ======================================
+
+March execution
+---------------
+
+The features of March execution are listed below.
+
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Session and pair_na                    seq_pairs, top_march_geometries    None                     cg_ctrl_result.cp_pair_na
+Built-in algorithms                    seq_builtin, top_jtag_mats,        None                     None
+                                       top_march_geometries,
+                                       top_cycles_16k
+User programs                          seq_user, seq_loader,              None                     None
+                                       top_user_programs
+Operation order without idle cycles    every tb_seq test, top_cycles_16k, None                     None
+                                       top_user_programs
+Address sweep and scrambling           seq_builtin, top_march_geometries, None                     None
+                                       top_last_addr_1536
+Backgrounds                            seq_bg, seq_pairs, tb_model_check, None                     None
+                                       top_march_geometries
+Port interaction                       seq_user, top_port_interaction     None                     cg_collar_op, cg_collar_dual_port,
+                                                                                                   cg_ctrl_result.cp_interact_na
+====================================== ================================== ======================== ======================================
+
+Comparator, fail records and diagnosis
 --------------------------------------
 
-The features of the controller datapath are listed below.
+The comparator features, and the diagnosis controls of doc/diagnosis.rst,
+are listed below.
 
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Built-in algorithms and user programs     seq, top_jtag_mats,           None
-                                          top_march_geometries
-Operation order without idle cycles       seq, top_cycles_16k           None
-Address sweep, row-fast and column-fast,  seq, top_march_geometries,    None
-scrambling                                top_last_addr_1536
-Backgrounds                               seq_bg, seq_pairs             None
-Port interaction                          seq_user, collar              cg_collar_op, cg_collar_dual_port
-Test bus ownership and functional path    collar, top                   cg_collar_owner
-Test bus operations per port type         collar, top                   cg_collar_op
-Fail records, FIFO, overflow and counters cmp, top_overflow,            cg_fifo, cg_fifo_clear
-                                          top_faults_mats
-Diagnosis (stop-on-nth-fail, restart,     seq_all_rand, cmp             None
-repeat-read filter)
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+Fail detection and record fields       cmp, top, fault_detection          None                     cg_fifo
+FIFO, overflow and counters            cmp, top_overflow, top             formal cmp, formal       cg_fifo, cg_fifo_clear
+                                                                          cmp_fifo
+FIFO_POP of an empty FIFO              cmp, top (after every session)     formal cmp               None
+Stop on the nth fail and resume        seq_diag, seq_diag_rand,           None                     None
+                                       seq_all_rand, top_diag_stop,
+                                       top_diag_stop_rand
+Restart from an address                seq_diag, top_diag_restart         None                     cg_ctrl_result.cp_diagnostic
+Repeat-read filter                     cmp, seq_diag, top_diag_repeat     None                     None
+Diagnosis register rules               top_diag_stop, top_locks           None                     None
+====================================== ================================== ======================== ======================================
 
 Repair and fuses
 ----------------
 
 The repair features are listed below.
 
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Redundancy analysis against an            bira                          cg_bira
-exhaustive allocator
-Repair table update rules                 sched, top_bira_mats          None
-Verify pass after new spares              top_bira_mats                 cg_ctrl_result.repaired
-Fuse load, program and verify             fuse                          cg_fuse_run, cg_fuse_event
-Repair chain load and check               fuse, collar                  cg_collar_owner, cg_fuse_event
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+BIRA against exhaustive allocator      bira, top_bira_mats,               formal bira              cg_bira
+                                       top_faults_mats
+Fail in an applied spare               bira_unit                          formal bira              cg_bira.cp_spare_bad
+Verify pass after new spares           top_bira_mats, top_fuse_load,      None                     cg_ctrl_result.repaired
+                                       top_fail_one_in_three
+ABORTED result keeps the table entry   top_abort_cross,                   None                     cg_ctrl_result.aborted
+                                       top_quiesce_timeout_rerun
+DIAGNOSTIC result keeps the entry      top_diag_restart                   None                     cg_ctrl_result.cp_diagnostic
+Fuse load and repair_ready_o           fuse, top_fuse_load,               None                     cg_fuse_run.load
+                                       top_power_on_run
+Fuse programming and verify            fuse, top_fuse_load                None                     cg_fuse_run.programming,
+                                                                                                   cg_fuse_event.cp_otp_write
+Repair chain check                     fuse                               None                     cg_fuse_event.cp_chain_error
+====================================== ================================== ======================== ======================================
 
-Targets, invariants and corner cases
-------------------------------------
+Errors
+------
 
-The stated targets, the invariants and the corner cases are listed below.
+The error codes are listed below with the tests that raise them.
 
-========================================= ============================= ==================================
-Item                                      Tests                         Cover points
-========================================= ============================= ==================================
-Cycle efficiency of March C- and March SS top_cycles_16k                None
-Fault detection over 4,000 faults         fault_detection (xfail)       None
-Repair analysis agreement over 2,000 maps bira                          cg_bira
-Robustness with corrupted packets and     None (ring corruption alone   cg_master_access, cg_node_fault
-fuse damage within 2 ms                   in net and top_ring_corrupt,
-                                          fuse damage alone in fuse)
-A fail is recorded exactly when the read  cmp, top_faults_mats          cg_fifo
-differs
-FIFO entries plus overflow equal the      cmp, top_overflow             cg_fifo
-fails
-A repair covers every fail within the     bira, top_bira_mats           cg_bira
-spares
-No test access without a grant            collar, top                   cg_collar_owner
-Last address of a 1,536-word memory       top_last_addr_1536            None
-March SS read, write, read at RL 3        None                          None
-A cell failing one read in three          cmp (repeat-read groups)      None
-A fuse record with one bad copy           fuse                          cg_fuse_event.bad_copy
-Quiesce timeout mid-element and rerun     top_quiesce_timeout_rerun     cg_sched_down.deny_timeout
-========================================= ============================= ==================================
-
-Ordering
---------
-
-The rows of the specification's ordering table are listed below.
-
-========================================= ============================= ==================================
-Meeting                                   Tests                         Cover points
-========================================= ============================= ==================================
-TAP and APB on one register               access (contend)              cg_access_status
-Update-DR while an access is pending      access (pending)              cg_tap_capture.overrun
-Two fails on one row back to back         cmp                           None
-Fail while the FIFO is full with a pop    cmp                           cg_fifo.full_x_push_and_pop
-A FIFO_POP request resent on the ring     net, top_ring_corrupt         cg_node_fault.replay
-ABORT crossing a GRANT                    sched, top_abort_cross        cg_ctrl_down.grant_after_abort
-ABORT crossing a RESULT                   sched, top_abort_cross        cg_ctrl_down.abort_after_result
-PAUSE, RESUME or ABORT_COLLAR crossing a  sched (hub side)              cg_ctrl_down
-RESULT
-Functional and test request on one collar collar                        cg_collar_owner.blocked
-RUN_START and a lock change               None                          None
-========================================= ============================= ==================================
-
-Cover points
-========================================= ============================= ==================================
-Configuration rules (cfg_check)           None                          None
-Core reset alone, access in the first     net_seed1, net_seed2,         cg_node_response.not_ready
-cycle after it                            net_node_rand, net_master_rand
-TAP reset alone                           None                          None
-Status codes per source                   None                          cg_access_status
-APB4 slave (wait state, PSLVERR, PSTRB)   None                          cg_access_status
-TAP instructions and ACCESS register      None                          cg_tap_capture
-rules (PENDING, OVERRUN, IDLE, NOT_READY)
-Arbitration and locks, JTAG force         None                          cg_access_status, cg_access_lock
-========================================= ============================= ==================================
-
-Registers
----------
-
-The register features are listed below.
-
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-RUN_START, RUN_ABORT, RUN_STATUS, BUSY    sched_unit_1, sched_unit_2    cg_sched_down, cg_sched_run
-BUDGET, QUIESCE_TIMEOUT, WATCHDOG,        sched_unit_1, sched_unit_2    cg_sched_run
-WEIGHT_SUM
-INT_STATUS, INT_ENABLE, irq_o, error_o    sched_unit_1, sched_unit_2    cg_sched_run
-(run and watchdog sources)
-INT_LINK, NET_RETRY, NET_LINK, NET_DROP   net_seed1, net_seed2,         cg_master_access, cg_master_drop
-(master counters)                         net_node_rand, net_master_rand
-REPAIR read-back                          sched_unit_1, sched_unit_2    None
-LOCK_STATUS, LOCK_CTRL, LOCK_EVENT        None                          cg_access_lock
-FUSE_CTRL, FUSE_STATUS, FUSE_WARN         None                          cg_fuse_run, cg_fuse_event
-Controller window, pair entries, element  None                          None
-words, PROG_COMMIT checks
-RESULT and ALLOC registers                None                          cg_ctrl_result
-FIFO_POP, FIFO_HIGH and the fail counters None                          cg_fifo
-========================================= ============================= ==================================
-
-Test network
-------------
-
-The network features are listed below.
-
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Links, packets and CRC-16                 net_seed1, net_seed2,         cg_node_request
-                                          net_node_rand, net_master_rand
-Master resend on timeout or bad CRC,      net_seed1, net_seed2,         cg_master_access
-retry limit and LINK                      net_node_rand, net_master_rand
-Node-down limit                           net_seed1, net_seed2,         cg_master_access.node_down
-                                          net_node_rand, net_master_rand
-Master drops                              net_seed1, net_seed2,         cg_master_drop
-                                          net_node_rand, net_master_rand
-Node execution rules and drops            net_seed1, net_seed2,         cg_node_fault, cg_node_response
-                                          net_node_rand, net_master_rand
-Node cache, replay and NOT_READY resend   net_seed1, net_seed2,         cg_node_request, cg_node_fault,
-                                          net_node_rand, net_master_rand cg_node_response
-Stale flits during a response             net_seed1, net_seed2,         cg_node_fault
-                                          net_node_rand, net_master_rand
-========================================= ============================= ==================================
-
-Scheduler and sideband
-----------------------
-
-The scheduler features are listed below. The sched tests use stub
-controllers, so they check the hub side of the sideband only.
-
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Admission in arrival order, budget        sched_unit_1, sched_unit_2    cg_sched_down, cg_sched_run
-denial, weight sum
-Quiesce handshake and timeout             sched_unit_1, sched_unit_2    cg_sched_down
-PAUSE, RESUME and ABORT_COLLAR            sched_unit_1, sched_unit_2    cg_sched_down
-RUN_ABORT over queued, waiting and        sched_unit_1, sched_unit_2    cg_sched_down
-granted admissions
-Run watchdog                              sched_unit_1, sched_unit_2    cg_sched_down, cg_sched_run
-Power-on run                              sched_unit_1, sched_unit_2    cg_sched_down
-Controller side of the sideband and the   None                          cg_ctrl_down
-crossings of the ordering table
-Collar results and session errors         None                          cg_ctrl_result, cg_ctrl_done
-========================================= ============================= ==================================
-
-March execution, collar and comparator
---------------------------------------
-
-The features of the controller datapath are listed below.
-
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Built-in algorithms and user programs     None                          None
-Operation order without idle cycles       None                          None
-Address sweep, row-fast and column-fast,  None                          None
-scrambling
-Backgrounds                               None                          None
-Port interaction                          None                          cg_collar_op, cg_collar_dual_port
-Test bus ownership and functional path    None                          cg_collar_owner
-Test bus operations per port type         None                          cg_collar_op
-Fail records, FIFO, overflow and counters None                          cg_fifo, cg_fifo_clear
-========================================= ============================= ==================================
-
-Repair and fuses
-----------------
-
-The repair features are listed below.
-
-========================================= ============================= ==================================
-Feature                                   Tests                         Cover points
-========================================= ============================= ==================================
-Redundancy analysis against an            bira_unit, bira_unit_rand,    cg_bira
-exhaustive allocator                      bira_unit_maps17
-Repair table update rules                 sched_unit_1, sched_unit_2    None
-Verify pass after new spares              None                          cg_ctrl_result.repaired
-Fuse load, program and verify             None                          cg_fuse_run, cg_fuse_event
-Repair chain load and check               None                          cg_collar_owner, cg_fuse_event
-========================================= ============================= ==================================
-
-Targets, invariants and corner cases
-------------------------------------
-
-The stated targets, the invariants and the corner cases are listed below.
-
-========================================= ============================= ==================================
-Item                                      Tests                         Cover points
-========================================= ============================= ==================================
-Cycle efficiency of March C- and March SS None                          None
-Fault detection over 4,000 faults         None                          None
-Repair analysis agreement over 2,000 maps bira_unit, bira_unit_rand,    cg_bira
-                                          bira_unit_maps17
-Robustness with corrupted packets and     None (ring corruption alone   cg_master_access, cg_node_fault
-fuse damage                               in the net tests)
-A fail is recorded exactly when the read  None                          cg_fifo
-differs
-FIFO entries plus overflow equal the      None                          cg_fifo
-fails
-A repair covers every fail within the     bira_unit, bira_unit_rand,    cg_bira
-spares                                    bira_unit_maps17
-No test access without a grant            None                          cg_collar_owner
-Last address of a 1,536-word memory       None                          None
-March SS read, write, read at RL 3        None                          None
-A cell failing one read in three          None                          None
-A fuse record with one bad copy           None                          cg_fuse_event.bad_copy
-Quiesce timeout mid-element and rerun     sched_unit_1, sched_unit_2    cg_sched_down.deny_timeout
-                                          (scheduler side only)
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+ILLEGAL_PROGRAM                        top_user_programs                  None                     cg_ctrl_done.illegal_program
+BUDGET                                 sched, top_budget                  sideband model           cg_ctrl_result.budget
+QUIESCE_TIMEOUT                        sched, top_quiesce_timeout_rerun   sideband model           cg_ctrl_result.quiesce_timeout
+WATCHDOG                               sched                              None                     cg_ctrl_result.watchdog
+ABORTED                                sched, top_abort_cross             sideband model           cg_ctrl_result.aborted
+LINK                                   net, top_ring_corrupt              ring model               cg_access_status.link
+FUSE                                   fuse, top_fuse_load                None                     cg_fuse_run.fuse
+PROGRAM_VERIFY                         fuse                               None                     cg_fuse_run.program_verify
+OTP_FULL                               fuse                               None                     cg_fuse_run.otp_full
+CHAIN                                  fuse                               None                     cg_fuse_run.chain
+====================================== ================================== ======================== ======================================
 
 Ordering
 --------
 
-The rows of the specification's ordering table are listed below.
+The rows of the ordering table of the specification are listed below.
 
-========================================= ============================= ==================================
-Meeting                                   Tests                         Cover points
-========================================= ============================= ==================================
-TAP and APB on one register               None                          cg_access_status
-Update-DR while an access is pending      None                          cg_tap_capture.overrun
-Two fails on one row back to back         None                          None
-Fail while the FIFO is full with a pop    None                          cg_fifo.full_x_push_and_pop
-A FIFO_POP request resent on the ring     net_seed1, net_seed2,         cg_node_fault.replay
-                                          net_node_rand, net_master_rand
-ABORT crossing a GRANT                    sched_unit_1, sched_unit_2    cg_ctrl_down.grant_after_abort
-                                          (hub side)
-ABORT crossing a RESULT                   sched_unit_1, sched_unit_2    cg_ctrl_down.abort_after_result
-                                          (hub side)
-PAUSE, RESUME or ABORT_COLLAR crossing a  sched_unit_1, sched_unit_2    cg_ctrl_down
-RESULT                                    (hub side)
-Functional and test request on one collar None                          cg_collar_owner.blocked
-RUN_START and a lock change               None                          None
-========================================= ============================= ==================================
+====================================== ================================== ======================== ======================================
+Feature                                Tests                              Proofs and models        Cover points
+====================================== ================================== ======================== ======================================
+TAP and APB on one register            access_all (contend)               formal access_arb        cg_access_status
+Update-DR while an access is pending   access_all (pending,               None                     cg_tap_capture.cp_overrun
+                                       finish_in_shift)
+Two fails on one row back to back      cmp                                formal cmp_fifo          None
+Fail while the FIFO is full with a pop cmp                                formal cmp_fifo          cg_fifo.x_level_event
+A FIFO_POP request resent on the ring  net, top_ring_corrupt              formal net_node, ring    cg_node_fault.cp_replay
+                                                                          model
+ABORT crossing a GRANT                 sched, top_abort_cross             formal sched, sideband   cg_ctrl_down.abort_in_grant
+                                                                          model
+ABORT crossing a RESULT                sched, top_abort_cross             sideband model           cg_ctrl_down.abort_after_result
+PAUSE, RESUME, ABORT_COLLAR vs RESULT  sched (hub side only)              sideband model           cg_ctrl_down.pause_after_result,
+                                                                                                   resume_after_result,
+                                                                                                   abort_collar_after_result
+Functional and test request together   collar                             formal collar            cg_collar_owner.cp_functional_blocked
+RUN_START and a lock change            None                               formal access_arb        None
+                                                                          (run_only_owned)
+====================================== ================================== ======================== ======================================
 
-Cover points
+Invariants
+==========
+
+The four invariants of the requirements are listed below with what
+checks them. The RTL assertions run in every simulation, and the bind
+modules named run in the unit tests whose file lists contain them.
+
+=== ========================== ================================== ================================== ===============
+No. Invariant                  Tests                              Proofs and assertions              Cover points
+=== ========================== ================================== ================================== ===============
+1   A fail is recorded exactly cmp (reference comparator, bits    formal cmp (fail_count_exact),     cg_fifo
+    when the read data differs above the width ignored), top      which covers the count but not the
+                               (every record popped and compared  syndrome
+                               in order), fault_detection (no
+                               record without a fault, no fail on
+                               a clean collar)
+2   FIFO entries plus pops     cmp, top_overflow, top (counters   formal cmp (counts_balance and the cg_fifo,
+    plus overflow equal the    after every session),              exact counts), RTL assertion       cg_fifo_clear
+    fail count                 top_robustness_1 and 2,            counts_balance, sva_cmp_fifo.sv
+                               fault_detection
+3   A repair covers every      bira, top_bira_mats,               formal bira (repair_covers_fail,   cg_bira
+    recorded fail and never    top_faults_mats,                   spares_within_build, bounded at 18
+    uses more spares than      top_fail_one_in_three,             cycles), sva_bira.sv
+    exist                      top_fuse_load
+4   No test access reaches a   collar (no operation before        formal collar                      cg_collar_owner
+    functional port without a  own_gnt), top (scoreboard on the   (test_op_needs_grant,
+    grant                      macro port with functional         no_functional_while_owned),
+                               clients)                           sva_collar.sv, formal sched
+                                                                  (granted_collar_quiesced),
+                                                                  sideband model
+=== ========================== ================================== ================================== ===============
+
+Corner cases
 ============
+
+The corner cases of the requirements are listed below with the tests
+that reach them.
+
+======================================== ========================== ==========================================================
+Corner case                              Tests                      Checks
+======================================== ========================== ==========================================================
+Last address of a 1,536-word memory      top_last_addr_1536,        The direction change at the last address is seen on the
+                                         seq_builtin                macro port and the stuck cell there is named in the
+                                                                    record. seq_builtin checks index 1,535 as row 383,
+                                                                    position 3
+March SS read, write, read at RL 3       top_port_interaction       March SS on collar 0.14 (RL 3) with a read-destructive
+                                                                    cell, operation count and records against the model
+A cell failing one read in three         top_fail_one_in_three,     Every run ends FAIL and REPAIRABLE. With R = 3 each read
+                                         top_diag_repeat, cmp       group gives one record marked intermittent
+A fuse record with one bad copy          fuse, top_fuse_load,       The good copy is loaded and FUSE_WARN counts the bad one
+                                         top_robustness_1 and 2     (cg_fuse_event.cp_bad_copy)
+Quiesce timeout mid-element, rerun       top_quiesce_timeout_rerun  ABORTED with QUIESCE_TIMEOUT, at most 16 operations after
+                                                                    the fall, table entry and WEIGHT_SUM unchanged, then a
+                                                                    clean run
+======================================== ========================== ==========================================================
+
+Targets
+=======
+
+The targets are listed below with the make target that measures each.
+The figures are those recorded in README.md, doc/fault_coverage.rst,
+doc/fuse.rst and doc/known_issues.rst.
+
+============================== ================================ ============================ ==================================
+Target                         Requirement                      Make target                  Last recorded result
+============================== ================================ ============================ ==================================
+March C- on 16,384 words       Grant to result within 10n + 32  make test (top_cycles_16k)   10n + 24, no idle cycle
+March SS on 16,384 words       Grant to result within 22n + 32  make test (top_cycles_16k)   22n + 24, no idle cycle
+Fault detection                At least 99 % of 4,000 credited  make test (fault_detection)  8,562 of 8,562 credited faults
+                               faults                                                        (100.00 %)
+Repair analysis                At least 98 % of the repairable  make test (bira_unit)        1,123 of 1,123 repairable maps, no
+                               maps among 2,000, no                                          false repair
+                               unrepairable map called
+                               repairable
+Robustness                     Correct result or reported error make test (top_robustness_1  Every session correct or reported,
+                               within 2 ms                      and 2)                       worst 10,247 cycles
+Power-up fuse load             Within 2 ms (666,000 cycles)     make test (fuse_unit_1 to 3) 9,999 to 15,206 cycles
+Line and branch coverage       90 % of rtl/ each                make coverage                Not measured over the whole list
+Cover points                   Every bin hit or excluded        make coverage                Not measured over the whole list
+============================== ================================ ============================ ==================================
+
+Cover points and coverage
+=========================
 
 The cover points are covergroups in modules under ``dv/cov``, bound into
 the design by ``dv/cov/cov_bind.sv``. They read only the ports of the unit
 they are bound to, so they stay valid when its internals change. Every bin
-of every covergroup is a cover point of this plan, and every cross is a
-plain cross of two coverpoints. The covergroups are listed below.
+is a cover point of this plan, and every cross is a plain cross of two
+coverpoints. The covergroups are listed below.
 
-==================== ================== ================================= ======
-Covergroup           Bound into         Sampled at                        Bins
-==================== ================== ================================= ======
-cg_access_status     sno_access_arb     Each response to TAP or APB       23
-cg_access_lock       sno_access_arb     A JTAG force frees an APB lock    1
-cg_tap_capture       sno_access_cdc_tck Each Capture-DR of ACCESS         10
-cg_master_access     sno_net_master     The end of each access            21
-cg_master_drop       sno_net_master     Each NET_DROP count, by the last  3
-                                        header seen
-cg_node_request      sno_net_node       A request header for the node     8
-cg_node_response     sno_net_node       The status flit of its response   5
-cg_node_fault        sno_net_node       NODE_DROP, NODE_STALE and         3
-                                        NODE_REPLAY counts
-cg_sched_down        sno_sched          Each hub-to-controller message,   10
-                                        by kind and reason
-cg_sched_up          sno_sched          Each controller-to-hub message    3
-cg_sched_run         sno_sched          Every cycle: budget reached,      4
-                                        watchdog, run done, run error
-cg_ctrl_down         sno_ctrl           Each message accepted, by kind    14
-                                        and by crossing
-cg_ctrl_result       sno_ctrl           Each RESULT sent                  14
-cg_ctrl_done         sno_ctrl           Each DONE sent                    3
-cg_collar_op         sno_collar         Each operation of the owned       15
-                                        collar, port type by kind
-cg_collar_dual_port  sno_collar         Each operation on a dual-port     2
-                                        collar, main port
-cg_collar_owner      sno_collar         Every cycle: functional request   6
-                                        blocked, grant, release, repair
-                                        load, chain shift and update
-cg_fifo              sno_cmp_fifo       Each push or pop, level by event  15
-cg_fifo_clear        sno_cmp_fifo       Each START clear                  2
-cg_bira              sno_bira           Each result, outcome by start     16
-                                        entry
-cg_fuse_run          sno_fuse           The end of a load or program run  7
-cg_fuse_event        sno_fuse           Every cycle: bad copy, damaged    4
-                                        record, chain error, OTP write
-==================== ================== ================================= ======
+==================== ================== ============================================== ====
+Covergroup           Bound into         Sampled at                                     Bins
+==================== ================== ============================================== ====
+cg_access_status     sno_access_arb     Each response to TAP or APB                    23
+cg_access_lock       sno_access_arb     A JTAG force frees an APB lock                 1
+cg_tap_capture       sno_access_cdc_tck Each Capture-DR of ACCESS                      10
+cg_master_access     sno_net_master     The end of each access                         21
+cg_master_drop       sno_net_master     Each NET_DROP count, by the last header seen   3
+cg_node_request      sno_net_node       A request header for the node                  8
+cg_node_response     sno_net_node       The status flit of its response                5
+cg_node_fault        sno_net_node       NODE_DROP, NODE_STALE and NODE_REPLAY counts   3
+cg_sched_down        sno_sched          Each hub-to-controller message, by kind and    10
+                                        reason
+cg_sched_up          sno_sched          Each controller-to-hub message                 3
+cg_sched_run         sno_sched          Every cycle: budget reached, watchdog, run     4
+                                        done, run error
+cg_ctrl_down         sno_ctrl           Each message accepted, by kind and by crossing 14
+cg_ctrl_result       sno_ctrl           Each RESULT sent                               14
+cg_ctrl_done         sno_ctrl           Each DONE sent                                 3
+cg_collar_op         sno_collar         Each operation of the owned collar, port type  15
+                                        by kind
+cg_collar_dual_port  sno_collar         Each operation on a dual-port collar, main     2
+                                        port
+cg_collar_owner      sno_collar         Every cycle: functional request blocked,       6
+                                        grant, release, repair load, chain shift and
+                                        update
+cg_fifo              sno_cmp_fifo       Each push or pop, level by event               15
+cg_fifo_clear        sno_cmp_fifo       Each START clear                               2
+cg_bira              sno_bira           Each result, outcome by start entry            16
+cg_fuse_run          sno_fuse           The end of a load or program run               7
+cg_fuse_event        sno_fuse           Every cycle: bad copy, damaged record, chain   4
+                                        error, OTP write
+==================== ================== ============================================== ====
 
 A crossing in cg_ctrl_down is a message that the controller receives after
 the message it crosses has been sent: ABORT after DONE or after a RESULT
 with no grant open, GRANT after ABORT, and PAUSE, RESUME or ABORT_COLLAR
 for a collar whose RESULT has been sent.
 
-Coverage
-========
-
 ``make coverage`` builds every test of the list with Verilator
 (``--coverage-line --coverage-user``, assertions on), runs it and merges
-the data of the passing tests with ``verilator_coverage``. A catalog build
-of sno_top in the default configuration adds every line, branch and bin at
-count zero, so that code that no test instantiates is counted as missed.
-Line and branch coverage is reported for the files of ``rtl/`` only, per
-file and in total, merged over all instances. A branch is an arm of an
-``if``, ``case`` or conditional operator. The work area is
-``build/coverage``, with annotated sources in ``build/coverage/annotate``.
-
-The targets are listed below. The run fails when one is missed.
-
-==================== =========================================================
-Measure              Target
-==================== =========================================================
-Lines of rtl/        90 %
-Branches of rtl/     90 %
-Cover points         Every bin hit or excluded
-==================== =========================================================
+the data of the passing tests. A catalog build of sno_top in the default
+configuration adds every line, branch and bin at count zero, so code that
+no test instantiates counts as missed. Line and branch coverage is reported
+for the files of ``rtl/`` only, merged over all instances. A branch is an
+arm of an ``if``, ``case`` or conditional operator. The run fails when a
+test fails or a coverage target of section 6 is missed. Annotated sources are
+written to ``build/coverage/annotate``.
 
 Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its
 reason. Code between ```ifndef SYNTHESIS`` and ```endif`` is excluded
-because it holds assertions and their helpers only. The simulation model of
-the register file macro is excluded because it stands in for a hard macro.
-The cross bin of a single-port collar with a paired read is excluded
-because a single-port collar never issues paired writes.
+because it holds assertions only. The simulation model of the register file
+macro is excluded because it stands in for a hard macro. The cross bin of a
+single-port collar with a paired read is excluded because a single-port
+collar never issues paired writes.
 
-A test that fails is not merged, and the run then fails. Note that
-net_master_rand fails under Verilator at time zero: Verilator's random
-start state covers the testbench as well as sno_net_master, so the ring
-monitor sees a clock edge with random flits before the reset falls.
+The only recorded run of ``make coverage`` was stopped after the first 16
+tests of the list (net, sched, bira and seven seq tests). From the 15 of them that passed and the catalog it reported 52.9 % of lines,
+46.2 % of branches and 63 of 189 bins hit, with 1 excluded. These figures
+say nothing about the current list.
 
-Results
-=======
+Other checks
+============
 
-The run of ``make coverage`` on this list was stopped after the first 16
-tests (net, sched, bira and seven seq tests). The figures below were
-reported by ``dv/cov/report.py`` from the data of the 15 of them that
-passed and the catalog, so the remaining tests of the list (access, fuse,
-collar, ram, cmp, seq_all_rand and every top test) are not in them. The
-full run has not been measured.
+The checks listed below run outside the test list. Those marked CI are
+run by ``make ci``.
 
-===================================== ==========================================
-Measure                               Result
-===================================== ==========================================
-Lines of rtl/                         52.9 %
-Branches of rtl/                      46.2 %
-Cover points                          63 of 189 hit, 1 excluded, 125 missed
-Build time of one testbench           4 to 8 minutes on a loaded machine
-Build time of the catalog             3 to 5 minutes
-===================================== ==========================================
+==================== === ==========================================================================================
+Make target          CI  What it checks
+==================== === ==========================================================================================
+make lint            yes Lint of the default build, of each unit build that has its own file list and of the four
+                         sweep builds (edge, max, min, ring)
+make elab            yes Synthesis elaboration of the same builds for latches, loops and undriven or multiply
+                         driven nets
+make formal          yes Every task of the seven proofs of dv/formal, with covers that reach every property trigger
+                         and bound (doc/formal.rst)
+make mutants         yes Each row of dv/mutants/mutants.tsv planted in a copy of rtl/ must make its named test fail
+make access-openocd  yes IDCODE and ACCESS scans through OpenOCD against the access unit
+make model           no  The ring and sideband Murphi models, exhaustively at their sizes (doc/models.rst)
+make gate            no  The synthesized reduced build (1 controller of 2 collars) run from X by its own gate-level
+                         testbench
+==================== === ==========================================================================================
+
+The committed mutant table holds 30 rows over the units of
+dv/mutants/units.list, each naming the test that must kill it. Every row
+is still at status drawn, so no kill rate is recorded yet. A row that
+survives fails the run unless it is waived (at most two) or shown
+equivalent.
+
+Not checked
+===========
+
+The gaps listed below are known. Each is either unchecked or checked
+only in part.
+
+==================================== ==============================================================================
+Item                                 State
+==================================== ==============================================================================
+Illegal configurations               No test elaborates a configuration that breaks a rule of cfg_check. Only legal
+                                     builds are linted and elaborated.
+RUN_START racing a lock change       No test sends both at once. The proof of sno_access_arb shows that a run
+                                     command is forwarded only for its owner, at two controllers.
+Controller side of a crossing        No test makes PAUSE, RESUME or ABORT_COLLAR cross a RESULT at the controller.
+                                     The sched tests check the hub side and the sideband model checks the rule.
+GRANT after ABORT                    The hub never sends it (formal sched, no_grant_after_abort_sent), so the bin
+                                     cg_ctrl_down.grant_after_abort is not expected to be hit. It is not yet in the
+                                     exclusions.
+Watchdog at the top level            Only the sched tests, with stub controllers, expire the watchdog.
+Abort after a BIRA allocation        No test aborts a collar after BIRA has allocated new spares, so the write-back
+                                     of the granted entry is not checked in that case.
+One row repaired both ways           No test repairs one wordline with scrambling on and then off.
+Recovery after CHAIN                 fuse raises the CHAIN error, but the recovery is not built
+                                     (doc/known_issues.rst).
+Repair readback                      Not built. Only the ILLEGAL answer to FUSE_CTRL bit 1 is checked.
+Comparator syndrome in proof         The comparator proof covers the fail accounting only, so the first invariant
+                                     rests on simulation.
+Proof sizes                          The proofs hold at the small configurations of doc/formal.rst. The BIRA proof
+                                     is bounded at 18 cycles and the scheduler progress bound at 28.
+Murphi model scope                   The models leave out flits, the CRC, time, the repair entry, the watchdog and
+                                     the functional clients (doc/models.rst).
+sva_access_arb.sv                    No file list of the test list contains it, so its properties are checked by
+                                     the proof alone.
+Bind modules in tb_top               The top-level file list binds no sva_*.sv module. The RTL assertions still
+                                     run.
+Fault detection limits               Spare cells, port-interaction faults of 2P and DP macros and retention faults
+                                     are outside the measurement. The intermittent cell is not credited to any
+                                     algorithm.
+Gate-level top-level test            The netlist runs its own gate-level test only, on the reduced build.
+Coverage                             make coverage has not completed over the whole list, so the 90 % targets and
+                                     the cover points are not measured.
+Mutants                              No mutant result has been recorded in the committed table.
+==================================== ==============================================================================
