@@ -31,7 +31,7 @@ SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test coverage model mutants format-check synth pnr gate versions clean FORCE
+.PHONY: ci lint elab test coverage model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -385,6 +385,11 @@ model:
 
 mutants: | $(BUILD)/tests.mk
 	@JOBS=$(JOBS) RECORD=$(RECORD) dv/mutants/run.sh
+
+# Outside CI. Reruns the eqy proofs of the rows marked equivalent, one file
+# per row in dv/mutants/eqy/, each on rtl/ against a copy with the row applied.
+mutant-proofs:
+	@JOBS=$(JOBS) dv/mutants/eqy/prove.sh
 
 format-check:
 	@status=0; \

@@ -560,6 +560,13 @@ task automatic test_budget();
   tb_check(sb.collars[big].denied && sb.collars[big].deny_reason == ERR_BUDGET, "no DENY with BUDGET on the sideband");
   tb_check(sb.collars[big].ops_seen == 0, "denied collar was tested");
 
+  // The denial is the session error
+  apb_regs.read_check(ctrl_reg(1, CTRL_STATUS), {20'h0, 4'(ERR_BUDGET), 8'h03},
+                      "STATUS after a denied session", 32'h0000_0F03);
+  apb_regs.read_check(hub(HUB_RUN_STATUS), 32'h0002_0200, "RUN_STATUS after a denied session");
+  apb_regs.read_check(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_ERROR),
+                      "INT_STATUS after a denied session", 32'(1 << INT_RUN_ERROR));
+
   // Two controllers under a budget that admits one collar at a time
   apb_regs.write(hub(HUB_BUDGET), 32'(CFG.collar[first].weight));
   budget_model = int'(CFG.collar[first].weight);
@@ -576,6 +583,13 @@ task automatic test_budget();
   apb_regs.write(hub(HUB_RUN_START), 32'h0C);
   wait_cycles(50);
   apb_regs.write(hub(HUB_BUDGET), 32'hFFFF, ST_BUSY);
+
+  // Configuration of a running controller
+  apb_regs.read_check(ctrl_reg(3, CTRL_STATUS), 32'h1, "STATUS of a running controller", 32'h3);
+  apb_regs.write(ctrl_reg(3, CTRL_PAIR_COUNT), 32'h2, ST_BUSY);
+  apb_regs.write(ctrl_reg(3, CTRL_PROG_LEN), 32'h3, ST_BUSY);
+  apb_regs.read_check(ctrl_reg(3, CTRL_PAIR_COUNT), 32'h1, "PAIR_COUNT after a write while running");
+  apb_regs.read_check(ctrl_reg(3, CTRL_PROG_LEN), 32'h0, "PROG_LEN after a write while running");
   wait_done(apb_regs, 8'h0C, 400000);
   foreach (list[i]) begin
     check_results(apb_regs, list[i]);
@@ -637,6 +651,8 @@ task automatic test_locks();
 
   // Diagnosis registers of an idle controller
   jtag_regs.lock(8'h04);
+  jtag_regs.read_check(ctrl_reg(2, CTRL_RESUME_POINT), 32'h0, "RESUME_POINT after reset");
+  jtag_regs.read_check(ctrl_reg(2, CTRL_RESUME_ADDR), 32'h0, "RESUME_ADDR after reset");
   jtag_regs.write(ctrl_reg(2, CTRL_DIAG_STOP), 32'h5);
   jtag_regs.read_check(ctrl_reg(2, CTRL_DIAG_STOP), 32'h5, "DIAG_STOP");
   jtag_regs.write(ctrl_reg(2, CTRL_RESTART_ADDR), 32'h123);

@@ -1,0 +1,23 @@
+# ============================================================================
+# M26.eqy : latency table bound in the default build
+# ============================================================================
+
+[gold]
+read_slang -D SYNTHESIS --keep-hierarchy gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_ram_1r1w.sv gold/rtl/sno_cmp_fifo.sv gold/rtl/sno_cmp.sv --top sno_cmp
+hierarchy -top sno_cmp
+blackbox sno_cmp_fifo*
+prep -top sno_cmp
+flatten
+async2sync
+
+[gate]
+read_slang -D SYNTHESIS --keep-hierarchy gate/rtl/sno_pkg.sv gate/rtl/sno_bg.sv gate/rtl/sno_ram_1r1w.sv gate/rtl/sno_cmp_fifo.sv gate/rtl/sno_cmp.sv --top sno_cmp
+hierarchy -top sno_cmp
+blackbox sno_cmp_fifo*
+prep -top sno_cmp
+flatten
+async2sync
+
+[strategy sat]
+use sat
+depth 1
