@@ -1029,6 +1029,8 @@ initial begin
     "diag_stop":        test_diag_stop();
     "diag_restart":     test_diag_restart();
     "diag_repeat":      test_diag_repeat();
+    "abort_after_repair": test_abort_after_repair();
+    "scramble_both_ways": test_scramble_both_ways();
     default:            tb_fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -444,5 +444,6 @@ module tb_top;
   // ==========================================================================
 
   `include "tb_tests.svh"
+  `include "tb_review_tests.svh"
 
 endmodule
