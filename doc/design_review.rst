@@ -53,9 +53,8 @@ DR-09 medium   A paired write to the next address refreshes a cell before    The
 DR-10 medium   A stop inside a repeat-read group splits the group on resume. A stop takes effect only at the end of a group.                seq_diag, top_diag_repeat
 DR-11 medium   8 × 16 collars need 128 repair entries but the table had 64.  NUM_CTRL × COLLARS_PER_CTRL entries behind a RAM wrapper.       make lint and make elab on the
                                                                                                                                             max sweep build (8 × 16)
-DR-12 medium   Scramble on and off name one wordline by two row addresses    BIRA, table and OTP use the row address driven to the macro.   top_march_geometries (scramble
-               and spend two spares.                                                                                                        off), top_bira_mats. No test
-                                                                                                                                            repairs one row both ways.
+DR-12 medium   Scramble on and off name one wordline by two row addresses    BIRA, table and OTP use the row address driven to the macro.   top_scramble_both_ways
+               and spend two spares.                                                                                                        
 DR-13 medium   Copy A of a record reads blank, so all later records are      A slot is blank only when both copies are blank.               fuse_unit_1 to 3
                dropped.
 DR-14 medium   After a core reset the node's cached sequence number equals   The node cache has a valid bit that reset clears.              net_seed1 and 2, formal
@@ -74,10 +73,10 @@ The cases found by the second reading are listed below.
 ===== ======== ============================================================= ============================================================= ==============================
 Id    Severity Failing case                                                  Fix                                                           Covered by
 ===== ======== ============================================================= ============================================================= ==============================
-R-01  high     A must-repair row marks a spare USED, the quiesce             An ABORTED result never changes the repair table, and the     top_abort_cross (REPAIR entry
-               acknowledge is lost and the ABORTED result replaces the       controller writes the granted entry back into the collar's    after every outcome),
-               entry. The rerun treats the row as covered and returns a      update stage before it releases an aborted collar.            sched_unit_1. No test aborts
-               broken memory as repaired.                                                                                                   a collar after BIRA allocated.
+R-01  high     A must-repair row marks a spare USED, the quiesce             An ABORTED result never changes the repair table, and the     top_abort_after_repair,
+               acknowledge is lost and the ABORTED result replaces the       controller writes the granted entry back into the collar's    top_abort_cross,
+               entry. The rerun treats the row as covered and returns a      update stage before it releases an aborted collar.            sched_unit_1
+               broken memory as repaired.
 R-02  high     A port-interaction element is skipped on a single-port        On a single-port collar the element runs its main operations  top_port_interaction, seq_user
                collar, its writes never happen and the next element fails    without paired writes, and the result says interaction was
                every read of a good memory.                                  not applied.
