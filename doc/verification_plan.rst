@@ -261,6 +261,10 @@ top_robustness_1           1    X              Sessions under ring corruption an
                                                reported within 2 ms
 top_robustness_2           2    X              top_robustness_1 at a second seed
 top_fail_one_in_three      1    X              A cell failing one read in three on four collars over three power-ups
+top_abort_after_repair     1    X              A verify pass aborted by a lost acknowledge leaves the repair table and
+                                               the redundancy pins at the granted entry, then a clean rerun repairs
+top_scramble_both_ways     1    X              A row repaired with scrambling on needs no second spare with
+                                               scrambling off, and the reverse
 ========================== ==== ============== ======================================================================
 
 tb_fault
