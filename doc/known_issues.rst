@@ -34,10 +34,16 @@ are not met, are listed below. Each stays in and does not fail CI.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Coverage, 90% of lines and branches make coverage was built but has not finished a run over the
-                                    whole test list within the time available. A partial run
-                                    over 15 unit tests gave 52.9% of lines and 46.2% of
-                                    branches. Coverage is therefore not part of CI.
+Coverage cover points               make coverage took 67 minutes and merged 51 of the 58
+                                    tests: lines 92.8%, branches 94.0%. Five long top-level
+                                    tests timed out under Verilator without C++
+                                    optimization, ram_unit did not build with coverage, and
+                                    net_master_rand fails under Verilator's random start of
+                                    the testbench itself. 36 of 189 cover points were missed.
+                                    Several of them (sideband GRANT, DENY and PAUSE seen by a
+                                    controller) are events every top-level test produces, so
+                                    the sampling of those cover modules is suspect. Coverage
+                                    is not part of CI because of its run time.
 Layout of the full build            make pnr lays out a reduced build (1 controller of 2
                                     collars) and the hub alone, because the full build is far
                                     past 40,000 cells. No layout has more than one ring node.

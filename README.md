@@ -68,7 +68,7 @@ targets are the customer's.
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 10,247 cycles | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load, default build | within 2 ms | 9,999 to 15,206 cycles | make test (fuse_unit_1) |
 | Core clock, slow corner, full build | 3.0 ns | +486 ps slack | make synth |
-| Line and branch coverage | 90% | not measured over the whole list (see known issues) | make coverage |
+| Line and branch coverage | 90% | lines 92.8%, branches 94.0% over 51 of 58 tests; 36 of 189 cover points missed (see known issues) | make coverage |
 
 ## Use
 
