@@ -623,8 +623,10 @@ Repair analysis                At least 98 % of the repairable  make test (bira_
 Robustness                     Correct result or reported error make test (top_robustness_1  Every session correct or reported,
                                within 2 ms                      and 2)                       worst 10,247 cycles
 Power-up fuse load             Within 2 ms (666,000 cycles)     make test (fuse_unit_1 to 3) 9,999 to 15,206 cycles
-Line and branch coverage       90 % of rtl/ each                make coverage                Not measured over the whole list
-Cover points                   Every bin hit or excluded        make coverage                Not measured over the whole list
+Line and branch coverage       90 % of rtl/ each                make coverage                Lines 92.8 %, branches 94.0 % over
+                                                                                             51 of 58 tests
+Cover points                   Every bin hit or excluded        make coverage                152 of 189 hit, 1 excluded, 36
+                                                                                             missed (see known issues)
 ============================== ================================ ============================ ==================================
 
 Cover points and coverage
