@@ -523,9 +523,16 @@ package sno_pkg;
   localparam logic [11:0] HUB_FUSE_CTRL = 12'h060;
   localparam logic [11:0] HUB_FUSE_STATUS = 12'h064;
   localparam logic [11:0] HUB_FUSE_WARN = 12'h068;
+  localparam logic [11:0] HUB_FUSE_CHAIN = 12'h06C;
+  localparam logic [11:0] HUB_REPAIR_HELD_BASE = 12'h070;
   localparam logic [11:0] HUB_REPAIR_BASE = 12'h400;
 
   localparam logic [31:0] HUB_ID_VALUE = 32'h534E_4F01;
+
+  // FUSE_CTRL commands
+  localparam int unsigned FUSE_CMD_PROGRAM = 0;
+  localparam int unsigned FUSE_CMD_READBACK = 1;
+  localparam int unsigned FUSE_CMD_RELOAD = 2;
   localparam logic [15:0] BUDGET_RESET = 16'hFFFF;
   localparam logic [15:0] QUIESCE_TIMEOUT_RESET = 16'd1024;
 
@@ -608,7 +615,8 @@ package sno_pkg;
     ALG_USER      = 3'd0,
     ALG_MATS_PLUS = 3'd1,
     ALG_MARCH_CM  = 3'd2,
-    ALG_MARCH_SS  = 3'd3
+    ALG_MARCH_SS  = 3'd3,
+    ALG_BWE       = 3'd4
   } sno_alg_e;
 
   typedef enum logic [2:0] {
@@ -651,12 +659,20 @@ package sno_pkg;
   // Data descriptor
   // ==========================================================================
 
+  // Bits a write enables, and the bits a read expects inverted
+  typedef enum logic [1:0] {
+    WMASK_ALL  = 2'd0,
+    WMASK_EVEN = 2'd1,
+    WMASK_ODD  = 2'd2
+  } sno_wmask_e;
+
   typedef struct packed {
     sno_bg_e    bg;
     logic [3:0] intra_k;
     logic       row_parity;
     logic       col_parity;
     logic       invert;
+    sno_wmask_e wmask;
     logic       mirror_en;
   } sno_desc_t;
 
@@ -749,6 +765,7 @@ package sno_pkg;
     logic         pair_na;
     logic         interact_na;
     logic         diagnostic;
+    logic         held;
     sno_repair_t  repair;
   } sno_result_t;
 
