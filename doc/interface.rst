@@ -232,7 +232,9 @@ Macro port
 A macro port (``sno_mem_req_t``) has ports a and b and the redundancy pins.
 A port issues one operation in a cycle when ``en`` is high, a write when
 ``we`` is also high, to word ``addr``. Write data bit j is stored only
-where ``bwe[j]`` is high. Read data for an operation in cycle t is on
+where ``bwe[j]`` is high. A functional write passes its ``bwe`` to the
+macro unchanged, and a test write drives ``bwe`` with the mask pattern of
+its operation (section 10.5). Read data for an operation in cycle t is on
 ``rdata_a`` or ``rdata_b`` in cycle t + RL and is undefined in other cycles.
 Bits at and above the collar's width are zero on the way out and ignored on
 the way in. The use of the ports by type is listed below.
@@ -547,8 +549,8 @@ or a nonzero reserved bit is ILLEGAL.
 ====== ========= =============================================================
 Bits   Field     Values
 ====== ========= =============================================================
-2:0    alg       0 user program, 1 MATS+, 2 March C-, 3 March SS, 4 to 7
-                 reserved
+2:0    alg       0 user program, 1 MATS+, 2 March C-, 3 March SS, 4 BWE,
+                 5 to 7 reserved
 6:4    bg        0 solid, 1 checkerboard, 2 inverse checkerboard, 3 row stripe,
                  4 column stripe, 5 intra-word, 6 and 7 reserved
 11:8   intra_k   Intra-word pattern 0 to 8, 9 to 15 reserved
@@ -606,10 +608,12 @@ Bits   Field        Values
 ====== ============ =========================================================
 2:0    verdict      0 NONE, 1 PASS, 2 FAIL, 3 ABORTED, 4 DENIED
 4:3    bira         0 NONE, 1 REPAIRABLE, 2 UNREPAIRABLE, 3 OVERFLOWED
-8:5    error        Error code of section 12
+8:5    error        Error code of section 14
 9      pair_na      A pair was not applicable and was skipped
 10     interact_na  Port interaction was not applied on this collar
 11     diagnostic   The session used restart-from-address
+12     held         The controller wrote the granted entry into the collar's
+                    update stage for this grant
 ====== ============ =========================================================
 
 Test network
@@ -804,8 +808,9 @@ back at t + 1 + RL, is registered by the collar and is on ``tbus_rsp.rdata``
 with rvalid in cycle t + 2 + RL (S4+RL). The controller registers it in
 S5+RL and records the fail in S7+RL.
 
-A test write enables every bit below the collar's width. The operation's
-main port is given in section 10.6.
+A test write enables exactly the bits of its mask pattern M (section
+10.5), so a write with mask ALL enables every bit below the collar's width.
+The operation's main port is given in section 10.6.
 
 Functional path
 ---------------
@@ -858,7 +863,17 @@ MATS+       ⇕(w0); ⇑(r0,w1); ⇓(r1,w0)                                     
 March C-    ⇕(w0); ⇑(r0,w1); ⇑(r1,w0); ⇓(r0,w1); ⇓(r1,w0); ⇕(r0)                 10n
 March SS    ⇕(w0); ⇑(r0,r0,w0,r0,w1); ⇑(r1,r1,w1,r1,w0); ⇓(r0,r0,w0,r0,w1);      22n
             ⇓(r1,r1,w1,r1,w0); ⇕(r0)
+BWE         ⇕(w0); ⇑(w1/E, r1/E, w0/O, r1/E, w1/O, w0/E, r1/O, w0)               9n
 =========== ==================================================================== =====
+
+BWE is the bit-write-enable test. The suffix /E marks an operation with
+write mask EVEN and /O one with write mask ODD, and an operation without a
+suffix uses ALL (section 10.5). Every bit is written once with its enable
+low while the cell holds the opposite value, and every bit is read at both
+values, so a bit-write enable stuck at 0 or at 1 is detected. BWE has no
+port interaction and uses the ports of the other algorithms. Its fail
+records name element 0 for the initializing write and element 1 for the
+second element, with operations 0 to 7 in the order listed.
 
 The reference document lists MATS+ with a trailing read and March SS with
 six operations per element, which would cost 6n and 26n. The built-ins use
@@ -918,8 +933,24 @@ column stripe         p
 intra-word k          0 for k = 0, else bit k−1 of b
 ===================== ===========================
 
-An operation w0 writes the background and w1 its inverse. r0 expects the
-background and r1 its inverse. Bits at and above the width are zero.
+Every operation carries a write mask (``sno_wmask_e``), whose mask
+pattern M is listed below for a collar of width W.
+
+=========== ===== ===============================================
+Write mask  Code  Bit b of M, b < W
+=========== ===== ===============================================
+ALL         0     1
+EVEN        1     1 when b is even
+ODD         2     1 when b is odd
+=========== ===== ===============================================
+
+Bits of M at and above W are zero. A write drives the bit-write enables
+with M and its data with the background, inverted in every bit for w1. A
+read expects the background XOR M for r1 and the background for r0. With
+ALL, w0 writes the background and w1 its inverse, and r0 expects the
+background and r1 its inverse. The operations of MATS+, March C-, March SS
+and user programs use ALL, and the pair write of an interaction element
+also uses ALL. Bits at and above the width are zero.
 
 Ports and port interaction
 --------------------------
@@ -1008,13 +1039,20 @@ the entry of its collar. BIRA names a row by the row address driven to the
 macro, so the entry is the same whether scrambling is on or off. The rules
 below govern how an entry changes.
 
-1. An ABORTED result never changes the repair table. Before an aborted
-   collar is released, the controller writes back into its update stage
-   the entry that came with the grant.
-2. A fail in an applied spare is entered as an ordinary fail at its row and
+1. After own_gnt and before the first operation of a grant, the controller
+   writes the entry that came with the grant, with applied set, into the
+   collar's update stage (test bus ``repair_we``), and sets held in the
+   result. Before an aborted or diagnostic collar is released, the
+   controller writes that entry into its update stage again. A GRANT that is answered at once
+   after ABORT touches no collar, and its result has held clear.
+2. An ABORTED result with held clear never changes the repair table. An
+   ABORTED or DIAGNOSTIC result with held set changes only the applied
+   flag of its table entry, which is set, because the collar holds the
+   granted entry with applied set.
+3. A fail in an applied spare is entered as an ordinary fail at its row and
    IO, so a crossing spare can cover it. The spare is marked BAD only when
    the analysis must replace that line.
-3. A result from a session that used restart-from-address is DIAGNOSTIC
+4. A result from a session that used restart-from-address is DIAGNOSTIC
    and never replaces the table entry.
 
 Redundancy analysis and verify pass
@@ -1023,9 +1061,9 @@ Redundancy analysis and verify pass
 The controller's BIRA analyses the fails of the collar under test while the
 test runs. Its algorithm, limits and timing are given in the redundancy
 analysis datasheet (doc/bira.rst). It starts from the repair entry that came
-with the grant and names rows by the row address driven to the macro. The
-controller maps the physical row of each fail record back through the row
-permutation when scrambling is on.
+with the grant, with applied set, and names rows by the row address
+driven to the macro. The controller maps the physical row of each fail
+record back through the row permutation when scrambling is on.
 
 At the end of the pair list the controller acts on the BIRA outcome as
 listed below.
@@ -1046,11 +1084,11 @@ At most spare_rows + spare_cols verify passes run. A collar that would need
 another pass after that is UNREPAIRABLE. The verdict of a result is FAIL
 when any pass of the collar saw a fail, and PASS otherwise, so a repaired
 memory reports FAIL with BIRA status REPAIRABLE. The result's repair entry
-is the final entry with its status field equal to the BIRA status, and the
-hub writes it into the repair table unless the verdict is ABORTED or the
-result is diagnostic. A verify pass issues exactly the operations of the
-first pass again, so the operation count of a collar is the pair list's
-count times the number of passes.
+is the final entry with applied set and its status field equal to the BIRA
+status, and the hub writes it into the repair table unless the verdict is
+ABORTED or the result is diagnostic. A verify pass issues exactly the
+operations of the first pass again, so the operation count of a collar is
+the pair list's count times the number of passes.
 
 Scheduler
 =========

@@ -123,6 +123,7 @@
 #define SNO_ALG_MATS_PLUS            1u
 #define SNO_ALG_MARCH_CM             2u
 #define SNO_ALG_MARCH_SS             3u
+#define SNO_ALG_BWE                  4u
 #define SNO_BG_SOLID                 0u
 #define SNO_BG_CHECKER               1u
 #define SNO_BG_INV_CHECKER           2u
@@ -156,6 +157,7 @@
 #define SNO_RESULT_PAIR_NA           (1u << 9)
 #define SNO_RESULT_INTERACT_NA       (1u << 10)
 #define SNO_RESULT_DIAGNOSTIC        (1u << 11)
+#define SNO_RESULT_HELD              (1u << 12)
 
 /* Fail record words */
 #define SNO_FAIL_ROW(w0)             ((w0) & 0xFFFu)
