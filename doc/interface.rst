@@ -120,7 +120,8 @@ por_run_i         in    1           Power-on run strap, sampled at reset exit
 irq_o             out   1           Interrupt, level, INT_STATUS & INT_ENABLE
 busy_o            out   1           A run is active
 error_o           out   1           An error bit of INT_STATUS is set
-repair_ready_o    out   1           Repair load finished, memories usable
+repair_ready_o    out   1           Every collar holds its repair table
+                                    entry (AND of the REPAIR_HELD bits)
 fn_req_i          in    fn_req_t    Functional request per collar
 fn_rsp_o          out   fn_rsp_t    Functional grant and read data
 quiesce_req_o     out   N           Quiesce request per collar
@@ -129,8 +130,9 @@ mem_req_o         out   mem_req_t   Macro port per collar
 mem_rsp_i         in    mem_rsp_t   Macro read data per collar
 ================= ===== =========== ==========================================
 
-The nets of sno_top listed below may be observed by a testbench and the
-ring nets may be forced. They carry no other function.
+The nets of sno_top listed below may be observed by a testbench, and the
+ring nets, the chain nets and single bits of an update stage may be forced.
+They carry no other function.
 
 =========================== ==================================================
 Net                         Meaning
@@ -140,6 +142,11 @@ ring_hop[num_ctrl]          Flit entering the master
 sb_down[c], sb_down_ready   Sideband hub to controller c
 sb_up[c], sb_up_ready       Sideband controller c to hub
 tbus_req[c], tbus_rsp[c]    Test bus of controller c
+chain[0]                    Repair chain from the hub into collar 0
+chain[i+1], i < N           Repair chain out of collar i, chain[N] returns to
+                            the hub
+g_collar[i].u_collar        Update stage of collar i, CHAIN_W bits, layout of
+.u_repair.update_q          ``sno_repair_t`` without the status field
 =========================== ==================================================
 
 sno_hub
@@ -163,6 +170,7 @@ chain_o             out   1                   Repair chain serial out
 chain_i             in    1                   Repair chain serial return
 chain_shift_o       out   1                   Chain shift enable
 chain_update_o      out   1                   Chain update strobe
+chain_capture_o     out   1                   Chain capture strobe
 =================== ===== =================== ==================================
 
 sno_ctrl
@@ -205,6 +213,7 @@ chain_i             in    1               Repair chain in
 chain_o             out   1               Repair chain out
 chain_shift_i       in    1               Shift the chain stage
 chain_update_i      in    1               Copy the chain stage to the update stage
+chain_capture_i     in    1               Copy the update stage to the chain stage
 =================== ===== =============== ======================================
 
 Unit boundaries
@@ -452,23 +461,66 @@ Offset Name              Access Reset       Fields
 0x054  NET_LINK          R      0           Accesses ended with LINK
 0x058  NET_DROP          R      0           Flits or packets dropped by the
                                             master
-0x060  FUSE_CTRL         W      0           0 program, 1 readback (not built,
-                                            ILLEGAL)
+0x060  FUSE_CTRL         W      0           0 program, 1 readback, 2 reload
 0x064  FUSE_STATUS       R      0           3:0 error code, 4 busy, 5 loaded
 0x068  FUSE_WARN         R      0           Bad fuse copies seen
+0x06C  FUSE_CHAIN        R      0           6:0 first mismatching collar,
+                                            8 mismatch, 9 broken
+0x070  REPAIR_HELD[j]    R      0           Bit i%32 of word j = i/32: collar i
+                                            holds its table entry, j = 0 to 3
+                                            at 0x070 + 4·j
 0x400  REPAIR[i]         R      0           Repair table entry i, four words at
                                             0x400 + 16·i, layout of section
                                             11.3
 ====== ================= ====== =========== =====================================
 
-A write to RUN_START with a controller already running in the mask, or
-before repair_ready_o has risen, is BUSY and starts nothing. A FUSE_CTRL
-write of 1 while FUSE_STATUS busy is set or loaded is clear is BUSY, a
-value with any other bit set is ILLEGAL, and a write of 0 does nothing. A write to BUDGET while any controller runs is
-BUSY. RUN_STATUS running bit n is set by RUN_START and cleared when
-controller n sends DONE, which also sets done bit n and, when its session
-error is not NONE, error bit n. RUN_START clears the done and error bits of
-the controllers it starts.
+A write to RUN_START with a controller already running in the mask, before
+the power-up load has ended (FUSE_STATUS loaded clear) or while a readback
+or reload runs is BUSY and starts nothing. It does not wait for
+repair_ready_o, so a run can start after a failed load. A write to BUDGET
+while any controller runs is BUSY. RUN_STATUS running bit n is set by
+RUN_START and cleared when controller n sends DONE, which also sets done bit
+n and, when its session error is not NONE, error bit n. RUN_START clears the
+done and error bits of the controllers it starts.
+
+FUSE_CTRL takes one command per write. A value with more than one bit set,
+or with any bit above bit 2 set, is ILLEGAL, and a write of 0 does nothing.
+The BUSY rules of each command are listed below.
+
+========= ==== ================================================================
+Command   Bit  BUSY when
+========= ==== ================================================================
+program   0    FUSE_STATUS busy is set or loaded is clear
+readback  1    FUSE_STATUS busy is set or loaded is clear, or any
+               controller runs (the power-on run counts from the cycle in
+               which loaded rises)
+reload    2    As readback
+========= ==== ================================================================
+
+A readback captures every update stage, shifts it out and compares each
+collar with its repair table entry. A reload shifts the repair table into
+the collars as the power-up load does and then runs a readback. Neither
+reads the OTP. FUSE_CHAIN and REPAIR_HELD hold the result of the last
+readback or chain check, as listed below.
+
+=============================== ========================= ====================
+Outcome                         FUSE_CHAIN                REPAIR_HELD
+=============================== ========================= ====================
+Every collar matches            0                         Every bit set
+Collars k1 < k2 ... mismatch    k1, bit 8                 Bits k1, k2, ...
+                                                          clear, others set
+Marker not returned (broken)    bit 9, other bits 0       Every bit clear
+Load or reload check fails      bit 9, other bits 0       Every bit clear
+=============================== ========================= ====================
+
+A mismatch, a broken chain and a failed check set the FUSE_STATUS error
+CHAIN and INT_CHAIN. A reload whose check and readback both pass clears a
+CHAIN error of FUSE_STATUS to NONE. A readback changes no update stage and
+no redundancy pin. A RESULT with held set sets the REPAIR_HELD bit of its
+collar. repair_ready_o is high exactly while every REPAIR_HELD bit of the N
+collars is set, and bits of collars at or above N read 0. The stream,
+timing and recovery steps are given in the fuse controller datasheet
+(doc/fuse.rst).
 
 The interrupt sources are listed below.
 
@@ -481,7 +533,7 @@ Bit  Name         Set when
 3    FUSE         A fuse record is damaged in both copies or the copies differ
 4    RUN_DONE     Every controller of a run has sent DONE
 5    RUN_ERROR    A controller ends its session with an error
-6    CHAIN        The repair chain check fails
+6    CHAIN        The repair chain check or a readback fails
 ==== ============ ============================================================
 
 error_o is high while any of bits 0, 2, 3, 5 or 6 is set, whatever the
@@ -833,10 +885,13 @@ Each collar has a shift stage and an update stage, each CHAIN_W bits wide
 (the spare entries and the applied flag of ``sno_repair_t``). The update
 stage drives the redundancy pins: a spare is enabled when its state is
 USED. The update stage is written in two ways only. chain_update_i copies
-the shift stage while repair_ready_o is low after power-up. A test bus
-``repair_we`` pulse for the owned collar loads ``tbus_req.repair``. The
-chain shifts one bit per cycle from chain_i through the shift stage, least
-significant bit first, to chain_o, while chain_shift_i is high.
+the shift stage, and a test bus ``repair_we`` pulse for the owned collar
+loads ``tbus_req.repair``. chain_capture_i copies the update stage into the
+shift stage and leaves the update stage as it is. The chain shifts one bit
+per cycle from chain_i through the shift stage, least significant bit
+first, to chain_o, while chain_shift_i is high. The hub never raises two of
+chain_shift, chain_update and chain_capture in one cycle, and raises none
+of them while a controller runs.
 
 March execution
 ===============
@@ -1030,10 +1085,12 @@ Word   Bits     Field
 ====== ======== ==============================================================
 
 Entries reset to all spares FREE. At power-up the fuse controller reads
-the repair records from the OTP, fills the table and loads the collars over
-the repair chain, and repair_ready_o rises when it has finished. The record
-format, the rules for the two copies of a record, the chain stream and
-programming are given in the fuse controller datasheet (doc/fuse.rst).
+the repair records from the OTP, fills the table, loads the collars over
+the repair chain and reads the chain back, and FUSE_STATUS loaded rises
+when it has finished. repair_ready_o rises with it only when the readback
+found every collar holding its entry. The record format, the rules for the
+two copies of a record, the chain stream, readback, reload and programming
+are given in the fuse controller datasheet (doc/fuse.rst).
 A non-diagnostic collar result replaces
 the entry of its collar. BIRA names a row by the row address driven to the
 macro, so the entry is the same whether scrambling is on or off. The rules
