@@ -86,6 +86,27 @@ $(BUILD)/lint/sno_top_%.verilator: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_IN
 $(BUILD)/lint/sno_top_%.slang: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
 	$(call check,lint sno_top_$* slang,slang -q -Werror --error-limit 0 --top sno_top -f $< -f $(MACRO_MODELS))
 
+# Each dv/tests/cases/cfg_<rule>_<name>.sv breaks one rule of cfg_check and
+# must be stopped by the message of that rule. Rule 00 is a legal
+# configuration and must elaborate. Only slang runs them, because Verilator
+# stops at the first error and some broken fields fail a cast before the
+# check is reached.
+CFG_CASES    := $(basename $(notdir $(wildcard dv/tests/cases/cfg_*.sv)))
+
+lint: $(CFG_CASES:%=$(BUILD)/lint/%.cfg)
+
+$(BUILD)/lint/cfg_%.cfg: dv/tests/cases/cfg_%.sv $(RTL_INPUTS)
+	@mkdir -p $(@D)
+	@rule=$$(( 10#$(firstword $(subst _, ,$*)) )); rc=0; \
+	slang -q --error-limit 0 --top cfg_$* -f rtl/sno_top.f -f $(MACRO_MODELS) $< > $@.log 2>&1 || rc=$$?; \
+	seen=$$(sed -nE 's/.*error: .*configuration rejected, rule ([0-9]+)$$/\1/p' $@.log | sort -u | xargs); \
+	if { [ $$rule -eq 0 ] && [ $$rc -eq 0 ] && [ -z "$$seen" ]; } || \
+	   { [ $$rule -ne 0 ] && [ $$rc -ne 0 ] && [ "$$seen" = "$$rule" ]; }; then \
+	  touch $@; echo "lint cfg_$*: $${seen:+rejected by rule }$${seen:-accepted}"; \
+	else \
+	  cat $@.log; echo "lint cfg_$*: FAILED, exit $$rc, rule $${seen:-none}, expected $$rule ($@.log)"; exit 1; \
+	fi
+
 # ============================================================================
 # Elaboration for synthesis
 # ============================================================================
