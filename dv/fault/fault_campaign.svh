@@ -61,6 +61,9 @@ typedef enum {
 localparam int unsigned NUM_ALGOS = 4;
 localparam int unsigned NUM_KINDS = 18;
 
+// Bridge runs: 0 March C- solid, 1 March C- checkerboard, 2 checkerboard test
+localparam int unsigned BRIDGE_RUNS = 3;
+
 function automatic string algo_name(algo_e algo);
   case (algo)
     ALGO_MATS_PLUS:     return "MATS+";
@@ -235,6 +238,7 @@ class placed_fault;
   string         pair_text  [NUM_ALGOS];
   string         caught_by  [NUM_ALGOS];
   bit            overflowed [NUM_ALGOS];
+  bit            bridge_hit [2][BRIDGE_RUNS];
 
   function new(fault_desc_t desc, int unsigned gidx, macro_geometry geo);
     int unsigned addr;
@@ -251,6 +255,7 @@ class placed_fault;
       by_count[a]   = 1'b0;
       overflowed[a] = 1'b0;
     end
+    foreach (bridge_hit[s, v]) bridge_hit[s][v] = 1'b0;
     geo.cell_of(desc.row, desc.column, addr, bit_index);
     geo.cell_of(desc.aggressor_row, desc.aggressor_column, aggressor_addr, aggressor_bit);
     words.push_back(addr);
@@ -306,6 +311,12 @@ class placed_fault;
       if (cells[i].bit_index >= int'(first_bit) && cells[i].bit_index <= int'(last_bit)) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Hash of the placement, to compare plans of two runs
+  function int unsigned signature();
+    return ((((desc.kind * 31 + gidx) * 4099 + desc.row) * 4099 + desc.column) * 4099 +
+            desc.aggressor_row) * 4099 + desc.aggressor_column + 2 * desc.rising + desc.value;
   endfunction
 
   function string describe();
@@ -499,5 +510,36 @@ class fault_tally;
       end
       if (any) $display("%s", line);
     end
+  endfunction
+endclass
+
+// ============================================================================
+// Plan
+// ============================================================================
+
+// Faults that share a collar in one session, with the leading background and
+// address order of the session of each algorithm
+class fault_batch;
+  int unsigned gidx;
+  bit          bridges;
+  placed_fault faults   [$];
+  sno_bg_e     first_bg [NUM_ALGOS];
+  bit          col_fast [NUM_ALGOS];
+
+  function new(int unsigned gidx, bit bridges);
+    this.gidx    = gidx;
+    this.bridges = bridges;
+    foreach (first_bg[a]) begin
+      first_bg[a] = sno_bg_e'($urandom_range(2));
+      col_fast[a] = 1'($urandom_range(1));
+    end
+  endfunction
+
+  function int unsigned signature();
+    int unsigned value;
+    value = gidx * 2 + bridges;
+    foreach (first_bg[a]) value = value * 7 + first_bg[a] * 2 + col_fast[a];
+    foreach (faults[i]) value = value * 16777619 ^ faults[i].signature();
+    return value;
   endfunction
 endclass

@@ -110,6 +110,10 @@ module tb_fault;
   // Register access
   // ==========================================================================
 
+  // With +apb_idle=N the port rests N cycles after every access. This moves
+  // every session in time but must not change the plan.
+  int unsigned apb_idle;
+
   // The controller threads share the one APB port
   class shared_apb extends apb_driver;
     bit     in_use;
@@ -128,6 +132,7 @@ module tb_fault;
       in_use = 1'b1;
       start  = cycle;
       super.access(write, addr, wdata, status, rdata);
+      repeat (apb_idle) @(posedge vif.clk);
       busy_cycles += cycle - start;
       in_use = 1'b0;
     endtask
@@ -353,7 +358,6 @@ module tb_fault;
   fault_tally  tally;
   int unsigned fault_target;
   int unsigned faults_per_run;
-  int unsigned placed;
   int unsigned alone_runs;
   int unsigned count_detections;
 
@@ -409,8 +413,7 @@ module tb_fault;
     end
   endtask
 
-  task automatic campaign_batch(int unsigned ctrl, int unsigned local_index, fault_placer placer,
-                                fault_kind_e pool[$]);
+  task automatic campaign_batch(int unsigned ctrl, int unsigned local_index, fault_batch batch);
     placed_fault faults [$];
     outcome_t    outcome;
     hits_t       hits;
@@ -418,17 +421,13 @@ module tb_fault;
     bit          found;
     string       caught;
     bit          rerun;
-    sno_bg_e     bg;
-    bit          col_fast;
     pair_list_t  pairs;
     pair_list_t  first_pair;
     macro_model  mem;
     int unsigned gidx;
-    gidx = ctrl * PER_CTRL + local_index;
-    mem  = memories[gidx];
-    placer.batch(pool, batch_size(gidx), faults);
-    while (placed + faults.size() > fault_target && faults.size() > 1) void'(faults.pop_back());
-    placed += faults.size();
+    gidx   = batch.gidx;
+    mem    = memories[gidx];
+    faults = batch.faults;
     mem.clear_faults();
     foreach (faults[i]) mem.add_fault(faults[i].desc);
 
@@ -436,17 +435,16 @@ module tb_fault;
       wanted.delete();
       foreach (faults[i]) wanted.push_back(credited(algo_e'(a), faults[i].desc.kind));
       if (!(1'b1 inside {wanted})) continue;
-      bg         = sno_bg_e'($urandom_range(2));
-      col_fast   = $urandom_range(1);
-      pairs      = session_pairs(algo_e'(a), bg, col_fast, int'(CFG.collar[gidx].width));
+      pairs = session_pairs(algo_e'(a), batch.first_bg[a], batch.col_fast[a],
+                            int'(CFG.collar[gidx].width));
       first_pair = '{pairs[0]};
       run_session(ctrl, local_index, pairs, 1'b1, algo_cost(algo_e'(a)), faults, wanted, outcome,
                   hits);
       foreach (faults[i]) begin
         if (!wanted[i]) continue;
         faults[i].tried[a]     = 1'b1;
-        faults[i].bg[a]        = bg;
-        faults[i].col_fast[a]  = col_fast;
+        faults[i].bg[a]        = batch.first_bg[a];
+        faults[i].col_fast[a]  = batch.col_fast[a];
         faults[i].pair_text[a] = list_name(pairs);
         faults[i].detected[a]  = hits.hit[i];
         faults[i].first_hit[a] = hits.first_hit[i];
@@ -478,55 +476,31 @@ module tb_fault;
         foreach (faults[i]) mem.add_fault(faults[i].desc);
       end
     end
-    foreach (faults[i]) tally.add(faults[i]);
   endtask
 
   // ==========================================================================
   // Bridge coverage
   // ==========================================================================
 
-  // Variants: 0 March C- solid, 1 March C- checkerboard, 2 checkerboard test
-  localparam int unsigned VARIANTS = 3;
-
   int unsigned bridge_target;
-  int unsigned bridges_placed;
-  int unsigned bridge_tried;
-  int unsigned bridge_same_word;
-  int unsigned bridge_hits      [2][VARIANTS];
-  int unsigned bridge_march     [2];
-  int unsigned bridge_word_hits [2][VARIANTS];
 
-  task automatic bridge_batch(int unsigned ctrl, int unsigned local_index, fault_placer placer);
-    placed_fault faults  [$];
+  task automatic bridge_batch(int unsigned ctrl, int unsigned local_index, fault_batch batch);
+    placed_fault faults [$];
     outcome_t    outcome;
     hits_t       hits;
-    bit          march   [$];
-    bit          wanted  [$];
-    bit          same;
+    bit          wanted [$];
     run_pair_t   pair;
     macro_model  mem;
-    int unsigned gidx;
-    fault_kind_e pool    [$];
-    gidx = ctrl * PER_CTRL + local_index;
-    mem  = memories[gidx];
-    pool = '{FAULT_BRIDGE_AND, FAULT_BRIDGE_OR};
-    placer.batch(pool, batch_size(gidx), faults);
-    while (bridges_placed + faults.size() > bridge_target && faults.size() > 1) begin
-      void'(faults.pop_back());
-    end
-    bridges_placed += faults.size();
-    bridge_tried   += faults.size();
+    mem    = memories[batch.gidx];
+    faults = batch.faults;
     mem.clear_faults();
-    foreach (faults[i]) mem.add_fault(faults[i].desc);
     foreach (faults[i]) begin
-      if (faults[i].words[0] == faults[i].words[1]) bridge_same_word++;
+      mem.add_fault(faults[i].desc);
       wanted.push_back(1'b1);
     end
 
     for (int scramble = 1; scramble >= 0; scramble--) begin
-      march.delete();
-      foreach (faults[i]) march.push_back(1'b0);
-      for (int v = 0; v < VARIANTS; v++) begin
+      for (int v = 0; v < BRIDGE_RUNS; v++) begin
         case (v)
           0:       pair = make_run(ALG_MARCH_CM, BG_SOLID);
           1:       pair = make_run(ALG_MARCH_CM, BG_CHECKER);
@@ -534,16 +508,8 @@ module tb_fault;
         endcase
         run_session(ctrl, local_index, '{pair}, 1'(scramble), v == 2 ? 4 : 10, faults, wanted,
                     outcome, hits);
-        foreach (faults[i]) begin
-          same = faults[i].words[0] == faults[i].words[1];
-          if (hits.hit[i]) begin
-            bridge_hits[scramble][v]++;
-            if (same) bridge_word_hits[scramble][v]++;
-            if (v < 2) march[i] = 1'b1;
-          end
-        end
+        foreach (faults[i]) faults[i].bridge_hit[scramble][v] = hits.hit[i];
       end
-      foreach (faults[i]) if (march[i]) bridge_march[scramble]++;
     end
   endtask
 
@@ -553,29 +519,112 @@ module tb_fault;
   endfunction
 
   // ==========================================================================
+  // Fault plan
+  // ==========================================================================
+
+  // Every fault, bridge and session setting is drawn here from the seed,
+  // before the first clock edge, so the timing of the design cannot change
+  // what is measured. Each batch goes to the collar with the least estimated
+  // work so far, which keeps the controllers busy for similar times.
+  localparam int unsigned SESSION_CYCLES = 1500;
+
+  fault_batch plan [$];
+
+  function automatic longint batch_cycles(fault_batch batch);
+    longint      total;
+    int unsigned depth;
+    bit          any;
+    depth = int'(CFG.collar[batch.gidx].depth);
+    if (batch.bridges) return 2 * (3 * SESSION_CYCLES + 24 * depth);
+    total = 0;
+    for (int a = 0; a < NUM_ALGOS; a++) begin
+      any = 1'b0;
+      foreach (batch.faults[i]) if (credited(algo_e'(a), batch.faults[i].desc.kind)) any = 1'b1;
+      if (any) total += SESSION_CYCLES + algo_cost(algo_e'(a)) * depth;
+    end
+    return total;
+  endfunction
+
+  function automatic void draw_plan(fault_kind_e pool[$]);
+    fault_placer   placers     [N];
+    longint        load        [N];
+    fault_batch    batch;
+    fault_kind_e   bridge_pool [$];
+    int unsigned   placed;
+    int unsigned   target;
+    int unsigned   gidx;
+    bit            bridges;
+    macro_geometry geo;
+    for (int g = 0; g < N; g++) begin
+      geo        = new(CFG.collar[g]);
+      placers[g] = new(geo, g);
+      load[g]    = 0;
+    end
+    bridge_pool = '{FAULT_BRIDGE_AND, FAULT_BRIDGE_OR};
+    plan.delete();
+
+    for (int phase = 0; phase < 2; phase++) begin
+      bridges = phase == 1;
+      target  = bridges ? bridge_target : fault_target;
+      placed  = 0;
+      while (placed < target) begin
+        gidx = 0;
+        for (int g = 1; g < N; g++) if (load[g] < load[gidx]) gidx = g;
+        batch = new(gidx, bridges);
+        placers[gidx].batch(bridges ? bridge_pool : pool, batch_size(gidx), batch.faults);
+        while (placed + batch.faults.size() > target && batch.faults.size() > 1) begin
+          void'(batch.faults.pop_back());
+        end
+        placed += batch.faults.size();
+        load[gidx] += batch_cycles(batch);
+        plan.push_back(batch);
+      end
+    end
+  endfunction
+
+  // The split of the plan over the collars
+  function automatic void print_plan();
+    int unsigned faults  [N];
+    int unsigned bridges [N];
+    int unsigned batches [N];
+    int unsigned digest;
+    foreach (faults[g]) begin
+      faults[g]  = 0;
+      bridges[g] = 0;
+      batches[g] = 0;
+    end
+    digest = 0;
+    foreach (plan[b]) begin
+      batches[plan[b].gidx]++;
+      if (plan[b].bridges) bridges[plan[b].gidx] += plan[b].faults.size();
+      else faults[plan[b].gidx] += plan[b].faults.size();
+      digest = digest * 16777619 ^ plan[b].signature();
+    end
+    $display("INFO: fault plan of %0d batches, digest %h", plan.size(), digest);
+    $display("INFO:   collar  depth  width  batches  faults  bridges");
+    for (int g = 0; g < N; g++) begin
+      $display("INFO:   %6d %6d %6d %8d %7d %8d", g, CFG.collar[g].depth, CFG.collar[g].width,
+               batches[g], faults[g], bridges[g]);
+    end
+  endfunction
+
+  // ==========================================================================
   // Controller threads
   // ==========================================================================
 
-  task automatic controller_thread(int unsigned ctrl, fault_kind_e pool[$]);
-    fault_placer   placers [$];
-    fault_placer   placer;
-    macro_geometry geo;
-    int unsigned   turn;
-    for (int k = 0; k < PER_CTRL; k++) begin
-      geo    = new(CFG.collar[ctrl*PER_CTRL+k]);
-      placer = new(geo, ctrl * PER_CTRL + k);
-      placers.push_back(placer);
-    end
+  // A controller runs the batches of its collars in plan order, faults first
+  task automatic controller_thread(int unsigned ctrl);
+    bit bridges_loaded;
     load_program(ctrl, mats_plus_six());
-    turn = 0;
-    while (placed < fault_target) begin
-      campaign_batch(ctrl, turn % PER_CTRL, placers[turn%PER_CTRL], pool);
-      turn++;
-    end
-    load_program(ctrl, checkerboard_test());
-    while (bridges_placed < bridge_target) begin
-      bridge_batch(ctrl, turn % PER_CTRL, placers[turn%PER_CTRL]);
-      turn++;
+    bridges_loaded = 1'b0;
+    foreach (plan[b]) begin
+      if (plan[b].gidx / PER_CTRL != ctrl) continue;
+      if (plan[b].bridges && !bridges_loaded) begin
+        load_program(ctrl, checkerboard_test());
+        bridges_loaded = 1'b1;
+      end
+      if (plan[b].bridges) bridge_batch(ctrl, plan[b].gidx % PER_CTRL, plan[b]);
+      else campaign_batch(ctrl, plan[b].gidx % PER_CTRL, plan[b]);
     end
   endtask
 
@@ -602,6 +651,14 @@ module tb_fault;
     int unsigned detected;
     int unsigned credited_trials;
     int unsigned first_detected;
+    int unsigned bridge_tried;
+    int unsigned bridge_same_word;
+    int unsigned bridge_hits      [2][BRIDGE_RUNS];
+    int unsigned bridge_word_hits [2][BRIDGE_RUNS];
+    int unsigned bridge_march     [2];
+    string       bridge_misses    [2][$];
+    bit          same;
+    bit          march;
 
     rst_n   = 1'b1;
     cycle   = 0;
@@ -609,9 +666,13 @@ module tb_fault;
     if (!$value$plusargs("faults=%d", fault_target)) fault_target = 4000;
     if (!$value$plusargs("bridges=%d", bridge_target)) bridge_target = 400;
     if (!$value$plusargs("per_run=%d", faults_per_run)) faults_per_run = 12;
+    if (!$value$plusargs("apb_idle=%d", apb_idle)) apb_idle = 0;
     pool = '{FAULT_SA0, FAULT_SA1, FAULT_TF_UP, FAULT_TF_DOWN, FAULT_SOF, FAULT_CFIN, FAULT_CFID,
              FAULT_CFST, FAULT_AF_NONE, FAULT_AF_MULTI, FAULT_AF_SHARED, FAULT_AF_REMAP,
              FAULT_RDF, FAULT_DRDF, FAULT_WDF};
+
+    draw_plan(pool);
+    print_plan();
 
     for (int g = 0; g < N; g++) begin
       macro_geometry geo;
@@ -622,11 +683,6 @@ module tb_fault;
     tally    = new();
     apb_port = new(apb);
     regs     = new(apb_port);
-    foreach (bridge_hits[s, v]) begin
-      bridge_hits[s][v]      = 0;
-      bridge_word_hits[s][v] = 0;
-    end
-    bridge_march = '{0, 0};
 
     // Reset falls after time zero, so that a random start state sees an edge
     #0.5 rst_n = 1'b0;
@@ -657,10 +713,14 @@ module tb_fault;
     for (int c = 0; c < NUM_CTRL; c++) begin
       fork
         automatic int unsigned ctrl = c;
-        controller_thread(ctrl, pool);
+        controller_thread(ctrl);
       join_none
     end
     wait fork;
+
+    // Tally in plan order, so that the report does not depend on which
+    // controller finished first
+    foreach (plan[b]) if (!plan[b].bridges) foreach (plan[b].faults[i]) tally.add(plan[b].faults[i]);
 
     // Detection figures
     detected        = tally.total_detected();
@@ -674,6 +734,7 @@ module tb_fault;
              first_detected, credited_trials, percent(first_detected, credited_trials));
     tally.print_table(1'b0);
     foreach (tally.misses[i]) $display("INFO: miss: %s", tally.misses[i]);
+    $display("INFO: %0d misses of %0d credited faults", tally.misses.size(), credited_trials);
     $display("INFO: %0d faults placed in %0d sessions, %0d of them aborted once settled",
              tally.faults, sessions, aborts);
     $display("INFO: %0d records read, %0d pair fields read, %0d alone reruns after overflow (%0d detections by count)",
@@ -682,12 +743,46 @@ module tb_fault;
              cycle - start, apb_port.accesses, apb_port.busy_cycles);
     $display("fault detection: %0d of %0d credited faults detected (%s)", detected, credited_trials,
              percent(detected, credited_trials));
+    tb_check(tally.faults == fault_target,
+             $sformatf("%0d faults tallied, %0d planned", tally.faults, fault_target));
     tb_check(credited_trials != 0 && 100 * detected >= 99 * credited_trials,
              $sformatf("fault detection %s is below 99%%", percent(detected, credited_trials)));
 
     // Bridge figures
+    bridge_tried     = 0;
+    bridge_same_word = 0;
+    bridge_march     = '{0, 0};
+    foreach (bridge_hits[s, v]) begin
+      bridge_hits[s][v]      = 0;
+      bridge_word_hits[s][v] = 0;
+    end
+    foreach (plan[b]) begin
+      if (!plan[b].bridges) continue;
+      foreach (plan[b].faults[i]) begin
+        placed_fault fault;
+        fault = plan[b].faults[i];
+        same  = fault.words[0] == fault.words[1];
+        bridge_tried++;
+        if (same) bridge_same_word++;
+        for (int s = 0; s < 2; s++) begin
+          for (int v = 0; v < BRIDGE_RUNS; v++) begin
+            if (!fault.bridge_hit[s][v]) continue;
+            bridge_hits[s][v]++;
+            if (same) bridge_word_hits[s][v]++;
+          end
+          march = fault.bridge_hit[s][0] || fault.bridge_hit[s][1];
+          if (march) bridge_march[s]++;
+          else bridge_misses[s].push_back({fault.describe(), same ? ", inside one word" : ""});
+        end
+      end
+    end
     $display("INFO: %0d physical-neighbor bridges, %0d of them inside one word", bridge_tried,
              bridge_same_word);
+    for (int s = 1; s >= 0; s--) begin
+      for (int i = 0; i < bridge_misses[s].size(); i++) begin
+        $display("INFO: bridge miss, scramble %s: %s", s ? "on" : "off", bridge_misses[s][i]);
+      end
+    end
     for (int s = 1; s >= 0; s--) begin
       $display("bridge coverage, March C- solid and checkerboard, scramble %s: %0d of %0d (%s)",
                s ? "on" : "off", bridge_march[s], bridge_tried, percent(bridge_march[s], bridge_tried));
@@ -697,6 +792,8 @@ module tb_fault;
                s ? "on" : "off", bridge_hits[s][0], bridge_word_hits[s][0], bridge_hits[s][1],
                bridge_word_hits[s][1], bridge_hits[s][2], bridge_word_hits[s][2]);
     end
+    tb_check(bridge_tried == bridge_target,
+             $sformatf("%0d bridges run, %0d planned", bridge_tried, bridge_target));
 
     if (tb_errors == 0) $display("PASS: fault detection");
     else begin
