@@ -213,44 +213,89 @@ Because a fault-free collar reports no fail (checked at the start on every
 collar with the longest March SS list), a nonzero FAIL_COUNT of a solitary
 run that overflows again counts as a detection by count.
 
+Fault plan
+==========
+
+Every fault of the measurement is drawn from the seed before the first
+clock edge. The draw fixes the class, the cells, the collar, the batch of
+faults that share a session, and the leading background and address order
+of the session of each algorithm. The 400 bridges are drawn the same way
+after the 4,000 faults. Each batch is given to the collar with the least
+estimated work so far, where a session is estimated at 1,500 cycles plus
+the cost of the algorithm per word times the depth. A controller runs the
+batches of its collars in plan order, faults before bridges.
+
+The timing of the design can therefore change only when a result arrives,
+not which faults are measured. Results are tallied in plan order, so the
+misses are printed in the same order on every run. The testbench prints a
+digest of the plan at the start of the run, which must match between two
+runs of one seed. The split of the plan at seed 1 is given below.
+
+====== ====== ====== ====== =======
+Collar Depth  Width  Faults Bridges
+====== ====== ====== ====== =======
+0      1,536  64     360    36
+1      256    40     560    55
+2      896    22     350    42
+3      256    40     568    52
+4      960    96     322    42
+5      192    24     936    96
+6      96     13     340    21
+7      256    136    564    56
+====== ====== ====== ====== =======
+
+The plusargs of the testbench are listed below. The test of the test list
+uses the defaults.
+
+============ ======= ==========================================================
+Plusarg      Default Meaning
+============ ======= ==========================================================
+faults       4,000   Faults drawn from the credited classes
+bridges      400     Neighbor bridges
+per_run      12      Largest batch on one collar
+apb_idle     0       Idle cycles of the APB port after every access
+============ ======= ==========================================================
+
+A nonzero apb_idle moves every session in time without touching the plan.
+Runs of 600 faults and 60 bridges at seed 1 with apb_idle 0 and 4 gave the
+same digest and the same detection and bridge figures. Only the session
+count, the pair-field reads and the overflow reruns differed.
+
 Results
 =======
 
-The detection test is the line ``fault_detection`` of the test list, which
-runs 4,000 faults drawn evenly from the credited classes and 400 bridges at
-seed 1 with a random start state of sno_top. Each fault runs under every
-algorithm that is credited with its class, and each such pairing is one
-credited fault. The faults are placed by eight controllers at their own
-pace, so the split of the 4,000 over the collars is fixed by the design and
-the seed. The measured results are given below.
+The detection test is the line ``fault_detection`` of the test list
+(``make test``), which runs 4,000 faults drawn evenly from the credited
+classes and 400 bridges at seed 1 with a random start state of sno_top.
+Each fault runs under every algorithm that is credited with its class, and
+each such pairing is one credited fault. Every miss is printed with its
+class, cells, algorithm, pair list and address order, followed by the
+totals. The measured results are given below.
 
 =================================== ==============================================
 Quantity                            Result
 =================================== ==============================================
-Credited faults detected in         8,562 of 8,562 (100.00 %)
+Plan digest, seed 1                 0cb4cbea
+Credited faults detected in         8,595 of 8,595 (100.00 %)
 sessions
 Target                              At least 99 %, met
 Misses                              None
-Single-background trials detected   8,368 of 8,562 (97.73 %), for information
-Single-background misses            192 SOF on a solid background, 2 CFst with
-                                    victim and aggressor in one word
+Single-background trials detected   8,419 of 8,595 (97.95 %), for information
+Single-background misses            176 SOF on a solid background (79 March C-,
+                                    97 March SS)
 Records explained by no fault       None
-Sessions, bridge runs included      3,292, of which 3,178 aborted once settled
-Overflow reruns                     48, no detection by count
-Simulated time                      4.59 million clk cycles
-Run time                            95 to 120 s under the simulator on a loaded
+Sessions, bridge runs included      3,693, of which 3,577 aborted once settled
+Overflow reruns                     50, no detection by count
+Simulated time                      5.03 million clk cycles
+Run time                            70 to 136 s under the simulator on a loaded
                                     host
 =================================== ==============================================
 
-Every class was detected in every credited session. All SOF misses of the
-single-background trials are on a solid background, and the checkerboard
-pair of the same session caught every one of them. The two CFst misses are
-one fault, a state coupling between bits 0 and 3 of one word of a collar
-without mirroring, checked by March C- and March SS. Solid and both
-checkerboards write those bits with equal values, so the aggressor state
-cannot be set apart from the victim value. The intra-word pattern 1 caught
-it in both sessions. The run time is set by register traffic on the one APB
-port, which is busy for about 93 % of the simulated cycles.
+Every class was detected in every credited session. All misses of the
+single-background trials are stuck-open faults on a solid background, and
+the checkerboard pair of the same session caught every one of them. The run
+time is set by register traffic on the one APB port, which is busy for
+about 89 % of the simulated cycles.
 
 Bridge coverage
 ===============
@@ -259,29 +304,30 @@ The 400 bridges (half AND, half OR) are placed between physical neighbors.
 Each one runs March C- on a solid and on a checkerboard background, with
 scrambling on (SESSION bit 0 set) and off, each background in a session of
 its own. A plain checkerboard test (⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1) on a
-checkerboard background) is run alongside for comparison. The results of
-seed 1 are given below.
+checkerboard background) is run alongside for comparison. Every bridge that
+neither March C- session detects is printed. The results of seed 1 are
+given below.
 
 =============================== =============== ===============
 Run                             Scramble on     Scramble off
 =============================== =============== ===============
-March C-, either background     400 (100 %)     397 (99.25 %)
-March C-, solid                 397             397
-March C-, checkerboard          400             397
-Checkerboard test               400 (100 %)     289 (72.25 %)
+March C-, either background     400 (100 %)     398 (99.50 %)
+March C-, solid                 398             398
+March C-, checkerboard          400             398
+Checkerboard test               400 (100 %)     283 (70.75 %)
 =============================== =============== ===============
 
 March C- drives every pair of words through both orders of values, so it
 catches every bridge between two words whatever the background. It can lose
 only a bridge inside one word, which occurs at the mirror boundary of a
-mirrored collar. Three of the 400 bridges lie there. The solid background
-writes both cells with one value, so only the physical checkerboard with
-scrambling on excites them, and with the scramble table off the logical
-checkerboard writes them with equal values too. The checkerboard test
-shows the loss directly. With the scramble table off the logical
-checkerboard places equal values on about a quarter of the neighbor pairs,
-and those bridges are never excited. These figures are a report, not a
-pass criterion.
+mirrored collar. Two of the 400 bridges lie there, both on collar 5 between
+physical columns 47 and 48. The solid background writes both cells with
+one value, so only the physical checkerboard with scrambling on excites
+them, and with the scramble table off the logical checkerboard writes them
+with equal values too. The checkerboard test shows the loss directly. With
+the scramble table off the logical checkerboard places equal values on
+about 30 % of the neighbor pairs, and those bridges are never excited.
+These figures are a report, not a pass criterion.
 
 Limits
 ======
