@@ -6,7 +6,9 @@ module sno_bg (
     input  sno_pkg::sno_desc_t                        desc_i,
     input  logic               [sno_pkg::WIDTH_W-1:0] width_i,
     input  logic                                      mirror_i,
-    output logic               [ sno_pkg::DATA_W-1:0] data_o
+    output logic               [ sno_pkg::DATA_W-1:0] data_o,
+    output logic               [ sno_pkg::DATA_W-1:0] expect_o,
+    output logic               [ sno_pkg::DATA_W-1:0] mask_o
 );
 
   import sno_pkg::*;
@@ -36,6 +38,17 @@ module sno_bg (
   assign intra_on     = desc_i.intra_k != '0 && desc_i.intra_k <= 4'(INTRA_MAX);
   assign intra_select = INTRA_SEL_W'(desc_i.intra_k - 4'd1);
 
+  // Write mask pattern
+  always_comb begin
+    for (int unsigned b = 0; b < DATA_W; b++) begin
+      case (desc_i.wmask)
+        WMASK_EVEN: mask_o[b] = in_width[b] && (b % 2 == 0);
+        WMASK_ODD:  mask_o[b] = in_width[b] && (b % 2 == 1);
+        default:    mask_o[b] = in_width[b];
+      endcase
+    end
+  end
+
   // Pattern per bit
   always_comb begin
     logic                   column_parity;
@@ -52,7 +65,8 @@ module sno_bg (
         BG_INTRA:       pattern = intra_on && bit_index[intra_select];
         default:        pattern = 1'b0;
       endcase
-      data_o[b] = in_width[b] & (pattern ^ desc_i.invert);
+      data_o[b]   = in_width[b] & (pattern ^ desc_i.invert);
+      expect_o[b] = in_width[b] & (pattern ^ (desc_i.invert & mask_o[b]));
     end
   end
 

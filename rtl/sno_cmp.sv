@@ -209,6 +209,8 @@ module sno_cmp #(
   // ==========================================================================
 
   logic      [DATA_W-1:0] expected;
+  logic      [DATA_W-1:0] unused_write_data;
+  logic      [DATA_W-1:0] unused_write_mask;
   logic      [DATA_W-1:0] compare_mask;
   logic      [DATA_W-1:0] syndrome;
   logic                   syn_valid_q;
@@ -221,7 +223,9 @@ module sno_cmp #(
       .desc_i  (tap.desc),
       .width_i (width_q),
       .mirror_i(mirror_q),
-      .data_o  (expected)
+      .data_o  (unused_write_data),
+      .expect_o(expected),
+      .mask_o  (unused_write_mask)
   );
 
   // The reads of a repeat group arrive on consecutive cycles, so syn_q and

@@ -157,29 +157,37 @@ module sno_collar #(
   // ==========================================================================
 
   logic [DATA_W-1:0] op_data;
+  logic [DATA_W-1:0] op_mask;
   logic [DATA_W-1:0] pair_data;
+  logic [DATA_W-1:0] pair_mask;
+  logic [DATA_W-1:0] unused_op_expect;
+  logic [DATA_W-1:0] unused_pair_expect;
 
   sno_bg u_bg_op (
       .desc_i  (op_q.desc),
       .width_i (WIDTH_W'(WIDTH)),
       .mirror_i(GEOM.mirror),
-      .data_o  (op_data)
+      .data_o  (op_data),
+      .expect_o(unused_op_expect),
+      .mask_o  (op_mask)
   );
 
   sno_bg u_bg_pair (
       .desc_i  (pair_q.desc),
       .width_i (WIDTH_W'(WIDTH)),
       .mirror_i(GEOM.mirror),
-      .data_o  (pair_data)
+      .data_o  (pair_data),
+      .expect_o(unused_pair_expect),
+      .mask_o  (pair_mask)
   );
 
   // ==========================================================================
   // Port mapping
   // ==========================================================================
 
-  // A test write enables every bit below the width.
+  // A test write enables the bits of its mask pattern only.
   function automatic sno_mem_port_t test_port(logic enable, logic write, logic [ADDR_W-1:0] addr,
-                                              logic [DATA_W-1:0] data);
+                                              logic [DATA_W-1:0] data, logic [DATA_W-1:0] mask);
     sno_mem_port_t port;
     port = '0;
     if (enable) begin
@@ -188,7 +196,7 @@ module sno_collar #(
       port.addr = addr;
       if (write) begin
         port.wdata = data & WIDTH_MASK;
-        port.bwe   = WIDTH_MASK;
+        port.bwe   = mask & WIDTH_MASK;
       end
     end
     return port;
@@ -203,20 +211,20 @@ module sno_collar #(
     test_port_a = '0;
     test_port_b = '0;
     if (IS_SP) begin
-      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data);
+      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data, op_mask);
     end else if (IS_2P) begin
-      test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, op_data);
+      test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, op_data, op_mask);
       if (op_q.en && op_q.we) begin
-        test_port_b = test_port(1'b1, 1'b1, op_q.addr, op_data);
+        test_port_b = test_port(1'b1, 1'b1, op_q.addr, op_data, op_mask);
       end else begin
-        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_data);
+        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_data, pair_mask);
       end
     end else if (main_b_q) begin
-      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data);
-      test_port_b = test_port(op_q.en, op_q.we, op_q.addr, op_data);
+      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data, pair_mask);
+      test_port_b = test_port(op_q.en, op_q.we, op_q.addr, op_data, op_mask);
     end else begin
-      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data);
-      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data);
+      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data, op_mask);
+      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data, pair_mask);
     end
   end
 
@@ -334,6 +342,26 @@ module sno_collar #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     ((mem_req_o.a.wdata | mem_req_o.a.bwe | mem_req_o.b.wdata | mem_req_o.b.bwe |
       tbus_rsp_o.rdata | fn_rsp_o.rdata_a | fn_rsp_o.rdata_b) & ~WIDTH_MASK) == '0);
+
+  functional_bwe_through :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
+    (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
+
+  test_write_masked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    own_gnt_q && mem_req_o.a.en && mem_req_o.a.we |->
+    mem_req_o.a.bwe == (main_b_q && IS_DP ? pair_mask : op_mask));
+
+  test_write_masked_b :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    own_gnt_q && mem_req_o.b.en && mem_req_o.b.we |->
+    mem_req_o.b.bwe == ((op_q.en && op_q.we && !(IS_DP && !main_b_q)) ? op_mask : pair_mask));
+
+  test_read_no_enables :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    own_gnt_q |-> (mem_req_o.a.we || mem_req_o.a.bwe == '0) &&
+                  (mem_req_o.b.we || mem_req_o.b.bwe == '0));
 
   quiet_when_not_named :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
