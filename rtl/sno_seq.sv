@@ -45,6 +45,7 @@ module sno_seq #(
     output op_t                                              op_o,
     output logic                     [  sno_pkg::ADDR_W-1:0] op_sweep_o,
     output logic                                             op_check_o,
+    output logic                                             op_bira_o,
     output logic                                             op_first_o,
     output logic                                             op_last_o,
     output logic                                             done_o,
@@ -110,11 +111,12 @@ module sno_seq #(
   } state_e;
 
   typedef struct packed {
-    sno_dir_e              dir;
-    logic                  port_interact;
-    logic [REPEAT_W-1:0]   repeat_m1;
-    logic [OPIDX_W-1:0]    ops_m1;
-    sno_op_e [MAX_OPS-1:0] ops;
+    sno_dir_e                 dir;
+    logic                     port_interact;
+    logic [REPEAT_W-1:0]      repeat_m1;
+    logic [OPIDX_W-1:0]       ops_m1;
+    sno_op_e [MAX_OPS-1:0]    ops;
+    sno_wmask_e [MAX_OPS-1:0] wmask;
   } element_t;
 
   typedef struct packed {
@@ -146,11 +148,18 @@ module sno_seq #(
   op_t                            op_q;
   logic           [   ADDR_W-1:0] op_sweep_q;
   logic                           op_check_q;
+  logic                           op_bira_q;
   logic                           op_first_q;
   logic                           op_last_q;
   logic           [          1:0] copy_q;
   logic                           abort_wait_q;
   logic                           quiet_q;
+  logic                           mark_wait_q;
+  logic                           mark_end_q;
+  logic           [   ELEM_W-1:0] mark_element_q;
+  logic           [   ADDR_W-1:0] mark_sweep_q;
+  logic           [ REPEAT_W-1:0] mark_repeat_q;
+  logic           [  OPIDX_W-1:0] mark_op_q;
 
   // ==========================================================================
   // Applicable pairs
@@ -232,10 +241,11 @@ module sno_seq #(
   // ==========================================================================
 
   // Next element of the running pair
-  logic            [ELEM_W-1:0] following_index;
-  sno_march_word_t              following_builtin;
-  logic            [ELEM_W-1:0] unused_following_last;
-  sno_march_word_t              following_word;
+  logic            [ ELEM_W-1:0] following_index;
+  sno_march_word_t               following_builtin;
+  sno_wmask_e      [MAX_OPS-1:0] following_masks;
+  logic            [ ELEM_W-1:0] unused_following_last;
+  sno_march_word_t               following_word;
 
   assign following_index = element_q + ELEM_W'(1);
 
@@ -243,6 +253,7 @@ module sno_seq #(
       .alg_i    (entry_q.alg),
       .element_i(following_index),
       .word_o   (following_builtin),
+      .wmask_o  (following_masks),
       .last_o   (unused_following_last)
   );
 
@@ -250,15 +261,17 @@ module sno_seq #(
       following_builtin;
 
   // First element of the next pair
-  sno_march_word_t              first_builtin;
-  logic            [ELEM_W-1:0] first_builtin_last;
-  sno_march_word_t              first_word;
-  logic            [ELEM_W-1:0] first_last;
+  sno_march_word_t               first_builtin;
+  sno_wmask_e      [MAX_OPS-1:0] first_masks;
+  logic            [ ELEM_W-1:0] first_builtin_last;
+  sno_march_word_t               first_word;
+  logic            [ ELEM_W-1:0] first_last;
 
   sno_seq_builtin u_first (
       .alg_i    (next_entry_q.alg),
       .element_i('0),
       .word_o   (first_builtin),
+      .wmask_o  (first_masks),
       .last_o   (first_builtin_last)
   );
 
@@ -320,6 +333,7 @@ module sno_seq #(
   logic    again;
   logic    abort_now;
   logic    at_restart;
+  logic    at_mark;
   logic    issue;
   logic    advance;
   logic    last_op;
@@ -360,7 +374,8 @@ module sno_seq #(
           port_interact: enter_word.port_interact,
           repeat_m1: enter_word.repeat_m1,
           ops_m1: enter_word.ops_m1,
-          ops: enter_word.ops
+          ops: enter_word.ops,
+          wmask: enter_pair ? first_masks : following_masks
       };
 
   assign addr_start = (enter_pair || enter_element) && enter_word.kind == ELEM_MARCH;
@@ -473,6 +488,7 @@ module sno_seq #(
     issue_op.desc.row_parity = row[0];
     issue_op.desc.col_parity = col[0];
     issue_op.desc.invert = current_op[0];
+    issue_op.desc.wmask = word_q.wmask[op_index_q];
     issue_op.desc.mirror_en = scramble_q;
     issue_op.pair_en             = word_q.port_interact && !current_op[1] && prev_valid &&
         port_type_q != PORT_SP;
@@ -481,6 +497,7 @@ module sno_seq #(
     issue_op.pair_desc.row_parity = prev_row_parity;
     issue_op.pair_desc.col_parity = prev_col_parity;
     issue_op.pair_desc.invert = prog_left[element_q];
+    issue_op.pair_desc.wmask = WMASK_ALL;
     // Only a dual-port collar has a second read port
     issue_op.main_b = entry_q.main_b && (port_type_q == PORT_DP);
     issue_op.element = element_q;
@@ -495,6 +512,7 @@ module sno_seq #(
       op_q       <= '0;
       op_sweep_q <= '0;
       op_check_q <= 1'b0;
+      op_bira_q  <= 1'b0;
       op_first_q <= 1'b0;
       op_last_q  <= 1'b0;
       done_q     <= 1'b0;
@@ -502,6 +520,7 @@ module sno_seq #(
       op_q       <= issue && !collar_start_i ? issue_op : '0;
       op_sweep_q <= issue ? sweep : '0;
       op_check_q <= !quiet_q || at_restart;
+      op_bira_q  <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark);
       op_first_q <= group_start;
       op_last_q  <= !again;
       done_q     <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart_i;
@@ -518,26 +537,56 @@ module sno_seq #(
   assign at_restart = element_q == restart_element_i && sweep == restart_sweep_i &&
       repeat_q == '0 && op_index_q == '0 && group_start;
 
+  // BIRA has already seen every fail before the mark, the resume point of the
+  // stop ahead of the restart. A later element is past the mark, which covers
+  // a mark inside a pause. A stop after the last operation marks the pair end.
+  assign at_mark = group_start && !mark_end_q && (element_q > mark_element_q ||
+      (element_q == mark_element_q && sweep == mark_sweep_q && repeat_q == mark_repeat_q &&
+       op_index_q == mark_op_q));
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       copy_q       <= '0;
       abort_wait_q <= 1'b0;
       quiet_q      <= 1'b0;
+      mark_wait_q  <= 1'b0;
     end else if (abort_now || collar_start_i) begin
       copy_q       <= '0;
       abort_wait_q <= 1'b0;
       quiet_q      <= 1'b0;
+      mark_wait_q  <= 1'b0;
     end else begin
       if (abort_i) abort_wait_q <= 1'b1;
       if (issue) copy_q <= again ? copy_q + 2'd1 : '0;
       if (restart_i) quiet_q <= 1'b1;
       else if (issue && (at_restart || (pair_end && !again))) quiet_q <= 1'b0;
+      if (restart_i) mark_wait_q <= 1'b1;
+      else if (issue && (at_mark || (pair_end && !again))) mark_wait_q <= 1'b0;
+    end
+  end
+
+  // A restart during a replay that has not reached its mark keeps that mark,
+  // because BIRA has seen nothing past it.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      mark_end_q     <= 1'b0;
+      mark_element_q <= '0;
+      mark_sweep_q   <= '0;
+      mark_repeat_q  <= '0;
+      mark_op_q      <= '0;
+    end else if (restart_i && !mark_wait_q) begin
+      mark_end_q     <= state_q == SEQ_DONE;
+      mark_element_q <= element_q;
+      mark_sweep_q   <= sweep;
+      mark_repeat_q  <= repeat_q;
+      mark_op_q      <= op_index_q;
     end
   end
 
   assign op_o             = op_q;
   assign op_sweep_o       = op_sweep_q;
   assign op_check_o       = op_check_q;
+  assign op_bira_o        = op_bira_q;
   assign op_first_o       = op_first_q;
   assign op_last_o        = op_last_q;
   assign done_o           = done_q;
@@ -573,6 +622,20 @@ module sno_seq #(
   a_restart_when_parked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       restart_i |-> group_start && !op_o.valid && state_q != SEQ_IDLE);
+  a_bira_only_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) op_bira_o |-> op_check_o);
+  a_mark_set_by_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) $rose(mark_wait_q) |-> $past(restart_i));
+  a_bira_quiet_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) restart_i && !abort_now |=> mark_wait_q);
+  a_mask_only_bwe :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.desc.wmask != WMASK_ALL |-> $past(
+      entry_q.alg
+  ) == ALG_BWE);
+  a_pair_write_mask_all :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid |-> op_o.pair_desc.wmask == WMASK_ALL);
   a_pair_write_is_read :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.pair_en |-> !op_o.we);
 `endif

@@ -3,10 +3,11 @@
 // ============================================================================
 
 module sno_seq_builtin (
-    input  sno_pkg::sno_alg_e                              alg_i,
-    input  logic                     [sno_pkg::ELEM_W-1:0] element_i,
-    output sno_pkg::sno_march_word_t                       word_o,
-    output logic                     [sno_pkg::ELEM_W-1:0] last_o
+    input  sno_pkg::sno_alg_e                               alg_i,
+    input  logic                     [ sno_pkg::ELEM_W-1:0] element_i,
+    output sno_pkg::sno_march_word_t                        word_o,
+    output sno_pkg::sno_wmask_e      [sno_pkg::MAX_OPS-1:0] wmask_o,
+    output logic                     [ sno_pkg::ELEM_W-1:0] last_o
 );
 
   import sno_pkg::*;
@@ -44,6 +45,18 @@ module sno_seq_builtin (
     return word;
   endfunction
 
+  function automatic sno_march_word_t march8(sno_dir_e dir, sno_op_e op0, sno_op_e op1,
+                                             sno_op_e op2, sno_op_e op3, sno_op_e op4, sno_op_e op5,
+                                             sno_op_e op6, sno_op_e op7);
+    sno_march_word_t word;
+    word        = march5(dir, op0, op1, op2, op3, op4);
+    word.ops_m1 = OPIDX_W'(7);
+    word.ops[5] = op5;
+    word.ops[6] = op6;
+    word.ops[7] = op7;
+    return word;
+  endfunction
+
   // ==========================================================================
   // Tables
   // ==========================================================================
@@ -51,6 +64,7 @@ module sno_seq_builtin (
   localparam int unsigned MATS_PLUS_LEN = 3;
   localparam int unsigned MARCH_CM_LEN = 6;
   localparam int unsigned MARCH_SS_LEN = 6;
+  localparam int unsigned BWE_LEN = 2;
 
   localparam sno_march_word_t [MATS_PLUS_LEN-1:0] MATS_PLUS = '{
       march2(DIR_DOWN, OP_R1, OP_W0),
@@ -76,6 +90,23 @@ module sno_seq_builtin (
       march1(DIR_EITHER, OP_W0)
   };
 
+  localparam sno_march_word_t [BWE_LEN-1:0] BWE = '{
+      march8(DIR_UP, OP_W1, OP_R1, OP_W0, OP_R1, OP_W1, OP_W0, OP_R1, OP_W0),
+      march1(DIR_EITHER, OP_W0)
+  };
+
+  // Write masks of the second BWE element, operation 0 first
+  localparam sno_wmask_e [MAX_OPS-1:0] BWE_MASKS = '{
+      WMASK_ALL,
+      WMASK_ODD,
+      WMASK_EVEN,
+      WMASK_ODD,
+      WMASK_EVEN,
+      WMASK_ODD,
+      WMASK_EVEN,
+      WMASK_EVEN
+  };
+
   // ==========================================================================
   // Lookup
   // ==========================================================================
@@ -84,6 +115,7 @@ module sno_seq_builtin (
   always_comb begin
     word_o = '0;
     last_o = '0;
+    for (int unsigned op = 0; op < MAX_OPS; op++) wmask_o[op] = WMASK_ALL;
     case (alg_i)
       ALG_MATS_PLUS: begin
         last_o = ELEM_W'(MATS_PLUS_LEN - 1);
@@ -96,6 +128,11 @@ module sno_seq_builtin (
       ALG_MARCH_SS: begin
         last_o = ELEM_W'(MARCH_SS_LEN - 1);
         if (element_i < ELEM_W'(MARCH_SS_LEN)) word_o = MARCH_SS[element_i];
+      end
+      ALG_BWE: begin
+        last_o = ELEM_W'(BWE_LEN - 1);
+        if (element_i < ELEM_W'(BWE_LEN)) word_o = BWE[element_i];
+        if (element_i == ELEM_W'(1)) wmask_o = BWE_MASKS;
       end
       default: ;
     endcase

@@ -58,7 +58,7 @@ module sno_seq_prog (
   end
 
   assign pair_word_ok_o = wdata_pair.reserved_high == '0 && !wdata_pair.reserved_bg &&
-      !wdata_pair.reserved_alg && wdata_pair.alg <= ALG_MARCH_SS && wdata_pair.bg <= BG_INTRA &&
+      !wdata_pair.reserved_alg && wdata_pair.alg <= ALG_BWE && wdata_pair.bg <= BG_INTRA &&
       wdata_pair.intra_k <= 4'(INTRA_MAX);
 
   // Only the reserved bits are tested here.

@@ -64,6 +64,7 @@ module tb_seq;
   logic            [  ELEM_W-1:0] restart_element;
   logic            [  ADDR_W-1:0] restart_sweep;
   logic                           op_check;
+  logic                           op_bira;
   logic                           op_first;
   logic                           op_last;
   sno_seq_op_t                    op;
@@ -112,6 +113,7 @@ module tb_seq;
       .restart_element_i(restart_element),
       .restart_sweep_i  (restart_sweep),
       .op_check_o       (op_check),
+      .op_bira_o        (op_bira),
       .op_first_o       (op_first),
       .op_last_o        (op_last),
       .op_o             (op),
@@ -132,12 +134,16 @@ module tb_seq;
   logic      [WIDTH_W-1:0] bg_width;
   logic                    bg_mirror;
   logic      [ DATA_W-1:0] bg_data;
+  logic      [ DATA_W-1:0] bg_expect;
+  logic      [ DATA_W-1:0] bg_mask;
 
   sno_bg u_bg (
       .desc_i  (bg_desc),
       .width_i (bg_width),
       .mirror_i(bg_mirror),
-      .data_o  (bg_data)
+      .data_o  (bg_data),
+      .expect_o(bg_expect),
+      .mask_o  (bg_mask)
   );
 
   // ==========================================================================
@@ -468,7 +474,7 @@ module tb_seq;
     int unsigned seen;
     int unsigned depth;
     int unsigned bg;
-    for (int alg = 1; alg <= 3; alg++) begin
+    for (int alg = 1; alg <= 4; alg++) begin
       foreach (collars[n]) begin
         bg = $urandom_range(0, 5);
         write_pair(0, pair_word(alg, bg, $urandom_range(0, 8), $urandom_range(0, 1), 1'b0), 1'b1);
@@ -656,6 +662,7 @@ module tb_seq;
     int unsigned sweep;
     int unsigned repeat_index;
     bit          check;
+    bit          bira;
     bit          first;
     bit          last;
   } diag_entry_t;
@@ -663,6 +670,7 @@ module tb_seq;
   int unsigned cover_group_hold;
   int unsigned cover_quiet;
   int unsigned cover_restart;
+  int unsigned cover_bira_quiet;
 
   // Each read of the reference goes out `reads` times back to back.
   function automatic void expand_reads(int unsigned reads, ref diag_entry_t stream[$]);
@@ -678,6 +686,7 @@ module tb_seq;
         entry.sweep        = reference.items[n].sweep;
         entry.repeat_index = reference.items[n].repeat_index;
         entry.check        = 1'b1;
+        entry.bira         = 1'b1;
         entry.first        = copy == 0;
         entry.last         = copy == copies - 1;
         stream.push_back(entry);
@@ -687,7 +696,9 @@ module tb_seq;
 
   // A restart at position `position` replays the pair of that position from
   // its first operation, quiet up to the target, which is the first operation
-  // of a random address in that pair.
+  // of a random address in that pair. BIRA input stays off up to the later of
+  // the target and the resume point, which is `position`. Every other restart
+  // takes a target at or before the resume point where the pair has one.
   function automatic void plan_restart(ref diag_entry_t stream[$], input int unsigned position);
     diag_entry_t replay[$];
     int unsigned pair;
@@ -705,6 +716,9 @@ module tb_seq;
         targets.push_back(n);
     end
     target = targets[$urandom_range(0, targets.size()-1)];
+    if (cover_restart % 2 == 1 && targets[0] <= position) begin
+      do target = targets[$urandom_range(0, targets.size()-1)]; while (target > position);
+    end
     restart_element = stream[target].op.element;
     restart_sweep = ADDR_W'(stream[target].sweep);
     for (int unsigned n = pair_start; n < stream.size(); n++) begin
@@ -713,6 +727,7 @@ module tb_seq;
         replay[$].check   = 1'b0;
         replay[$].op.last = 1'b0;
       end
+      replay[$].bira = n >= target && n >= position;
     end
     while (stream.size() > position) void'(stream.pop_back());
     foreach (replay[n]) stream.push_back(replay[n]);
@@ -757,15 +772,16 @@ module tb_seq;
         if (op_mismatch(
                 op, next.op
             ) != "" || op_sweep !== ADDR_W'(next.sweep) || op_check !== next.check ||
-                op_first !== next.first || op_last !== next.last) begin
+                op_bira !== next.bira || op_first !== next.first || op_last !== next.last) begin
           fail($sformatf(
-               "diag op %0d: pair %0d element %0d op %0d sweep %0d check %b first %b last %b, expected %0d %0d %0d %0d %b %b %b (%s)",
+               "diag op %0d: pair %0d element %0d op %0d sweep %0d check %b bira %b first %b last %b, expected %0d %0d %0d %0d %b %b %b %b (%s)",
                position,
                op.pair,
                op.element,
                op.op,
                op_sweep,
                op_check,
+               op_bira,
                op_first,
                op_last,
                next.op.pair,
@@ -773,6 +789,7 @@ module tb_seq;
                next.op.op,
                next.sweep,
                next.check,
+               next.bira,
                next.first,
                next.last,
                op_mismatch(
@@ -782,6 +799,7 @@ module tb_seq;
           if (errors > 10) $fatal(1, "FAIL tb_seq: too many mismatches");
         end
         if (!op_check) cover_quiet++;
+        if (op_check && !op_bira) cover_bira_quiet++;
         mid_group = !op_last;
         position++;
       end else if (hold_applied && position < stream.size()) begin
@@ -881,21 +899,26 @@ module tb_seq;
     write_pair(0, pair_word(2, 2, 0, 1'b0, 1'b0), 1'b1);
     run_diag(0, 1'b1, 0, 0, 1700);
     run_diag(4, 1'b1, 4, 11, 900);
+    // Bit-write-enable test with repeat reads and a restart
+    write_pair(0, pair_word(4, 3, 0, 1'b0, 1'b0), 1'b1);
+    run_diag(2, 1'b0, 2, 7, 700);
     // User program with pauses and element repeats over two pairs
     hold_diag_program();
     run_diag(13, 1'b1, 3, 5, 2500);
     run_diag(6, 1'b0, 2, 8, 400);
     run_diag(5, 1'b1, 4, 0, -1);
     diag_abort();
-    if (cover_group_hold == 0 || cover_quiet == 0 || cover_restart < 4)
+    if (cover_group_hold == 0 || cover_quiet == 0 || cover_restart < 4 || cover_bira_quiet == 0)
       fail($sformatf(
-           "diag missed holds inside groups (%0d), quiet reads (%0d) or restarts (%0d)",
+           "diag missed holds inside groups (%0d), quiet reads (%0d), restarts (%0d) or checked ops kept from BIRA (%0d)",
            cover_group_hold,
            cover_quiet,
-           cover_restart
+           cover_restart,
+           cover_bira_quiet
            ));
-    $display("tb_seq: diag done, %0d holds inside groups, %0d quiet ops, %0d restarts, %0d errors",
-             cover_group_hold, cover_quiet, cover_restart, errors);
+    $display(
+        "tb_seq: diag done, %0d holds inside groups, %0d quiet ops, %0d checked ops kept from BIRA, %0d restarts, %0d errors",
+        cover_group_hold, cover_quiet, cover_bira_quiet, cover_restart, errors);
   endtask
 
   task automatic hold_diag_program();
@@ -963,7 +986,7 @@ module tb_seq;
     if (prog_rdata !== legal_pause) fail("the store took an illegal word");
 
     // Reserved pair encodings
-    for (int alg = 0; alg < 8; alg++) write_pair(1, pair_word(alg, 0, 0, 0, 0), alg <= 3);
+    for (int alg = 0; alg < 8; alg++) write_pair(1, pair_word(alg, 0, 0, 0, 0), alg <= 4);
     for (int bg = 0; bg < 8; bg++) write_pair(1, pair_word(1, bg, 0, 0, 0), bg <= 5);
     for (int k = 0; k < 16; k++) write_pair(1, pair_word(1, 5, k, 0, 0), k <= 8);
     write_pair(1, pair_word(1, 0, 0, 1, 1), 1'b1);
@@ -1087,6 +1110,15 @@ module tb_seq;
     return value ^ desc.invert;
   endfunction
 
+  function automatic logic expected_mask_bit(sno_desc_t desc, int unsigned width, int unsigned b);
+    if (b >= width) return 1'b0;
+    case (int'(desc.wmask))
+      1: return b % 2 == 0;
+      2: return b % 2 == 1;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   task automatic test_bg();
     int unsigned widths   [$] = '{8, 9, 64, 144};
     int unsigned muxes    [$] = '{4, 8, 16};
@@ -1095,13 +1127,15 @@ module tb_seq;
     int unsigned row;
     int unsigned checked;
     logic        expected;
+    logic        expected_mask;
+    logic        expected_read;
     checked = 0;
     foreach (widths[w]) begin
       for (int mirror = 0; mirror < 2; mirror++) begin
         for (int bg = 0; bg < 8; bg++) begin
           for (int k = 0; k <= int'(INTRA_MAX); k++) begin
             if (bg != 5 && k > 0) break;
-            for (int trial = 0; trial < 8; trial++) begin
+            for (int trial = 0; trial < 24; trial++) begin
               mux                = muxes[$urandom_range(0, 2)];
               position           = $urandom_range(0, mux - 1);
               row                = $urandom_range(0, 4095);
@@ -1112,11 +1146,28 @@ module tb_seq;
               bg_desc.col_parity = position[0];
               bg_desc.invert     = trial[0];
               bg_desc.mirror_en  = trial[1];
+              bg_desc.wmask      = sno_wmask_e'(trial / 8);
               bg_width           = WIDTH_W'(widths[w]);
               bg_mirror          = 1'(mirror);
               #1;
               for (int b = 0; b < int'(DATA_W); b++) begin
                 expected = expected_bit(bg_desc, widths[w], 1'(mirror), mux, position, row, b);
+                expected_mask = expected_mask_bit(bg_desc, widths[w], b);
+                expected_read = b < widths[w] && (expected ^ (bg_desc.invert && !expected_mask));
+                if (bg_mask[b] !== expected_mask || bg_expect[b] !== expected_read) begin
+                  fail($sformatf(
+                       "background %0d wmask %0d invert %0b width %0d bit %0d: mask %b expect %b, expected %b %b",
+                       bg,
+                       bg_desc.wmask,
+                       bg_desc.invert,
+                       widths[w],
+                       b,
+                       bg_mask[b],
+                       bg_expect[b],
+                       expected_mask,
+                       expected_read
+                       ));
+                end
                 if (bg_data[b] !== expected) begin
                   fail($sformatf(
                        "background %0d k %0d width %0d mirror %0d/%0d bit %0d: %b, expected %b",
@@ -1159,6 +1210,7 @@ module tb_seq;
     cover_group_hold  = 0;
     cover_quiet       = 0;
     cover_restart     = 0;
+    cover_bira_quiet  = 0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     bg_desc   = '0;
     bg_width  = '0;

@@ -73,6 +73,7 @@ package tb_seq_pkg;
     bit          interact;
     int unsigned passes;
     int unsigned ops[$];
+    int unsigned masks[$];
   } seq_element_t;
 
   function automatic seq_element_t decode_word(logic [31:0] word);
@@ -83,13 +84,18 @@ package tb_seq_pkg;
     element.interact     = word[27];
     element.passes       = int'(word[26:23]) + 1;
     element.ops          = {};
+    element.masks        = {};
     if (!element.pause) begin
-      for (int i = 0; i <= int'(word[22:20]); i++) element.ops.push_back(int'(word[2*i+:2]));
+      for (int i = 0; i <= int'(word[22:20]); i++) begin
+        element.ops.push_back(int'(word[2*i+:2]));
+        element.masks.push_back(0);
+      end
     end
     return element;
   endfunction
 
-  // Built-in algorithms in ASCII March notation: U up, D down, E either
+  // Built-in algorithms in ASCII March notation: U up, D down, E either. A
+  // suffix /E or /O gives the write mask EVEN or ODD, none gives ALL.
   function automatic string builtin_text(int unsigned alg);
     case (alg)
       1: return "E(w0);U(r0,w1);D(r1,w0)";
@@ -98,6 +104,7 @@ package tb_seq_pkg;
       return {
         "E(w0);U(r0,r0,w0,r0,w1);U(r1,r1,w1,r1,w0);", "D(r0,r0,w0,r0,w1);D(r1,r1,w1,r1,w0);E(r0)"
       };
+      4: return "E(w0);U(w1/E,r1/E,w0/O,r1/E,w1/O,w0/E,r1/O,w0)";
       default: return "";
     endcase
   endfunction
@@ -107,6 +114,7 @@ package tb_seq_pkg;
       1:       return 5;
       2:       return 10;
       3:       return 22;
+      4:       return 9;
       default: return 0;
     endcase
   endfunction
@@ -122,6 +130,7 @@ package tb_seq_pkg;
       element.interact = 1'b0;
       element.passes   = 1;
       element.ops      = {};
+      element.masks    = {};
       case (text[i])
         "U":     element.dir = 0;
         "D":     element.dir = 1;
@@ -132,6 +141,12 @@ package tb_seq_pkg;
         if (text[i] == "r" || text[i] == "w") begin
           element.ops.push_back((text[i] == "w" ? 2 : 0) + (text[i+1] == "1" ? 1 : 0));
           i += 2;
+          if (text[i] == "/") begin
+            element.masks.push_back(text[i+1] == "E" ? 1 : 2);
+            i += 2;
+          end else begin
+            element.masks.push_back(0);
+          end
         end else begin
           i++;
         end
@@ -266,6 +281,7 @@ package tb_seq_pkg;
             item.op.desc.row_parity = r[0];
             item.op.desc.col_parity = c[0];
             item.op.desc.invert = element.ops[k][0];
+            item.op.desc.wmask = sno_wmask_e'(element.masks[k]);
             item.op.pair_en        = element.interact && element.ops[k] < 2 && neighbor &&
                 geometry.port_type != PORT_SP;
             if (item.op.pair_en) begin
