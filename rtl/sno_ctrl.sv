@@ -246,6 +246,7 @@ module sno_ctrl
   sno_seq_op_t                seq_op;
   logic        [  ADDR_W-1:0] op_sweep;
   logic                       op_check;
+  logic                       op_bira;
   logic                       op_first;
   logic                       op_last;
   logic                       seq_busy;
@@ -292,6 +293,7 @@ module sno_ctrl
       .done_o           (seq_done),
       .op_sweep_o       (op_sweep),
       .op_check_o       (op_check),
+      .op_bira_o        (op_bira),
       .op_first_o       (op_first),
       .op_last_o        (op_last),
       .busy_o           (seq_busy),
@@ -320,6 +322,7 @@ module sno_ctrl
 
   sno_seq_op_t issue_q;
   logic        issue_check_q;
+  logic        issue_bira_q;
   logic        issue_first_q;
   logic        issue_last_q;
 
@@ -327,11 +330,13 @@ module sno_ctrl
     if (!rst_n_i) begin
       issue_q       <= '0;
       issue_check_q <= 1'b0;
+      issue_bira_q  <= 1'b0;
       issue_first_q <= 1'b0;
       issue_last_q  <= 1'b0;
     end else begin
       issue_q       <= seq_op;
       issue_check_q <= op_check;
+      issue_bira_q  <= op_bira;
       issue_first_q <= op_first;
       issue_last_q  <= op_last;
     end
@@ -423,6 +428,7 @@ module sno_ctrl
   // of a fail record is mapped back through the collar's row permutation.
   logic [MAX_COLLARS_PER_CTRL-1:0][  ROW_W-1:0] macro_row;
   logic [MAX_COLLARS_PER_CTRL-1:0][WIDTH_W-1:0] collar_width;
+  logic [MAX_COLLARS_PER_CTRL-1:0][  LAT_W-1:0] collar_latency;
 
   for (genvar index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin : g_geometry
     localparam int unsigned GIDX = IDX * int'(CFG.collars_per_ctrl) + index;
@@ -434,8 +440,37 @@ module sno_ctrl
       end
     end
 
-    assign collar_width[index] = GEOMETRY.width;
+    assign collar_width[index]   = GEOMETRY.width;
+    assign collar_latency[index] = GEOMETRY.latency;
   end
+
+  // BIRA gate
+  // A restart replay keeps BIRA input off past the restart point until the
+  // mark, so the gate of each read travels beside the comparator pipeline and
+  // meets its fail RL + 5 cycles after the test bus stage.
+  localparam int unsigned GATE_LEN = (1 << LAT_W) + 4;
+
+  typedef struct packed {
+    logic read;
+    logic bira;
+  } gate_t;
+
+  gate_t [GATE_LEN-1:0] gate_line_q;
+  gate_t                gate_tap;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      gate_line_q <= '0;
+    end else begin
+      gate_line_q <= {
+        gate_line_q[GATE_LEN-2:0],
+        gate_t
+'{read: issue_q.valid && !issue_q.we && issue_last_q && issue_check_q, bira: issue_bira_q}
+      };
+    end
+  end
+
+  assign gate_tap = gate_line_q[32'(collar_latency[collar])+4];
 
   logic             bira_fail_valid_q;
   logic [ROW_W-1:0] bira_row_q;
@@ -451,7 +486,7 @@ module sno_ctrl
       bira_last_q       <= '0;
       bira_count_q      <= '0;
     end else begin
-      bira_fail_valid_q <= fail_valid;
+      bira_fail_valid_q <= fail_valid && gate_tap.bira;
       bira_row_q        <= scramble_en ? macro_row[collar] : fail_rec.row;
       bira_first_q      <= fail_rec.first_bit;
       bira_last_q       <= fail_rec.last_bit;
@@ -487,6 +522,10 @@ module sno_ctrl
   // Operations only while the collar is owned
   assert property (@(posedge clk_i) disable iff (!rst_n_i) tbus_req_o.op.en |-> tbus_req_o.own)
   else $error("sno_ctrl: operation issued without ownership");
+
+  // BIRA gate aligned with the fail it passes
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) fail_valid |-> gate_tap.read)
+  else $error("sno_ctrl: fail without a checked read at the BIRA gate tap");
 
   // Scheduler abort handled by the run control
   assert property (@(posedge clk_i) disable iff (!rst_n_i) seq_op.valid |-> running)

@@ -76,7 +76,7 @@ module sno_ctrl_regs
   // Field layouts
   // ==========================================================================
 
-  localparam int unsigned RESULT_W = 12;
+  localparam int unsigned RESULT_W = 13;
 
   // A run with the reset values, such as the power-on run, tests every collar
   localparam logic [MAX_COLLARS_PER_CTRL-1:0] ALL_COLLARS =
@@ -96,10 +96,10 @@ module sno_ctrl_regs
     ACC_COMMIT
   } acc_state_e;
 
-  function automatic logic [RESULT_W-1:0] pack_result(sno_verdict_e verdict, sno_bira_e bira,
-                                                      sno_err_e error, logic pair_na,
-                                                      logic interact_na, logic diagnostic);
-    return {diagnostic, interact_na, pair_na, error, bira, verdict};
+  function automatic logic [RESULT_W-1:0] pack_result(
+      sno_verdict_e verdict, sno_bira_e bira, sno_err_e error, logic pair_na, logic interact_na,
+      logic diagnostic, logic held);
+    return {held, diagnostic, interact_na, pair_na, error, bira, verdict};
   endfunction
 
   // ==========================================================================
@@ -378,7 +378,8 @@ module sno_ctrl_regs
           result_i.error,
           result_i.pair_na,
           result_i.interact_na,
-          result_i.diagnostic
+          result_i.diagnostic,
+          result_i.held
       );
       alloc_q[result_index_i] <= result_i.repair;
     end

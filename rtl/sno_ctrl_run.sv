@@ -112,6 +112,14 @@ module sno_ctrl_run
   logic                                   stop_q;
   logic                                   restart_q;
   logic                                   diagnostic_q;
+  logic                                   held_q;
+  sno_repair_t                            granted;
+
+  // The collar holds the granted entry with applied set from own_gnt on.
+  always_comb begin
+    granted         = entry_q;
+    granted.applied = 1'b1;
+  end
 
   // ==========================================================================
   // Incoming messages
@@ -229,6 +237,7 @@ module sno_ctrl_run
       stop_q          <= 1'b0;
       restart_q       <= 1'b0;
       diagnostic_q    <= 1'b0;
+      held_q          <= 1'b0;
     end else begin
       repair_we_q    <= 1'b0;
       collar_start_q <= 1'b0;
@@ -330,9 +339,10 @@ module sno_ctrl_run
               state_q             <= RUN_RESULT;
             end else begin
               own_q      <= 1'b1;
-              work_q     <= entry_q;
+              work_q     <= granted;
               any_fail_q <= 1'b0;
               passes_q   <= '0;
+              held_q     <= 1'b0;
               state_q    <= RUN_OWN;
             end
           end else if (deny_q) begin
@@ -352,6 +362,10 @@ module sno_ctrl_run
           if (stopping) begin
             state_q <= RUN_DRAIN;
           end else if (own_gnt_i) begin
+            // The entry write leaves with the collar start, so the redundancy
+            // pins have settled before the first operation reaches the macro.
+            repair_we_q    <= 1'b1;
+            held_q         <= 1'b1;
             collar_start_q <= 1'b1;
             state_q        <= RUN_TEST;
           end
@@ -383,10 +397,12 @@ module sno_ctrl_run
             result_q.pair_na     <= pair_na_i;
             result_q.interact_na <= interact_na_i;
             result_q.diagnostic  <= diagnostic_q;
+            result_q.held        <= held_q || (stopping && own_q);
             result_q.repair      <= entry_q;
             if (stopping) begin
               // Aborted collars keep the repair they were granted with
               repair_we_q <= own_q;
+              held_q      <= held_q || own_q;
               state_q     <= RUN_RESTORE;
             end else begin
               own_q   <= 1'b0;
@@ -413,6 +429,7 @@ module sno_ctrl_run
               result_q.pair_na     <= pair_na_i;
               result_q.interact_na <= interact_na_i;
               result_q.diagnostic  <= diagnostic_q;
+              result_q.held        <= held_q;
               result_q.bira        <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
               result_q.repair      <= work_q;
               if (bira_status_i == BIRA_REPAIRABLE && !bira_new_alloc_i) begin
@@ -470,7 +487,7 @@ module sno_ctrl_run
   assign own_o           = own_q;
   assign collar_o        = collar_q;
   assign repair_we_o     = repair_we_q;
-  assign repair_o        = (state_q == RUN_RESTORE || stopping) ? entry_q : work_q;
+  assign repair_o        = (state_q == RUN_RESTORE || stopping) ? granted : work_q;
   assign seq_restart_o   = restart_q;
   assign stopped_o       = stopped;
   assign collar_start_o  = collar_start_q;
@@ -509,6 +526,22 @@ module sno_ctrl_run
                    stop_q |-> state_q == RUN_TEST || state_q == RUN_DRAIN ||
                               state_q == RUN_RESTORE || state_q == RUN_RESULT)
   else $error("sno_ctrl_run: stop held outside a collar test");
+
+  // The granted entry reaches the collar with the collar start
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   collar_start_q && state_q == RUN_TEST && passes_q == '0 && !restart_q |->
+                   (repair_we_o && repair_o == granted) || stopping)
+  else $error("sno_ctrl_run: collar started without the granted entry written");
+
+  // Held only for a collar the controller wrote
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   up_q.valid && up_q.kind == SB_RESULT && up_q.result.held |->
+                   up_q.result.verdict != VERDICT_DENIED)
+  else $error("sno_ctrl_run: held set on a denied collar");
+
+  // A result that used the collar reports held
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == RUN_RESTORE |-> held_q)
+  else $error("sno_ctrl_run: collar released without its entry written");
 
   // No test while another collar still answers
   assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> own_q)
