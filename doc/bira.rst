@@ -19,7 +19,11 @@ row. Rows are named by the row address driven to the macro. The unit is built
 from two parts: an intake pipeline that takes one fail per cycle and keeps a
 short fail list in flops, and a final search that runs after the last fail.
 
-The unit starts from the repair table entry that came with the grant. Rs0 and
+The unit starts from the repair table entry that came with the grant, with
+applied set, because the controller writes that entry into the collar's
+update stage before the first operation. During a restart replay the
+controller keeps fails away from the unit until the replay passes the point
+up to which it has already seen them (see the diagnosis datasheet). Rs0 and
 Cs0 are the spare rows and spare columns that are FREE in that entry, counted
 over the spares of the build (``CFG.spare_rows``, ``CFG.spare_cols``). Both
 stay fixed for the whole collar.
@@ -62,8 +66,9 @@ Spare states
 ------------
 
 Every spare of the entry is FREE, USED or BAD, and the entry's applied flag
-tells whether its USED spares are active in the collar. A failing bit is
-treated as follows.
+tells whether its USED spares are active in the collar. The controller
+always starts the unit with applied set, and the unit also handles an entry
+without it. A failing bit is treated as follows.
 
 =============================================== ===============================
 Failing bit                                     Treatment

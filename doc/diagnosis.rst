@@ -102,8 +102,8 @@ Restart from an Address
 =======================
 
 A resume written with the restart enable set restarts the collar's current
-pair. The pair is replayed from its first element with compare, FIFO and
-BIRA input suppressed until the first operation at element RESTART_ELEM and
+pair. The pair is replayed from its first element with compare and FIFO
+input suppressed until the first operation at element RESTART_ELEM and
 sweep index RESTART_ADDR, at repeat pass 0 and operation 0. That operation
 and everything after it are compared as usual, and the session then goes on
 with the following pairs and collars. The replay issues every write and read
@@ -112,17 +112,40 @@ A restart point that the pair never reaches (an element past the end, a
 pause element or a sweep index past the depth) ends the suppression at the
 end of the pair.
 
+BIRA input stays off for longer. It is suppressed until the replay reaches
+the later of the restart point and the resume point of the stop that
+preceded the restart, the first operation that had not been issued. A fail
+recorded before the stop reached BIRA in the first pass, and a fail at or
+after the resume point reaches it in the replay, so BIRA sees each fail of
+the collar once. A fail between the restart point and the resume point is
+recorded in the FIFO and counted again but does not reach BIRA again. The
+rules for the resume point hold for this bound too.
+
+1. A resume point in a pause element is reached by the first operation of
+   the following element.
+2. After a stop that came after the last operation of a pass, every
+   operation had been issued, so BIRA input stays off to the end of the
+   replayed pair.
+3. When a second restart follows a stop that came before the replay
+   reached its bound, the earlier bound is kept, because BIRA has seen
+   nothing past it.
+
 The restart enable is sampled only on a resume. It has no effect on a START,
 and it stays set until it is written to zero, so every later resume with it
 set restarts again.
 
 From the first restart to the end of the session every collar result has the
-diagnostic bit (RESULT bit 11) set. The hub never writes a diagnostic result
-into the repair table. Before a diagnostic collar is released, the controller
-writes back into its update stage the entry that came with the grant, as for
-an aborted collar, so the collar and the table agree. BIRA keeps the fails
-recorded before the restart and sees the replayed ones again, so the
-allocation reported in ALLOC of a diagnostic collar is for information only.
+diagnostic bit (RESULT bit 11) set. A diagnostic result never replaces the
+repair table entry. Before a diagnostic collar is released, the controller
+writes the entry that came with the grant, with applied set, into its update
+stage, as for an aborted collar, and the result has held (RESULT bit 12) set.
+The hub then sets only the applied flag of the table entry, so the collar
+and the table agree.
+
+A restarted collar that runs to its end reports in ALLOC the allocation of
+an uninterrupted run over the same faults. This holds for faults whose reads
+do not depend on the timing of the run, such as stuck-at faults. An
+intermittent or retention fault can read differently in the replay.
 
 Repeat-Read Filter
 ==================
@@ -147,7 +170,9 @@ Verification
 The sequencer testbench (``+test=diag``) compares every issued operation and
 its group flags with a reference that repeats each read R times, applies
 random holds, inside groups too, checks the resume point at every stop, and
-replays pairs after restarts at random points. The comparator testbench
+replays pairs after restarts at random points, with the BIRA input flag of
+every operation. Half of the restarts take a restart point before the resume
+point, so that operations reach the FIFO but not BIRA. The comparator testbench
 drives groups of 2 to 4 reads with random failing reads, quiet groups and a
 cell that fails one read in three. The top-level tests are listed below.
 
