@@ -41,9 +41,12 @@ module tb_client
   bit          read_due_a [4];
   bit          read_due_b [4];
   word_t       mask;
+  bit          direct_valid;
+  sno_fn_req_t direct_req;
 
   initial begin
     fn_req      = '0;
+    direct_valid = 1'b0;
     quiesce_ack = 1'b0;
     state       = RUNNING;
     counter     = 0;
@@ -160,6 +163,22 @@ module tb_client
     end
   end
 
+  // One access on port a from a test, made whatever the repair and quiesce
+  // state. Read data is taken LATENCY edges after the grant.
+  task automatic direct_access(bit write, int unsigned addr, word_t wdata, output word_t rdata);
+    direct_req         = '0;
+    direct_req.a.req   = 1'b1;
+    direct_req.a.we    = write;
+    direct_req.a.addr  = ADDR_W'(addr);
+    direct_req.a.wdata = write ? (wdata & mask) : '0;
+    direct_req.a.bwe   = write ? mask : '0;
+    direct_valid       = 1'b1;
+    do @(posedge clk); while (!(fn_req.a.req && fn_rsp.gnt_a));
+    direct_valid = 1'b0;
+    repeat (LATENCY) @(posedge clk);
+    rdata = fn_rsp.rdata_a & mask;
+  endtask
+
   // Random traffic, only while running and not asked to quiesce
   always @(negedge clk) begin
     sno_fn_req_t next;
@@ -181,6 +200,7 @@ module tb_client
         end
       endcase
     end
+    if (direct_valid) next = direct_req;
     fn_req = next;
   end
 

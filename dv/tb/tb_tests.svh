@@ -969,6 +969,7 @@ endtask
 `include "tb_repair_tests.svh"
 `include "tb_robust_tests.svh"
 `include "tb_diag_tests.svh"
+`include "tb_readback_tests.svh"
 
 // ============================================================================
 // Main
@@ -1031,6 +1032,11 @@ initial begin
     "diag_repeat":      test_diag_repeat();
     "abort_after_repair": test_abort_after_repair();
     "scramble_both_ways": test_scramble_both_ways();
+    "readback_clean":   test_readback_clean();
+    "readback_chain_faults": test_readback_chain_faults();
+    "readback_reload":  test_readback_reload();
+    "readback_test_run": test_readback_test_run();
+    "readback_fuse_ctrl": test_readback_fuse_ctrl();
     default:            tb_fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
