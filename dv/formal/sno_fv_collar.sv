@@ -133,10 +133,60 @@ module sno_fv_collar #(
   logic [ ADDR_W-1:0] test_addr_q;
   logic               named_q;
   logic               past_valid_q;
+  // Previous-cycle test writes and the enables the mask pattern gives them
+  logic               test_write_q;
+  logic               test_write_b_q;
+  logic [ ADDR_W-1:0] test_write_addr_q;
+  logic [ DATA_W-1:0] test_write_mask_q;
+  logic               pair_write_q;
+  logic               pair_write_b_q;
+  logic [ ADDR_W-1:0] pair_write_addr_q;
+  logic [ DATA_W-1:0] pair_write_mask_q;
   // Accepted reads on their way back, entry k accepted k + 1 cycles ago
   logic [LATENCY+1:0] read_line_q;
   logic [LATENCY+1:0] read_b_line_q;
   logic [ DATA_W-1:0] return_data_q;
+
+  function automatic logic [DATA_W-1:0] mask_pattern(sno_wmask_e wmask);
+    logic [DATA_W-1:0] pattern;
+    for (int b = 0; b < int'(DATA_W); b++) begin
+      unique case (wmask)
+        WMASK_EVEN: pattern[b] = MASK[b] && (b % 2 == 0);
+        WMASK_ODD:  pattern[b] = MASK[b] && (b % 2 == 1);
+        default:    pattern[b] = MASK[b];
+      endcase
+    end
+    return pattern;
+  endfunction
+
+  logic accepted_write;
+  logic accepted_pair_write;
+
+  assign accepted_write = named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we;
+  assign accepted_pair_write = named && own_gnt && tbus_req_i.pair.en && tbus_req_i.pair.we &&
+      !IS_SP && !(IS_2P && tbus_req_i.op.en && tbus_req_i.op.we);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      test_write_q      <= 1'b0;
+      test_write_b_q    <= 1'b0;
+      test_write_addr_q <= '0;
+      test_write_mask_q <= '0;
+      pair_write_q      <= 1'b0;
+      pair_write_b_q    <= 1'b0;
+      pair_write_addr_q <= '0;
+      pair_write_mask_q <= '0;
+    end else begin
+      test_write_q      <= accepted_write;
+      test_write_b_q    <= IS_2P || (IS_DP && tbus_req_i.main_b);
+      test_write_addr_q <= tbus_req_i.op.addr;
+      test_write_mask_q <= mask_pattern(tbus_req_i.op.desc.wmask);
+      pair_write_q      <= accepted_pair_write;
+      pair_write_b_q    <= IS_2P || (IS_DP && !tbus_req_i.main_b);
+      pair_write_addr_q <= tbus_req_i.pair.addr;
+      pair_write_mask_q <= mask_pattern(tbus_req_i.pair.desc.wmask);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -216,6 +266,25 @@ module sno_fv_collar #(
   assert property (@(posedge clk_i) !rst_n_i ||
     tbus_rsp.rdata == (tbus_rsp.rvalid ? return_data_q : '0));
 
+  // Test write enables
+  test_write_enables :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !test_write_q ||
+    (test_write_b_q ? (mem_req.b.en && mem_req.b.we && mem_req.b.addr == test_write_addr_q &&
+                       mem_req.b.bwe == test_write_mask_q)
+                    : (mem_req.a.en && mem_req.a.we && mem_req.a.addr == test_write_addr_q &&
+                       mem_req.a.bwe == test_write_mask_q)));
+
+  pair_write_enables :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !pair_write_q ||
+    (pair_write_b_q ? (mem_req.b.en && mem_req.b.we && mem_req.b.addr == pair_write_addr_q &&
+                       mem_req.b.bwe == pair_write_mask_q)
+                    : (mem_req.a.en && mem_req.a.we && mem_req.a.addr == pair_write_addr_q &&
+                       mem_req.a.bwe == pair_write_mask_q)));
+
+  test_enables_only_on_writes :
+  assert property (@(posedge clk_i) !rst_n_i || !own_gnt ||
+    ((mem_req.a.we || mem_req.a.bwe == '0) && (mem_req.b.we || mem_req.b.bwe == '0)));
+
   // Port use by type
   port_use_by_type :
   assert property (@(posedge clk_i) !rst_n_i ||
@@ -230,6 +299,8 @@ module sno_fv_collar #(
       cover_drain_wait : cover (wait_q == AGE_W'(LATENCY));
       cover_grant_after_read : cover (own_gnt && read_age_q == AGE_W'(LATENCY + 1));
       cover_test_read : cover (test_read_q && past_valid_q);
+      cover_masked_write : cover (test_write_q && past_valid_q && test_write_mask_q != MASK &&
+                                  test_write_mask_q != '0);
       cover_read_back : cover (tbus_rsp.rvalid && tbus_rsp.rdata != '0);
       cover_functional : cover ((fn_rsp.gnt_a || fn_rsp.gnt_b) && !own_gnt && past_valid_q);
     end
