@@ -309,8 +309,8 @@ task automatic test_diag_restart();
   tb_check(data[11] && data[2:0] == VERDICT_FAIL, $sformatf("RESULT register %h", data));
   for (int w = 0; w < 4; w++) begin
     apb_regs.read(hub(HUB_REPAIR_BASE + 12'(4 * w)), data);
-    tb_check(data == table_before[w], $sformatf("REPAIR word %0d changed from %h to %h", w,
-                                                table_before[w], data));
+    tb_check(data == (table_before[w] | 32'(w == 3 && sb.collars[0].result.held)),
+             $sformatf("REPAIR word %0d changed from %h to %h", w, table_before[w], data));
   end
 
   // DIAG_CTRL keeps the restart enable, so clear it before a normal run
@@ -367,4 +367,204 @@ task automatic test_diag_repeat();
   $display("INFO: repeat reads R=3, %0d records, %0d intermittent, grant to result %0d cycles",
            expected.size(), intermittent, cycles);
   apb_regs.write(ctrl_reg(0, CTRL_DIAG_CTRL), 32'h0);
+endtask
+
+// ============================================================================
+// Redundancy analysis across a restart
+// ============================================================================
+
+// Allocation of an uninterrupted first pass over the cells, from the model
+function automatic void diag_bira_predict(session_cfg session, int unsigned local_index,
+                                          diag_cell_t cells[$], sno_repair_t granted,
+                                          bira_model model);
+  march_gen      gen;
+  exp_op_t       op;
+  word_t         diff;
+  macro_geometry geo;
+  geo = sb.collars[sb.gidx_of(session.ctrl, local_index)].geo;
+  gen = new(geo, session, local_index);
+  model.start(granted);
+  while (!gen.done) begin
+    void'(gen.next(op));
+    if (op.we) continue;
+    diff = '0;
+    foreach (cells[c]) begin
+      if (cells[c].addr != op.addr) continue;
+      unique case (cells[c].kind)
+        DIAG_CELL_SA0: diff[cells[c].bit_index] = op.data[cells[c].bit_index] != 1'b0;
+        DIAG_CELL_SA1: diff[cells[c].bit_index] = op.data[cells[c].bit_index] != 1'b1;
+        default:       diff[cells[c].bit_index] = 1'b1;
+      endcase
+    end
+    if (diff != '0) model.fail(op.addr >> geo.mux_bits, diff);
+  end
+  model.finish();
+endfunction
+
+typedef logic [31:0] diag_entry_t[4];
+
+function automatic sno_repair_t diag_words_entry(diag_entry_t words);
+  sno_repair_t entry;
+  entry         = copy_entry('{words[0], words[1], words[2], 32'h0});
+  entry.applied = words[3][0];
+  entry.status  = sno_bira_e'(words[3][2:1]);
+  return entry;
+endfunction
+
+function automatic diag_entry_t diag_entry_words(sno_repair_t entry);
+  diag_entry_t words;
+  for (int w = 0; w < 4; w++) words[w] = repair_word(entry, 2'(w));
+  return words;
+endfunction
+
+function automatic string diag_entry_string(diag_entry_t words);
+  return $sformatf("%h %h %h %h", words[3], words[2], words[1], words[0]);
+endfunction
+
+task automatic diag_read_entry(reg_layer regs, logic [15:0] base, output diag_entry_t words);
+  for (int w = 0; w < 4; w++) regs.read(base + 16'(4 * w), words[w]);
+endtask
+
+// Stop on the fifth fail, restart before the fails of the stop's element,
+// run to the end: ALLOC as for an uninterrupted run, fails replayed once
+task automatic test_diag_restart_bira();
+  session_cfg   session;
+  macro_model   mem;
+  bira_model    model;
+  diag_cell_t   cells        [$];
+  diag_record_t expected     [$];
+  diag_entry_t  table_before;
+  diag_entry_t  table_after;
+  diag_entry_t  alloc;
+  diag_entry_t  alloc_plain;
+  sno_repair_t  predicted;
+  logic [31:0]  data;
+  logic [31:0]  point;
+  logic [31:0]  sweep;
+  logic [31:0]  fails;
+  logic [31:0]  count;
+  int unsigned  element;
+  int unsigned  target;
+  int unsigned  first_after;
+  int unsigned  first_in_element;
+  bit           down;
+  apb_regs.lock(8'h01);
+  mem         = sb.collars[0].mem;
+  expect_bira = 1'b1;
+
+  // Row 9 must be repaired by a row, IO 50 by the column, row 300 by the
+  // last spare row in the final search
+  cells.push_back(diag_plant(mem, FAULT_SA1, 9, 40));
+  cells.push_back(diag_plant(mem, FAULT_SA0, 9, 77));
+  cells.push_back(diag_plant(mem, FAULT_SA1, 100, 200));
+  cells.push_back(diag_plant(mem, FAULT_SA0, 150, 201));
+  cells.push_back(diag_plant(mem, FAULT_SA1, 250, 202));
+  cells.push_back(diag_plant(mem, FAULT_SA0, 300, 130));
+  session = one_collar(0, 0, '{make_pair(ALG_MARCH_CM)});
+  diag_predict(session, 0, cells, expected);
+  diag_read_entry(apb_regs, hub(HUB_REPAIR_BASE), table_before);
+  model = new(CFG);
+  diag_bira_predict(session, 0, cells, diag_words_entry(table_before), model);
+  predicted = model.entry;
+  tb_check(model.status == BIRA_REPAIRABLE && model.new_spares(),
+           $sformatf("the model gives BIRA %s for a repairable map", model.status.name()));
+  $display("INFO: %0d records predicted, model allocation %s", expected.size(),
+           diag_entry_string(diag_entry_words(predicted)));
+
+  // Stop on the fifth fail
+  configure(apb_regs, session);
+  sb.expect_session(session);
+  diag_unwatch(0);
+  apb_regs.write(ctrl_reg(0, CTRL_DIAG_STOP), 32'd5);
+  apb_regs.write(hub(HUB_RUN_START), 32'h1);
+  diag_wait_state(apb_regs, 0, 2'd2, 4000);
+  apb_regs.read(ctrl_reg(0, CTRL_FAIL_COUNT), fails);
+  apb_regs.read(ctrl_reg(0, CTRL_FIFO_COUNT), count);
+  apb_regs.read(ctrl_reg(0, CTRL_RESUME_POINT), point);
+  apb_regs.read(ctrl_reg(0, CTRL_RESUME_ADDR), sweep);
+  tb_check(fails >= 5 && count == fails, $sformatf("at the stop FAIL_COUNT %0d FIFO_COUNT %0d",
+                                                   fails, count));
+  diag_pop_compare(apb_regs, 0, expected, 0, count, "before the stop");
+
+  // Restart a few steps before the first fail of the stop's element, so
+  // that every fail of that element before the stop is replayed
+  element          = point[7:4];
+  down             = element == 3 || element == 4;
+  first_in_element = expected.size();
+  foreach (expected[i]) begin
+    if (first_in_element == expected.size() && expected[i].element == element) first_in_element = i;
+  end
+  if (first_in_element >= fails) target = sweep;
+  else if (down) target = expected[first_in_element].sweep + 5 < sb.collars[0].geo.depth ?
+                          expected[first_in_element].sweep + 5 : sb.collars[0].geo.depth - 1;
+  else target = expected[first_in_element].sweep >= 5 ? expected[first_in_element].sweep - 5 : 0;
+  first_after = expected.size();
+  foreach (expected[i]) begin
+    if (first_after == expected.size() &&
+        (expected[i].element > element ||
+         (expected[i].element == element &&
+          (down ? expected[i].sweep <= target : expected[i].sweep >= target))))
+      first_after = i;
+  end
+  $display("INFO: stopped at element %0d sweep %0d after %0d fails, restart at sweep %0d, %0d records replayed",
+           element, sweep, fails, target, int'(fails) - int'(first_after));
+  tb_check(int'(fails) - int'(first_after) >= 2, "the restart point replays fewer than two fails");
+  apb_regs.write(ctrl_reg(0, CTRL_DIAG_STOP), 32'd0);
+  apb_regs.write(ctrl_reg(0, CTRL_RESTART_ELEM), 32'(element));
+  apb_regs.write(ctrl_reg(0, CTRL_RESTART_ADDR), 32'(target));
+  apb_regs.write(ctrl_reg(0, CTRL_DIAG_CTRL), DIAG_RESTART_EN | DIAG_RESUME);
+  wait_done(apb_regs, 8'h01, 400000, 500);
+
+  // Fails before the restart point are not recorded again, those after it are
+  apb_regs.read(ctrl_reg(0, CTRL_FAIL_COUNT), data);
+  apb_regs.read(ctrl_reg(0, CTRL_FIFO_COUNT), count);
+  tb_check(data == fails + expected.size() - first_after,
+           $sformatf("FAIL_COUNT %0d after the restart, expected %0d", data,
+                     fails + expected.size() - first_after));
+  tb_check(count == expected.size() - first_after,
+           $sformatf("FIFO_COUNT %0d after the restart, expected %0d", count,
+                     expected.size() - first_after));
+  diag_pop_compare(apb_regs, 0, expected, first_after, count, "after the restart");
+
+  // Allocation as for an uninterrupted run
+  diag_read_entry(apb_regs, ctrl_reg(0, CTRL_ALLOC_BASE), alloc);
+  for (int w = 0; w < 3; w++) begin
+    tb_check(alloc[w] == repair_word(predicted, 2'(w)),
+             $sformatf("ALLOC word %0d after the restart is %h, the model gives %h", w, alloc[w],
+                       repair_word(predicted, 2'(w))));
+  end
+  tb_check(alloc[3][2:1] == BIRA_REPAIRABLE, $sformatf("ALLOC word 3 %h after the restart", alloc[3]));
+
+  // Diagnostic result; the table gains only the applied flag
+  tb_check(sb.collars[0].result_seen && sb.collars[0].result.diagnostic &&
+           sb.collars[0].result.verdict == VERDICT_FAIL &&
+           sb.collars[0].result.bira == BIRA_REPAIRABLE && sb.collars[0].result.held,
+           $sformatf("result after the restart: seen %0d diagnostic %0d verdict %s BIRA %s held %0d",
+                     sb.collars[0].result_seen, sb.collars[0].result.diagnostic,
+                     sb.collars[0].result.verdict.name(), sb.collars[0].result.bira.name(),
+                     sb.collars[0].result.held));
+  apb_regs.read(ctrl_reg(0, CTRL_RESULT_BASE), data);
+  tb_check(data[12:11] == 2'b11 && data[2:0] == VERDICT_FAIL && data[4:3] == BIRA_REPAIRABLE,
+           $sformatf("RESULT register %h after the restart", data));
+  diag_read_entry(apb_regs, hub(HUB_REPAIR_BASE), table_after);
+  table_before[3][0] = 1'b1;
+  tb_check(table_after == table_before, $sformatf("REPAIR %s after the diagnostic result, expected %s",
+                                               diag_entry_string(table_after), diag_entry_string(table_before)));
+  check_repair_held(apb_regs, 0);
+
+  // Uninterrupted run over the same faults from the same entry
+  apb_regs.write(ctrl_reg(0, CTRL_DIAG_CTRL), 32'h0);
+  run_and_check(apb_regs, session, 400000);
+  diag_read_entry(apb_regs, ctrl_reg(0, CTRL_ALLOC_BASE), alloc_plain);
+  tb_check(alloc_plain == alloc, $sformatf("ALLOC %s after the restart, %s after an uninterrupted run",
+                                           diag_entry_string(alloc), diag_entry_string(alloc_plain)));
+  for (int w = 0; w < 3; w++) begin
+    tb_check(alloc_plain[w] == repair_word(predicted, 2'(w)),
+             $sformatf("ALLOC word %0d of the uninterrupted run is %h, the model gives %h", w,
+                       alloc_plain[w], repair_word(predicted, 2'(w))));
+  end
+  tb_check(sb.collars[0].result.verdict == VERDICT_FAIL && sb.collars[0].passes == 1,
+           $sformatf("uninterrupted run: verdict %s after %0d verify passes",
+                     sb.collars[0].result.verdict.name(), sb.collars[0].passes));
+  mem.clear_faults();
 endtask

@@ -103,6 +103,12 @@ module tb_macro
 
       if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX)))
         sb.observe(GIDX, req, fn_a, fn_b);
+
+      // Repair register load from the test bus
+      if (sb != null && tb_top.dut.tbus_req[CTRL].own && tb_top.dut.tbus_req[CTRL].repair_we &&
+          int'(tb_top.dut.tbus_req[CTRL].collar) == LOCAL) begin
+        sb.on_repair_write(GIDX, tb_top.dut.tbus_req[CTRL].repair);
+      end
     end
     red_q   = req.red;
     owned_q = owned;
@@ -123,11 +129,11 @@ module tb_macro
         valid_a[LATENCY-1] = 1'b1;
       end
       if (req.b.en && !req.b.we) begin
-        pipe_b[LATENCY-1]  = mem.read(int'(req.b.addr));
+        pipe_b[LATENCY-1]  = mem.read(int'(req.b.addr), 1'b1);
         valid_b[LATENCY-1] = 1'b1;
       end
-      if (req.a.en && req.a.we) mem.write(int'(req.a.addr), req.a.wdata, req.a.bwe);
-      if (req.b.en && req.b.we) mem.write(int'(req.b.addr), req.b.wdata, req.b.bwe);
+      if (req.a.en && req.a.we) mem.write(int'(req.a.addr), req.a.wdata, req.a.bwe, 1'b0);
+      if (req.b.en && req.b.we) mem.write(int'(req.b.addr), req.b.wdata, req.b.bwe, 1'b1);
     end
 
     // Bits above the width and data outside the valid cycle are junk

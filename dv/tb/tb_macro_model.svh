@@ -99,6 +99,20 @@ class macro_geometry;
     if (invert) word = ~word & width_mask;
     return word;
   endfunction
+
+  // Bits a test write enables, below the width
+  function word_t wmask_bits(sno_wmask_e wmask);
+    word_t bits;
+    bits = '0;
+    for (int b = 0; b < width; b++) begin
+      case (wmask)
+        WMASK_EVEN: bits[b] = (b % 2) == 0;
+        WMASK_ODD:  bits[b] = (b % 2) == 1;
+        default:    bits[b] = 1'b1;
+      endcase
+    end
+    return bits;
+  endfunction
 endclass
 
 // ============================================================================
@@ -592,6 +606,8 @@ class macro_model;
   mem_fault      faults       [$];
   fault_desc_t   fault_list   [$];
   fault_place_t  place_list   [$];
+  word_t         enable_low   [2];
+  word_t         enable_high  [2];
 
   function new(macro_geometry geo);
     this.geo = geo;
@@ -601,6 +617,7 @@ class macro_model;
     red      = '0;
     sense[0] = '0;
     sense[1] = '0;
+    clear_faults();
   endfunction
 
   // Contents are random before the first write
@@ -624,6 +641,8 @@ class macro_model;
     red         = other.red;
     sense       = other.sense;
     clear_faults();
+    enable_low  = other.enable_low;
+    enable_high = other.enable_high;
     foreach (other.fault_list[i]) begin
       add_fault_at(other.fault_list[i], other.place_list[i]);
       faults[i].copy_state(other.faults[i]);
@@ -651,6 +670,19 @@ class macro_model;
     faults.delete();
     fault_list.delete();
     place_list.delete();
+    enable_low  = '{default: '0};
+    enable_high = '{default: '0};
+  endfunction
+
+  // Write-mask fault on bit_index of one port. Stuck at 0, the bit is never
+  // written through that port. Stuck at 1, it is written whatever its enable.
+  function void add_mask_fault(bit port_b, int unsigned bit_index, bit value);
+    if (value) enable_high[port_b][bit_index] = 1'b1;
+    else enable_low[port_b][bit_index] = 1'b1;
+  endfunction
+
+  function bit has_mask_fault();
+    return (enable_low[0] | enable_low[1] | enable_high[0] | enable_high[1]) != '0;
   endfunction
 
   // Spare row that replaces the word, or -1
@@ -756,10 +788,11 @@ class macro_model;
     foreach (faults[i]) faults[i].after_write(this, addr, old_word, new_word);
   endfunction
 
-  function void write(int unsigned addr, word_t data, word_t enables);
+  function void write(int unsigned addr, word_t data, word_t enables, bit port_b = 1'b0);
     int unsigned targets [$];
     bit          wired_or;
     if (addr >= geo.depth) return;
+    enables = (enables & ~enable_low[port_b]) | enable_high[port_b];
     decode(addr, targets, wired_or);
     foreach (targets[i]) write_word(targets[i], data, enables);
   endfunction

@@ -85,9 +85,23 @@ function automatic word_list_t builtin_elements(sno_alg_e alg);
       elements.push_back(march_word(DIR_DOWN, '{OP_R1, OP_R1, OP_W1, OP_R1, OP_W0}));
       elements.push_back(march_word(DIR_EITHER, '{OP_R0}));
     end
+    ALG_BWE: begin
+      elements.push_back(march_word(DIR_EITHER, '{OP_W0}));
+      elements.push_back(march_word(DIR_UP, '{OP_W1, OP_R1, OP_W0, OP_R1, OP_W1, OP_W0, OP_R1,
+                                              OP_W0}));
+    end
     default: ;
   endcase
   return elements;
+endfunction
+
+// Write mask of an operation. Only the bit-write-enable test masks.
+function automatic sno_wmask_e op_wmask(sno_alg_e alg, int unsigned element, int unsigned op_index);
+  sno_wmask_e masks[8];
+  masks = '{WMASK_EVEN, WMASK_EVEN, WMASK_ODD, WMASK_EVEN, WMASK_ODD, WMASK_EVEN, WMASK_ODD,
+            WMASK_ALL};
+  if (alg != ALG_BWE || element != 1 || op_index >= 8) return WMASK_ALL;
+  return masks[op_index];
 endfunction
 
 // Operations per word of an element list, pauses excluded
@@ -172,6 +186,8 @@ typedef struct {
   bit          we;
   int unsigned addr;
   word_t       data;
+  word_t       enables;
+  sno_wmask_e  wmask;
   int unsigned row;
   int unsigned position;
   int unsigned sweep;
@@ -322,8 +338,13 @@ class march_gen;
     logical       = geo.logical_row(op.row, session.scramble);
     op.addr       = logical * geo.mux + op.position;
     op.we         = (code == OP_W0 || code == OP_W1);
-    op.data       = geo.background(pair.bg, pair.intra_k, op.row, op.position, session.scramble,
-                                   code == OP_R1 || code == OP_W1);
+    op.wmask      = (pair.alg == ALG_USER) ? WMASK_ALL : op_wmask(pair.alg, element_index, op_index);
+    op.enables    = geo.wmask_bits(op.wmask);
+
+    // A masked read expects only the enabled bits inverted
+    op.data = geo.background(pair.bg, pair.intra_k, op.row, op.position, session.scramble, 1'b0);
+    if (code == OP_W1) op.data = op.data ^ geo.width_mask;
+    if (code == OP_R1) op.data = op.data ^ op.enables;
     op.sweep      = index;
     op.element    = element_index;
     op.op_index   = op_index;

@@ -39,6 +39,294 @@ function automatic bit repairable(cell_t cells[$], int unsigned spare_rows, int 
   return 1'b0;
 endfunction
 
+// Redundancy pins a repair entry gives, spares of the build only
+function automatic sno_red_t entry_pins(sno_repair_t entry, sno_cfg_t cfg);
+  sno_red_t red;
+  red = '0;
+  for (int s = 0; s < int'(cfg.spare_rows); s++) begin
+    red.row_en[s]   = entry.rows[s].state == SPARE_USED;
+    red.row_addr[s] = entry.rows[s].row;
+  end
+  for (int s = 0; s < int'(cfg.spare_cols); s++) begin
+    red.col_en[s] = entry.cols[s].state == SPARE_USED;
+    red.col_io[s] = entry.cols[s].io;
+  end
+  return red;
+endfunction
+
+// Pins agree where they are enabled, and a disabled spare's address is free
+function automatic bit pins_equal(sno_red_t seen, sno_red_t expected);
+  for (int s = 0; s < MAX_SPARE_ROWS; s++) begin
+    if (seen.row_en[s] !== expected.row_en[s]) return 1'b0;
+    if (expected.row_en[s] && seen.row_addr[s] !== expected.row_addr[s]) return 1'b0;
+  end
+  for (int s = 0; s < MAX_SPARE_COLS; s++) begin
+    if (seen.col_en[s] !== expected.col_en[s]) return 1'b0;
+    if (expected.col_en[s] && seen.col_io[s] !== expected.col_io[s]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Spares and applied flag, which the update stage holds; status is not held
+function automatic bit same_spares(sno_repair_t seen, sno_repair_t expected);
+  seen.status     = BIRA_NONE;
+  expected.status = BIRA_NONE;
+  return seen == expected;
+endfunction
+
+// ============================================================================
+// Redundancy analysis model
+// ============================================================================
+
+// Intake with the must-repair rule and the fail list, then the final search,
+// as the redundancy analysis datasheet gives them. Fails are fed in issue
+// order with the macro row address and the failing bits.
+function automatic bit holds(int unsigned values[$], int unsigned value);
+  foreach (values[i]) if (values[i] == value) return 1'b1;
+  return 1'b0;
+endfunction
+
+class bira_model;
+  int unsigned spare_rows;
+  int unsigned spare_cols;
+  int unsigned list_size;
+  sno_repair_t entry;
+  bit          new_row [MAX_SPARE_ROWS];
+  bit          new_col [MAX_SPARE_COLS];
+  int unsigned rs0;
+  int unsigned cs0;
+  cell_t       list    [$];
+  bit          unrepairable;
+  bit          overflowed;
+  sno_bira_e   status;
+
+  function new(sno_cfg_t cfg);
+    spare_rows = int'(cfg.spare_rows);
+    spare_cols = int'(cfg.spare_cols);
+    list_size  = int'(cfg.fail_list);
+  endfunction
+
+  // The analysis starts from the granted entry with applied set
+  function void start(sno_repair_t granted);
+    entry         = granted;
+    entry.applied = 1'b1;
+    rs0           = 0;
+    cs0           = 0;
+    for (int s = 0; s < MAX_SPARE_ROWS; s++) new_row[s] = 1'b0;
+    for (int s = 0; s < MAX_SPARE_COLS; s++) new_col[s] = 1'b0;
+    for (int s = 0; s < int'(spare_rows); s++) rs0 += entry.rows[s].state == SPARE_FREE;
+    for (int s = 0; s < int'(spare_cols); s++) cs0 += entry.cols[s].state == SPARE_FREE;
+    list.delete();
+    unrepairable = 1'b0;
+    overflowed   = 1'b0;
+    status       = BIRA_NONE;
+  endfunction
+
+  function bit row_covered(int unsigned row);
+    for (int s = 0; s < int'(spare_rows); s++) begin
+      if (entry.rows[s].state == SPARE_USED && int'(entry.rows[s].row) == int'(row) &&
+          (new_row[s] || !entry.applied))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit col_covered(int unsigned io);
+    for (int s = 0; s < int'(spare_cols); s++) begin
+      if (entry.cols[s].state == SPARE_USED && int'(entry.cols[s].io) == int'(io) &&
+          (new_col[s] || !entry.applied))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function int unsigned free_rows();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < int'(spare_rows); s++) total += entry.rows[s].state == SPARE_FREE;
+    return total;
+  endfunction
+
+  function int unsigned free_cols();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < int'(spare_cols); s++) total += entry.cols[s].state == SPARE_FREE;
+    return total;
+  endfunction
+
+  // Lowest FREE spare; an applied spare on the same line becomes BAD
+  function void allocate_row(int unsigned row);
+    for (int s = 0; s < int'(spare_rows); s++) begin
+      if (entry.rows[s].state != SPARE_FREE) continue;
+      for (int t = 0; t < int'(spare_rows); t++) begin
+        if (entry.rows[t].state == SPARE_USED && !new_row[t] && int'(entry.rows[t].row) == int'(row))
+          entry.rows[t].state = SPARE_BAD;
+      end
+      entry.rows[s].state = SPARE_USED;
+      entry.rows[s].row   = ROW_W'(row);
+      new_row[s]          = 1'b1;
+      for (int i = list.size() - 1; i >= 0; i--) if (list[i].row == row) list.delete(i);
+      return;
+    end
+    unrepairable = 1'b1;
+  endfunction
+
+  function void allocate_col(int unsigned io);
+    for (int s = 0; s < int'(spare_cols); s++) begin
+      if (entry.cols[s].state != SPARE_FREE) continue;
+      for (int t = 0; t < int'(spare_cols); t++) begin
+        if (entry.cols[t].state == SPARE_USED && !new_col[t] && int'(entry.cols[t].io) == int'(io))
+          entry.cols[t].state = SPARE_BAD;
+      end
+      entry.cols[s].state = SPARE_USED;
+      entry.cols[s].io    = BIT_W'(io);
+      new_col[s]          = 1'b1;
+      for (int i = list.size() - 1; i >= 0; i--) if (list[i].io == io) list.delete(i);
+      return;
+    end
+    unrepairable = 1'b1;
+  endfunction
+
+  function bit listed(int unsigned row, int unsigned io);
+    foreach (list[i]) if (list[i].row == row && list[i].io == io) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void fail(int unsigned row, word_t diff);
+    int unsigned bits  [$];
+    int unsigned open  [$];
+    int unsigned ios   [$];
+    int unsigned rows  [$];
+    int unsigned count;
+    cell_t       failing;
+    if (unrepairable) return;
+    count = $countones(diff);
+    for (int b = 0; b < DATA_W; b++) if (diff[b]) bits.push_back(b);
+    if (count >= 3) bits = '{bits[0], bits[bits.size()-1]};
+    if (row_covered(row)) return;
+    foreach (bits[i]) if (!col_covered(bits[i])) open.push_back(bits[i]);
+    if (open.size() == 0) return;
+
+    // Row rule over the list and the arriving bits
+    ios = open;
+    foreach (list[i]) begin
+      if (list[i].row == row && !holds(ios, list[i].io)) ios.push_back(list[i].io);
+    end
+    if (count >= 3 || ios.size() > cs0) begin
+      allocate_row(row);
+      return;
+    end
+
+    // Column rule per bit
+    foreach (open[b]) begin
+      rows = '{row};
+      foreach (list[i]) begin
+        if (list[i].io == open[b] && !holds(rows, list[i].row)) rows.push_back(list[i].row);
+      end
+      if (rows.size() > rs0) allocate_col(open[b]);
+      if (unrepairable) return;
+    end
+
+    foreach (open[b]) begin
+      if (col_covered(open[b]) || listed(row, open[b])) continue;
+      if (list.size() + 1 > 2 * rs0 * cs0) begin
+        unrepairable = 1'b1;
+        return;
+      end
+      if (list.size() + 1 > list_size) begin
+        overflowed = 1'b1;
+        continue;
+      end
+      failing.row = row;
+      failing.io  = open[b];
+      list.push_back(failing);
+    end
+  endfunction
+
+  // Rows the open entries need when the IOs of pick are given columns
+  function int unsigned rows_needed(int unsigned pick[$]);
+    int unsigned rows [$];
+    foreach (list[i]) begin
+      if (holds(pick, list[i].io)) continue;
+      if (!holds(rows, list[i].row)) rows.push_back(list[i].row);
+    end
+    return rows.size();
+  endfunction
+
+  function void finish();
+    bit          found;
+    int unsigned ios  [$];
+    int unsigned pick [$];
+    int unsigned count;
+    bit          fitted;
+
+    // Cascade
+    found = 1'b1;
+    while (found && !unrepairable) begin
+      found = 1'b0;
+      foreach (list[i]) begin
+        count = 0;
+        foreach (list[j]) count += list[j].row == list[i].row;
+        if (count > free_cols()) begin
+          allocate_row(list[i].row);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (unrepairable) break;
+      foreach (list[i]) begin
+        count = 0;
+        foreach (list[j]) count += list[j].io == list[i].io;
+        if (count > free_rows()) begin
+          allocate_col(list[i].io);
+          found = 1'b1;
+          break;
+        end
+      end
+    end
+
+    // Column choice, fewest columns first, then the rows left open
+    if (!unrepairable) begin
+      foreach (list[i]) if (!holds(ios, list[i].io)) ios.push_back(list[i].io);
+      fitted = rows_needed(pick) <= free_rows();
+      if (!fitted && free_cols() >= 1) begin
+        foreach (ios[a]) begin
+          pick = '{ios[a]};
+          if (rows_needed(pick) <= free_rows()) begin
+            fitted = 1'b1;
+            break;
+          end
+        end
+      end
+      if (!fitted && free_cols() >= 2) begin
+        foreach (ios[a]) begin
+          for (int b = a + 1; b < ios.size() && !fitted; b++) begin
+            pick = '{ios[a], ios[b]};
+            fitted = rows_needed(pick) <= free_rows();
+          end
+          if (fitted) break;
+        end
+      end
+      if (!fitted) begin
+        unrepairable = 1'b1;
+      end else begin
+        foreach (pick[i]) allocate_col(pick[i]);
+        while (list.size() != 0 && !unrepairable) allocate_row(list[0].row);
+      end
+    end
+
+    if (unrepairable) status = BIRA_UNREPAIRABLE;
+    else if (overflowed) status = BIRA_OVERFLOWED;
+    else status = BIRA_REPAIRABLE;
+  endfunction
+
+  function bit new_spares();
+    foreach (new_row[s]) if (new_row[s]) return 1'b1;
+    foreach (new_col[s]) if (new_col[s]) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass
+
 // ============================================================================
 // Per-collar tracking
 // ============================================================================
@@ -68,12 +356,20 @@ class collar_track;
   int unsigned   ops_seen;
   int unsigned   ops_expected;
   int unsigned   idle_cycles;
+  int unsigned   idle_since_op;
   int unsigned   pause_cycles;
   int unsigned   passes;
   int unsigned   paired_writes;
   int unsigned   mismatches;
   bit            in_pass;
   sno_red_t      pass_red;
+
+  // Repair entry of the grant and the table entry the hub should hold
+  sno_repair_t   granted_entry;
+  bit            grant_write;
+  int unsigned   repair_writes;
+  sno_repair_t   table_entry;
+  bit            table_known;
   fail_rec_t     fails   [$];
   cell_t         cells   [$];
   int unsigned   previous_element;
@@ -155,9 +451,14 @@ class scoreboard;
   // Sideband events
   // ==========================================================================
 
-  function void on_grant(int unsigned ctrl, int unsigned local_index);
+  function void on_grant(int unsigned ctrl, int unsigned local_index, sno_repair_t entry);
     collar_track track;
     track = collars[gidx_of(ctrl, local_index)];
+    track.granted_entry = entry;
+    track.grant_write   = 1'b0;
+    track.repair_writes = 0;
+    track.table_entry   = entry;
+    track.table_known   = 1'b1;
     if (!track.expected) begin
       tb_fail($sformatf("GRANT of collar %0d.%0d, which is not in the expected mask", ctrl,
                         local_index));
@@ -177,7 +478,33 @@ class scoreboard;
     track.model_mem.copy_from(track.mem);
     track.gen            = new(track.geo, track.session, local_index);
     track.ops_expected   = ops_per_collar(track);
-    track.pass_red       = track.mem.red;
+    track.pass_red       = entry_pins(entry, cfg);
+  endfunction
+
+  // A repair_we on the test bus for the owned collar. The first one of a
+  // grant loads the granted entry with applied set, before any operation.
+  function void on_repair_write(int unsigned gidx, sno_repair_t entry);
+    collar_track track;
+    sno_repair_t expected;
+    track = collars[gidx];
+    if (!track.granted) begin
+      tb_fail($sformatf("collar %0d.%0d: repair write on the test bus without a GRANT", track.ctrl,
+                        track.local_index));
+      return;
+    end
+    track.repair_writes++;
+    if (track.repair_writes > 1) return;
+    expected         = track.granted_entry;
+    expected.applied = 1'b1;
+    if (track.ops_seen != 0) begin
+      tb_fail($sformatf("collar %0d.%0d: first repair write after %0d operations", track.ctrl,
+                        track.local_index, track.ops_seen));
+    end else if (!same_spares(entry, expected)) begin
+      tb_fail($sformatf("collar %0d.%0d: repair write at grant %h, granted entry with applied set %h",
+                        track.ctrl, track.local_index, entry, expected));
+    end else begin
+      track.grant_write = 1'b1;
+    end
   endfunction
 
   function int unsigned ops_per_collar(collar_track track);
@@ -213,6 +540,29 @@ class scoreboard;
     track.result_seen  = 1'b1;
     track.result       = result;
     track.result_cycle = cycle;
+
+    // held tells whether the grant loaded the collar, and a result that ran
+    // must have loaded it
+    if (result.held !== track.grant_write) begin
+      tb_fail($sformatf("collar %0d.%0d: result held %b, the grant %s the entry", ctrl, local_index,
+                        result.held, track.grant_write ? "wrote" : "did not write"));
+    end
+    if ((track.ops_seen != 0 || result.verdict inside {VERDICT_PASS, VERDICT_FAIL}) &&
+        !track.grant_write) begin
+      tb_fail($sformatf("collar %0d.%0d: verdict %s after %0d operations without the write at grant",
+                        ctrl, local_index, result.verdict.name(), track.ops_seen));
+    end
+
+    // Table entry the hub keeps
+    if (result.verdict inside {VERDICT_PASS, VERDICT_FAIL} && !result.diagnostic) begin
+      track.table_entry = result.repair;
+      if (!result.repair.applied) begin
+        tb_fail($sformatf("collar %0d.%0d: %s result entry without applied", ctrl, local_index,
+                          result.verdict.name()));
+      end
+    end else if (result.held) begin
+      track.table_entry.applied = 1'b1;
+    end
     if (result.verdict == VERDICT_ABORTED) return;
     if (track.mismatches != 0) return;
 
@@ -245,7 +595,7 @@ class scoreboard;
   endfunction
 
   function void check_port(collar_track track, string name, sno_mem_port_t port, bit we,
-                           int unsigned addr, word_t data);
+                           int unsigned addr, word_t data, word_t enables);
     word_t mask;
     mask = track.geo.width_mask;
     if (port.we !== we || int'(port.addr) != int'(addr)) begin
@@ -257,8 +607,9 @@ class scoreboard;
       mismatch(track, $sformatf("port %s write data %h at %0d, expected %h", name, port.wdata & mask,
                                 addr, data & mask));
     end
-    if (we && ((port.bwe & mask) !== mask)) begin
-      mismatch(track, $sformatf("port %s test write with bit enables %h", name, port.bwe & mask));
+    if (we && ((port.bwe & mask) !== enables)) begin
+      mismatch(track, $sformatf("port %s test write with bit enables %h, expected %h", name,
+                                port.bwe & mask, enables));
     end
   endfunction
 
@@ -278,7 +629,10 @@ class scoreboard;
     test_b = req.b.en && !fn_b;
 
     if (!test_a && !test_b) begin
-      if (track.granted && track.in_pass) track.idle_cycles++;
+      if (track.granted && track.in_pass && !track.stopped) begin
+        track.idle_cycles++;
+        track.idle_since_op++;
+      end
       return;
     end
     if (!track.granted) begin
@@ -301,6 +655,16 @@ class scoreboard;
     end
     void'(track.gen.next(op));
     track.model_mem.red = req.red;
+
+    // The grant loaded the entry before the first operation
+    if (track.ops_seen == 0 && track.passes == 0) begin
+      if (!track.grant_write) mismatch(track, "first operation before the repair write at grant");
+      if (!pins_equal(req.red, track.pass_red)) begin
+        mismatch(track, $sformatf("redundancy pins %h at the first operation, granted entry gives %h",
+                                  req.red, track.pass_red));
+      end
+      track.pass_red = req.red;
+    end
     if (!track.in_pass) begin
       track.in_pass        = 1'b1;
       track.first_op_cycle = cycle;
@@ -316,13 +680,15 @@ class scoreboard;
     track.previous_addr    = op.addr;
     track.ops_seen++;
     track.last_op_cycle = cycle;
+    track.idle_since_op = 0;
+    track.stopped       = 1'b0;
 
     if (op.port_b) begin
       if (!test_b) mismatch(track, "expected operation on port b, seen on port a");
-      else check_port(track, "b", req.b, op.we, op.addr, op.data);
+      else check_port(track, "b", req.b, op.we, op.addr, op.data, op.enables);
     end else begin
       if (!test_a) mismatch(track, "expected operation on port a, seen on port b");
-      else check_port(track, "a", req.a, op.we, op.addr, op.data);
+      else check_port(track, "a", req.a, op.we, op.addr, op.data, op.enables);
     end
     if (op.pair_en) begin
       track.paired_writes++;
@@ -331,7 +697,7 @@ class scoreboard;
                                   op.pair_port_b ? "b" : "a"));
       end else begin
         check_port(track, op.pair_port_b ? "b" : "a", op.pair_port_b ? req.b : req.a, 1'b1,
-                   op.pair_addr, op.pair_data);
+                   op.pair_addr, op.pair_data, track.geo.width_mask);
       end
     end else if (op.port_b ? test_a : test_b) begin
       mismatch(track, $sformatf("unexpected operation on port %s", op.port_b ? "a" : "b"));
@@ -339,9 +705,9 @@ class scoreboard;
 
     // Model memory, read before the paired write as in the macro
     if (op.we) begin
-      track.model_mem.write(op.addr, op.data, track.geo.width_mask);
+      track.model_mem.write(op.addr, op.data, op.enables, op.port_b);
     end else begin
-      data = track.model_mem.read(op.addr);
+      data = track.model_mem.read(op.addr, op.port_b);
       diff = (data ^ op.data) & track.geo.width_mask;
       if (diff != '0) begin
         rec.row          = op.row;
@@ -370,7 +736,9 @@ class scoreboard;
       end
     end
 
-    if (op.pair_en) track.model_mem.write(op.pair_addr, op.pair_data, track.geo.width_mask);
+    if (op.pair_en) begin
+      track.model_mem.write(op.pair_addr, op.pair_data, track.geo.width_mask, op.pair_port_b);
+    end
 
     if (track.gen.done) begin
       track.in_pass = 1'b0;
@@ -380,6 +748,14 @@ class scoreboard;
                           track.pause_cycles));
       end
     end
+  endfunction
+
+  // A stop on the nth fail has halted issue. The gap since the last
+  // operation, and until the next, counts as a pause.
+  function void stop_gap(int unsigned gidx);
+    collars[gidx].pause_cycles += collars[gidx].idle_since_op;
+    collars[gidx].idle_since_op = 0;
+    collars[gidx].stopped       = 1'b1;
   endfunction
 
   // ==========================================================================
@@ -526,18 +902,3 @@ class fuse_model;
     used[gidx]                  = 1'b1;
   endfunction
 endclass
-
-// Redundancy pins a repair entry gives, spares of the build only
-function automatic sno_red_t entry_pins(sno_repair_t entry, sno_cfg_t cfg);
-  sno_red_t red;
-  red = '0;
-  for (int s = 0; s < int'(cfg.spare_rows); s++) begin
-    red.row_en[s]   = entry.rows[s].state == SPARE_USED;
-    red.row_addr[s] = entry.rows[s].row;
-  end
-  for (int s = 0; s < int'(cfg.spare_cols); s++) begin
-    red.col_en[s] = entry.cols[s].state == SPARE_USED;
-    red.col_io[s] = entry.cols[s].io;
-  end
-  return red;
-endfunction

@@ -129,8 +129,8 @@ task automatic check_results(reg_layer regs, session_cfg session);
     $display("INFO: collar %0d.%0d verdict %0d bira %0d error %0d, %0d of %0d operations, %0d fails, grant to result %0d cycles",
              session.ctrl, k, result.verdict, result.bira, result.error, track.ops_seen,
              track.ops_expected, track.fails.size(), result_cycle[gidx] - grant_cycle[gidx]);
-    tb_check(data[11:0] == {result.diagnostic, result.interact_na, result.pair_na, result.error,
-                            result.bira, result.verdict},
+    tb_check(data[12:0] == {result.held, result.diagnostic, result.interact_na, result.pair_na,
+                            result.error, result.bira, result.verdict},
              $sformatf("collar %0d.%0d: RESULT register %h differs from the sideband result",
                        session.ctrl, k, data));
     check_verdict(track, sno_verdict_e'(data[2:0]), sno_bira_e'(data[4:3]), sno_err_e'(data[8:5]));
@@ -141,7 +141,16 @@ task automatic check_results(reg_layer regs, session_cfg session);
     tb_check(data[11] == 1'b0, $sformatf("collar %0d.%0d: diagnostic set", session.ctrl, k));
     if (track.fails.size() != 0) check_alloc(regs, track);
     check_table_entry(regs, track);
+    if (result.held) check_repair_held(regs, gidx);
   end
+endtask
+
+// A result with held marks its collar as holding the table entry
+task automatic check_repair_held(reg_layer regs, int unsigned gidx);
+  logic [31:0] data;
+  regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (gidx / 32))), data);
+  tb_check(data[gidx%32], $sformatf("collar %0d: REPAIR_HELD bit clear after a result with held",
+                                    gidx));
 endtask
 
 // An interaction element on a single-port collar runs without its paired writes
@@ -154,15 +163,17 @@ function automatic bit interact_na_expected(session_cfg session, int unsigned gi
   return 1'b0;
 endfunction
 
-// A PASS or FAIL result replaces the repair table entry of its collar
+// A PASS or FAIL result replaces the repair table entry of its collar, and
+// any other result with held sets only the applied flag
 task automatic check_table_entry(reg_layer regs, collar_track track);
   logic [31:0] data;
-  if (track.result.verdict != VERDICT_PASS && track.result.verdict != VERDICT_FAIL) return;
+  if (!track.result_seen || !track.table_known) return;
   for (int w = 0; w < 4; w++) begin
     regs.read(hub(HUB_REPAIR_BASE + 12'(16 * track.gidx + 4 * w)), data);
-    tb_check(data == repair_word(track.result.repair, 2'(w)),
-             $sformatf("collar %0d.%0d: REPAIR word %0d is %h, the result entry gives %h", track.ctrl,
-                       track.local_index, w, data, repair_word(track.result.repair, 2'(w))));
+    tb_check(data == repair_word(track.table_entry, 2'(w)),
+             $sformatf("collar %0d.%0d: REPAIR word %0d is %h after a %s result, the model gives %h",
+                       track.ctrl, track.local_index, w, data, track.result.verdict.name(),
+                       repair_word(track.table_entry, 2'(w))));
   end
 endtask
 
@@ -523,7 +534,8 @@ task automatic test_quiesce_timeout_rerun();
   tb_check(data[16], $sformatf("RUN_STATUS %h has no error bit for controller 0", data));
   apb_regs.read(ctrl_reg(0, CTRL_STATUS), data);
   tb_check(data[11:8] == ERR_QUIESCE_TIMEOUT, $sformatf("STATUS session error %0d", data[11:8]));
-  apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'hC), 32'h0, "repair entry after an aborted collar");
+  apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'hC), 32'h1,
+                      "repair entry after an aborted collar that held it, applied alone set");
   apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after the abort");
   wait_cycles(4);
   tb_check(quiesce_req[0] == 1'b0, "quiesce request still high after the result");
@@ -831,8 +843,9 @@ task automatic check_after_abort(int unsigned gidx, int offset, logic [31:0] ent
   if (verdict <= VERDICT_DENIED) outcomes[verdict]++;
   case (verdict)
     VERDICT_PASS:    tb_check(sb.collars[gidx].result_seen, "PASS without a RESULT");
-    VERDICT_ABORTED: tb_check(data[8:5] == ERR_ABORTED, $sformatf("offset %0d: ABORTED with error %0d", offset, data[8:5]));
-    VERDICT_DENIED:  tb_check(data[8:5] == ERR_ABORTED, $sformatf("offset %0d: DENIED with error %0d", offset, data[8:5]));
+    VERDICT_ABORTED: tb_check(data[8:5] == ERR_ABORTED && data[12] == sb.collars[gidx].result.held,
+                              $sformatf("offset %0d: ABORTED with error %0d held %0d", offset, data[8:5], data[12]));
+    VERDICT_DENIED:  tb_check(data[8:5] == ERR_ABORTED && !data[12], $sformatf("offset %0d: DENIED with error %0d held %0d", offset, data[8:5], data[12]));
     default:         tb_fail($sformatf("offset %0d: RESULT %h after an abort", offset, data));
   endcase
   apb_regs.read_check(hub(HUB_WEIGHT_SUM), 32'h0, "WEIGHT_SUM after an abort");
@@ -841,6 +854,10 @@ task automatic check_after_abort(int unsigned gidx, int offset, logic [31:0] ent
     tb_check(data[2:1] == BIRA_REPAIRABLE,
              $sformatf("offset %0d: repair entry word 3 %h after a PASS result, status not REPAIRABLE",
                        offset, data));
+  end else if (verdict == VERDICT_ABORTED) begin
+    tb_check(data == (entry_before | 32'(sb.collars[gidx].result.held)),
+             $sformatf("offset %0d: repair entry word 3 %h changed to %h by an ABORTED result with held %0d",
+                       offset, entry_before, data, sb.collars[gidx].result.held));
   end else begin
     tb_check(data == entry_before, $sformatf("offset %0d: repair entry word 3 %h changed to %h by an %s result",
                                              offset, entry_before, data, verdict.name()));
@@ -970,6 +987,7 @@ endtask
 `include "tb_robust_tests.svh"
 `include "tb_diag_tests.svh"
 `include "tb_readback_tests.svh"
+`include "tb_mask_tests.svh"
 
 // ============================================================================
 // Main
@@ -1030,6 +1048,8 @@ initial begin
     "diag_stop":        test_diag_stop();
     "diag_restart":     test_diag_restart();
     "diag_repeat":      test_diag_repeat();
+    "diag_restart_bira": test_diag_restart_bira();
+    "mask_faults":      test_mask_faults();
     "abort_after_repair": test_abort_after_repair();
     "scramble_both_ways": test_scramble_both_ways();
     "readback_clean":   test_readback_clean();

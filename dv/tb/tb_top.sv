@@ -251,7 +251,7 @@ module tb_top;
               if (weight_sum > budget_model) begin
                 tb_fail($sformatf("granted weight %0d over the budget %0d", weight_sum, budget_model));
               end
-              if (sb != null) sb.on_grant(c, local_index);
+              if (sb != null) sb.on_grant(c, local_index, dut.sb_down[c].repair);
             end
             SB_DENY: begin
               denials++;
