@@ -23,7 +23,8 @@ module sno_collar #(
     input  logic      chain_i,
     output logic      chain_o,
     input  logic      chain_shift_i,
-    input  logic      chain_update_i
+    input  logic      chain_update_i,
+    input  logic      chain_capture_i = 1'b0
 );
 
   import sno_pkg::*;
@@ -286,15 +287,16 @@ module sno_collar #(
   sno_collar_repair #(
       .CFG(CFG)
   ) u_repair (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n_i),
-      .chain_i       (chain_i),
-      .chain_o       (chain_o),
-      .chain_shift_i (chain_shift_i),
-      .chain_update_i(chain_update_i),
-      .load_i        (own_here && tbus_req_i.repair_we),
-      .repair_i      (tbus_req_i.repair[CHAIN_W-1:0]),
-      .red_o         (red)
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .chain_i        (chain_i),
+      .chain_o        (chain_o),
+      .chain_shift_i  (chain_shift_i),
+      .chain_update_i (chain_update_i),
+      .chain_capture_i(chain_capture_i),
+      .load_i         (own_here && tbus_req_i.repair_we),
+      .repair_i       (tbus_req_i.repair[CHAIN_W-1:0]),
+      .red_o          (red)
   );
 
   // ==========================================================================

@@ -11,6 +11,7 @@ module sno_collar_repair #(
     output logic                                     chain_o,
     input  logic                                     chain_shift_i,
     input  logic                                     chain_update_i,
+    input  logic                                     chain_capture_i,
     input  logic                                     load_i,
     input  logic              [sno_pkg::CHAIN_W-1:0] repair_i,
     output sno_pkg::sno_red_t                        red_o
@@ -35,9 +36,13 @@ module sno_collar_repair #(
   // ==========================================================================
 
   // Bit 0 leaves first, so the word arrives least significant bit first.
+  // A capture loads the update stage, so a readback shifts out what drives
+  // the pins.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       shift_q <= '0;
+    end else if (chain_capture_i) begin
+      shift_q <= update_q;
     end else if (chain_shift_i) begin
       shift_q <= {chain_i, shift_q[CHAIN_W-1:1]};
     end
@@ -50,7 +55,7 @@ module sno_collar_repair #(
   // ==========================================================================
 
   // A write from the test bus wins over a chain update. Both never meet in
-  // practice, because the chain is only updated before any collar is owned.
+  // practice, because the hub moves the chain only while no controller runs.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       update_q <= '0;
@@ -82,5 +87,23 @@ module sno_collar_repair #(
       end
     end
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_chain_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) $onehot0(
+      {chain_shift_i, chain_update_i, chain_capture_i}
+  ))
+  else $error("more than one chain strobe in a cycle");
+
+  a_capture_copies_update :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) chain_capture_i |=> (shift_q == $past(
+      update_q
+  )))
+  else $error("capture did not copy the update stage");
+`endif
 
 endmodule

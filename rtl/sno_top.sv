@@ -84,6 +84,7 @@ module sno_top
   logic          [  NUM_COLLARS:0] chain;
   logic                            chain_shift;
   logic                            chain_update;
+  logic                            chain_capture;
 
   // ==========================================================================
   // Hub
@@ -124,7 +125,8 @@ module sno_top
       .chain_o        (chain[0]),
       .chain_i        (chain[NUM_COLLARS]),
       .chain_shift_o  (chain_shift),
-      .chain_update_o (chain_update)
+      .chain_update_o (chain_update),
+      .chain_capture_o(chain_capture)
   );
 
   // ==========================================================================
@@ -185,18 +187,19 @@ module sno_top
         .mem_req_t(mem_req_t),
         .mem_rsp_t(mem_rsp_t)
     ) u_collar (
-        .clk_i         (clk_i),
-        .rst_n_i       (rst_n),
-        .fn_req_i      (fn_req_i[collar]),
-        .fn_rsp_o      (fn_rsp_o[collar]),
-        .mem_req_o     (mem_req_o[collar]),
-        .mem_rsp_i     (mem_rsp_i[collar]),
-        .tbus_req_i    (tbus_req[collar/COLLARS_PER_CTRL]),
-        .tbus_rsp_o    (collar_rsp[collar]),
-        .chain_i       (chain[collar]),
-        .chain_o       (chain[collar+1]),
-        .chain_shift_i (chain_shift),
-        .chain_update_i(chain_update)
+        .clk_i          (clk_i),
+        .rst_n_i        (rst_n),
+        .fn_req_i       (fn_req_i[collar]),
+        .fn_rsp_o       (fn_rsp_o[collar]),
+        .mem_req_o      (mem_req_o[collar]),
+        .mem_rsp_i      (mem_rsp_i[collar]),
+        .tbus_req_i     (tbus_req[collar/COLLARS_PER_CTRL]),
+        .tbus_rsp_o     (collar_rsp[collar]),
+        .chain_i        (chain[collar]),
+        .chain_o        (chain[collar+1]),
+        .chain_shift_i  (chain_shift),
+        .chain_update_i (chain_update),
+        .chain_capture_i(chain_capture)
     );
   end
 
