@@ -38,7 +38,10 @@ module sno_repair_table #(
     // Fuse unit write, only before the repair is ready
     input logic                                fuse_we_i = 1'b0,
     input logic                 [TABLE_AW-1:0] fuse_waddr_i = '0,
-    input sno_pkg::sno_repair_t                fuse_wdata_i = '0
+    input sno_pkg::sno_repair_t                fuse_wdata_i = '0,
+
+    // Applied flags to set, one per collar
+    input logic [NUM_COLLARS-1:0] applied_set_i = '0
 );
 
   import sno_pkg::*;
@@ -48,8 +51,13 @@ module sno_repair_table #(
   // ==========================================================================
 
   // The RAM holds no reset, so an entry reads as all spares FREE until its
-  // first write after reset.
+  // first write after reset. The applied flags live in flops beside it, so
+  // that a result can set one without a read-modify-write of the RAM.
   logic        [(1 << TABLE_AW)-1:0] written_q;
+  logic        [(1 << TABLE_AW)-1:0] applied_q;
+  logic        [(1 << TABLE_AW)-1:0] applied_next;
+  logic        [(1 << TABLE_AW)-1:0] applied_set;
+  logic                              read_applied_q;
   logic                              re;
   logic        [       TABLE_AW-1:0] raddr;
   logic        [       REPAIR_W-1:0] ram_rdata;
@@ -88,6 +96,24 @@ module sno_repair_table #(
   );
 
   // ==========================================================================
+  // Applied flags
+  // ==========================================================================
+
+  always_comb begin
+    applied_set  = (1 << TABLE_AW)'(applied_set_i);
+    applied_next = applied_q | applied_set;
+    if (we) applied_next[waddr] = wdata.applied || applied_set[waddr];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      applied_q <= '0;
+    end else begin
+      applied_q <= applied_next;
+    end
+  end
+
+  // ==========================================================================
   // Read control
   // ==========================================================================
 
@@ -96,6 +122,7 @@ module sno_repair_table #(
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       written_q      <= '0;
+      read_applied_q <= 1'b0;
       read_written_q <= 1'b0;
       bypass_q       <= 1'b0;
       bypass_data_q  <= '0;
@@ -104,6 +131,7 @@ module sno_repair_table #(
     end else begin
       if (we) written_q[waddr] <= 1'b1;
       if (re) begin
+        read_applied_q <= applied_next[raddr];
         read_written_q <= written_q[raddr];
         bypass_q       <= we && (waddr == raddr);
         bypass_data_q  <= wdata;
@@ -117,6 +145,7 @@ module sno_repair_table #(
     if (bypass_q) rdata = bypass_data_q;
     else if (read_written_q) rdata = sno_repair_t'(ram_rdata);
     else rdata = '0;
+    rdata.applied = read_applied_q;
   end
 
   assign sched_rdata_o = rdata;
@@ -139,6 +168,11 @@ module sno_repair_table #(
   a_waddr_range :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) we |-> (int'(waddr) < NUM_COLLARS))
   else $error("repair table write of entry %0d", waddr);
+
+  a_applied_falls_by_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      !we |-> ((applied_q & ~applied_next) == '0))
+  else $error("repair table applied flag cleared without a write");
 
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !(we_i && fuse_we_i))
