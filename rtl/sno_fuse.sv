@@ -19,6 +19,7 @@ module sno_fuse #(
     input  logic     chain_i,
     output logic     chain_shift_o,
     output logic     chain_update_o,
+    output logic     chain_capture_o,
 
     // Repair table
     output logic                                table_req_o,
@@ -30,14 +31,24 @@ module sno_fuse #(
     output logic                 [TABLE_AW-1:0] table_waddr_o,
     output sno_pkg::sno_repair_t                table_wdata_o,
 
-    // Registers
-    input  logic                                     program_i,
-    output sno_pkg::sno_err_e                        error_o,
-    output logic                                     busy_o,
-    output logic                                     loaded_o,
-    output logic              [sno_pkg::COUNT_W-1:0] warn_count_o,
-    output logic                                     fuse_event_o,
-    output logic                                     chain_event_o
+    // Commands and status
+    input  logic                                       program_i,
+    input  logic                                       readback_i,
+    input  logic                                       reload_i,
+    output sno_pkg::sno_err_e                          error_o,
+    output logic                                       busy_o,
+    output logic                                       chain_busy_o,
+    output logic                                       loaded_o,
+    output logic              [  sno_pkg::COUNT_W-1:0] warn_count_o,
+    output logic                                       fuse_event_o,
+    output logic                                       chain_event_o,
+    output logic              [sno_pkg::GCOLLAR_W-1:0] chain_first_o,
+    output logic                                       chain_mismatch_o,
+    output logic                                       chain_broken_o,
+
+    // Collars holding their table entry
+    input  logic [NUM_COLLARS-1:0] held_set_i,
+    output logic [NUM_COLLARS-1:0] held_o
 );
 
   import sno_pkg::*;
@@ -52,15 +63,17 @@ module sno_fuse #(
   localparam int unsigned SPARE_ROWS = int'(CFG.spare_rows);
   localparam int unsigned SPARE_COLS = int'(CFG.spare_cols);
 
-  typedef enum logic [2:0] {
-    FUSE_START   = 3'd0,
-    FUSE_LOAD    = 3'd1,
-    FUSE_CHAIN   = 3'd2,
-    FUSE_TABLE   = 3'd3,
-    FUSE_IDLE    = 3'd4,
-    FUSE_SCAN    = 3'd5,
-    FUSE_COMPARE = 3'd6,
-    FUSE_PROGRAM = 3'd7
+  typedef enum logic [3:0] {
+    FUSE_START    = 4'd0,
+    FUSE_LOAD     = 4'd1,
+    FUSE_CHAIN    = 4'd2,
+    FUSE_TABLE    = 4'd3,
+    FUSE_IDLE     = 4'd4,
+    FUSE_SCAN     = 4'd5,
+    FUSE_COMPARE  = 4'd6,
+    FUSE_PROGRAM  = 4'd7,
+    FUSE_RELOAD   = 4'd8,
+    FUSE_READBACK = 4'd9
   } fuse_state_e;
 
   function automatic logic allocated(sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows,
@@ -90,8 +103,10 @@ module sno_fuse #(
   sno_err_e                          error_q;
   logic        [        COUNT_W-1:0] warn_q;
   logic        [       SPARES_W-1:0] spares_q;
+  logic                              launch_q;
+  logic                              launch_readback_q;
+  logic                              reloading_q;
 
-  logic                              load_start;
   logic                              record_valid;
   logic        [       TABLE_AW-1:0] record_collar;
   logic        [       SPARES_W-1:0] record_spares;
@@ -101,12 +116,17 @@ module sno_fuse #(
   logic        [           SLOT_W:0] load_next_slot;
   otp_req_t                          load_otp_req;
 
-  logic                              chain_start;
   logic                              chain_fetch;
   logic        [       TABLE_AW-1:0] chain_index;
+  logic                              chain_gnt;
+  logic                              chain_valid;
   logic        [        CHAIN_W-1:0] chain_entry;
+  logic                              chain_word_valid;
+  logic        [       TABLE_AW-1:0] chain_word_collar;
+  logic                              chain_word_match;
   logic                              chain_done;
   logic                              chain_error;
+  logic                              from_table;
 
   logic                              prog_start;
   logic                              prog_done;
@@ -122,12 +142,21 @@ module sno_fuse #(
   logic        [       SPARES_W-1:0] shadow_rdata;
   logic        [(1 << TABLE_AW)-1:0] fused_q;
   logic                              fused_read_q;
+  logic                              shadow_valid_q;
+
+  logic        [    NUM_COLLARS-1:0] mismatch_q;
+  logic        [       TABLE_AW-1:0] mismatch_first_q;
+  logic                              mismatch_any_q;
+  logic        [    NUM_COLLARS-1:0] held_q;
+  logic        [      GCOLLAR_W-1:0] first_q;
+  logic                              mismatch_flag_q;
+  logic                              broken_q;
+  logic                              check_failed;
+  logic                              readback_done;
 
   logic                              needs_record;
   logic                              otp_full;
 
-  assign load_start = (state_q == FUSE_START);
-  assign chain_start = (state_q == FUSE_LOAD) && load_done;
   assign otp_full = (next_slot_q == (SLOT_W + 1)'(SLOTS));
 
   // A record is owed when the entry is repairable with spares in use and
@@ -139,19 +168,23 @@ module sno_fuse #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      state_q      <= FUSE_START;
-      next_slot_q  <= '0;
-      index_q      <= '0;
-      pass_read_q  <= 1'b0;
-      pass_index_q <= '0;
-      chain_ok_q   <= 1'b0;
-      loaded_q     <= 1'b0;
-      error_q      <= ERR_NONE;
-      warn_q       <= '0;
-      spares_q     <= '0;
-      fused_q      <= '0;
+      state_q           <= FUSE_START;
+      next_slot_q       <= '0;
+      index_q           <= '0;
+      pass_read_q       <= 1'b0;
+      pass_index_q      <= '0;
+      chain_ok_q        <= 1'b0;
+      loaded_q          <= 1'b0;
+      error_q           <= ERR_NONE;
+      warn_q            <= '0;
+      spares_q          <= '0;
+      fused_q           <= '0;
+      launch_q          <= 1'b0;
+      launch_readback_q <= 1'b0;
+      reloading_q       <= 1'b0;
     end else begin
       pass_read_q <= 1'b0;
+      launch_q    <= 1'b0;
 
       // Load results
       if (record_valid) fused_q[record_collar] <= 1'b1;
@@ -164,8 +197,10 @@ module sno_fuse #(
 
         FUSE_LOAD: begin
           if (load_done) begin
-            state_q     <= FUSE_CHAIN;
-            next_slot_q <= load_next_slot;
+            state_q           <= FUSE_CHAIN;
+            next_slot_q       <= load_next_slot;
+            launch_q          <= 1'b1;
+            launch_readback_q <= 1'b0;
           end
         end
 
@@ -178,20 +213,34 @@ module sno_fuse #(
           end
         end
 
-        // Fill the table, with applied set only when the chain has updated
+        // Fill the table, with applied set only when the chain has updated.
+        // The readback that follows meets the last write in the table's
+        // bypass.
         FUSE_TABLE: begin
           pass_read_q  <= 1'b1;
           pass_index_q <= pass_index_q + 1'b1;
-          if (int'(pass_index_q) == NUM_COLLARS - 1) state_q <= FUSE_IDLE;
+          if (int'(pass_index_q) == NUM_COLLARS - 1) begin
+            state_q           <= chain_ok_q ? FUSE_READBACK : FUSE_IDLE;
+            launch_q          <= chain_ok_q;
+            launch_readback_q <= 1'b1;
+          end
         end
 
-        // The last table write lands in the first idle cycle
         FUSE_IDLE: begin
           loaded_q <= 1'b1;
           if (program_i) begin
             state_q <= FUSE_SCAN;
             index_q <= '0;
             error_q <= ERR_NONE;
+          end else if (readback_i) begin
+            state_q           <= FUSE_READBACK;
+            launch_q          <= 1'b1;
+            launch_readback_q <= 1'b1;
+          end else if (reload_i) begin
+            state_q           <= FUSE_RELOAD;
+            launch_q          <= 1'b1;
+            launch_readback_q <= 1'b0;
+            reloading_q       <= 1'b1;
           end
         end
 
@@ -236,8 +285,80 @@ module sno_fuse #(
           end
         end
 
+        FUSE_RELOAD: begin
+          if (chain_done) begin
+            if (chain_error) begin
+              state_q     <= FUSE_IDLE;
+              error_q     <= ERR_CHAIN;
+              reloading_q <= 1'b0;
+            end else begin
+              state_q           <= FUSE_READBACK;
+              launch_q          <= 1'b1;
+              launch_readback_q <= 1'b1;
+            end
+          end
+        end
+
+        // Only a reload that passes clears a CHAIN error
+        FUSE_READBACK: begin
+          if (chain_done) begin
+            state_q     <= FUSE_IDLE;
+            reloading_q <= 1'b0;
+            if (chain_error || mismatch_any_q) error_q <= ERR_CHAIN;
+            else if (reloading_q && error_q == ERR_CHAIN) error_q <= ERR_NONE;
+          end
+        end
+
         default: state_q <= FUSE_IDLE;
       endcase
+    end
+  end
+
+  // ==========================================================================
+  // Readback results and held collars
+  // ==========================================================================
+
+  assign check_failed  = chain_done && chain_error &&
+      ((state_q == FUSE_CHAIN) || (state_q == FUSE_RELOAD));
+  assign readback_done = chain_done && (state_q == FUSE_READBACK);
+
+  // Words come back from collar N-1 down, so the last mismatch is the
+  // lowest collar.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      mismatch_q       <= '0;
+      mismatch_first_q <= '0;
+      mismatch_any_q   <= 1'b0;
+    end else if (launch_q && launch_readback_q) begin
+      mismatch_q     <= '0;
+      mismatch_any_q <= 1'b0;
+    end else if (chain_word_valid && !chain_word_match) begin
+      mismatch_q[chain_word_collar] <= 1'b1;
+      mismatch_first_q              <= chain_word_collar;
+      mismatch_any_q                <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      held_q          <= '0;
+      first_q         <= '0;
+      mismatch_flag_q <= 1'b0;
+      broken_q        <= 1'b0;
+    end else begin
+      if (check_failed || (readback_done && chain_error)) begin
+        held_q          <= held_set_i;
+        first_q         <= '0;
+        mismatch_flag_q <= 1'b0;
+        broken_q        <= 1'b1;
+      end else if (readback_done) begin
+        held_q          <= ~mismatch_q | held_set_i;
+        first_q         <= mismatch_any_q ? GCOLLAR_W'(mismatch_first_q) : '0;
+        mismatch_flag_q <= mismatch_any_q;
+        broken_q        <= 1'b0;
+      end else begin
+        held_q <= held_q | held_set_i;
+      end
     end
   end
 
@@ -252,7 +373,7 @@ module sno_fuse #(
   ) u_load (
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
-      .start_i        (load_start),
+      .start_i        (state_q == FUSE_START),
       .otp_req_o      (load_otp_req),
       .otp_rsp_i      (otp_rsp_i),
       .record_valid_o (record_valid),
@@ -284,22 +405,36 @@ module sno_fuse #(
   sno_fuse_chain #(
       .CFG(CFG)
   ) u_chain (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n_i),
-      .start_i       (chain_start),
-      .entry_req_o   (chain_fetch),
-      .entry_index_o (chain_index),
-      .entry_i       (chain_entry),
-      .chain_o       (chain_o),
-      .chain_i       (chain_i),
-      .chain_shift_o (chain_shift_o),
-      .chain_update_o(chain_update_o),
-      .done_o        (chain_done),
-      .error_o       (chain_error)
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .start_i        (launch_q),
+      .readback_i     (launch_readback_q),
+      .entry_req_o    (chain_fetch),
+      .entry_index_o  (chain_index),
+      .entry_gnt_i    (chain_gnt),
+      .entry_valid_i  (chain_valid),
+      .entry_i        (chain_entry),
+      .chain_o        (chain_o),
+      .chain_i        (chain_i),
+      .chain_shift_o  (chain_shift_o),
+      .chain_update_o (chain_update_o),
+      .chain_capture_o(chain_capture_o),
+      .word_valid_o   (chain_word_valid),
+      .word_collar_o  (chain_word_collar),
+      .word_match_o   (chain_word_match),
+      .done_o         (chain_done),
+      .error_o        (chain_error)
   );
 
-  assign otp_req_o   = (state_q == FUSE_PROGRAM) ? prog_otp_req : load_otp_req;
-  assign chain_entry = fused_read_q ? {1'b1, shadow_rdata} : '0;
+  assign otp_req_o = (state_q == FUSE_PROGRAM) ? prog_otp_req : load_otp_req;
+
+  // The power-up load streams the fused records, a reload and a readback
+  // stream the repair table without its status field.
+  assign from_table = (state_q == FUSE_RELOAD) || (state_q == FUSE_READBACK);
+  assign chain_gnt = from_table ? table_gnt_i : 1'b1;
+  assign chain_valid = from_table ? table_rvalid_i : shadow_valid_q;
+  assign chain_entry = from_table ? table_rdata_i[CHAIN_W-1:0] :
+      fused_read_q ? {1'b1, shadow_rdata} : '0;
 
   // ==========================================================================
   // Fused records
@@ -346,9 +481,11 @@ module sno_fuse #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      fused_read_q <= 1'b0;
-    end else if (shadow_re) begin
-      fused_read_q <= fused_q[shadow_raddr];
+      fused_read_q   <= 1'b0;
+      shadow_valid_q <= 1'b0;
+    end else begin
+      shadow_valid_q <= (state_q == FUSE_CHAIN) && chain_fetch;
+      if (shadow_re) fused_read_q <= fused_q[shadow_raddr];
     end
   end
 
@@ -363,21 +500,26 @@ module sno_fuse #(
     {table_wdata_o.cols, table_wdata_o.rows} = shadow_rdata;
   end
 
-  assign table_we_o    = pass_read_q && fused_read_q;
-  assign table_waddr_o = TABLE_AW'(pass_index_q - 1'b1);
-  assign table_req_o   = (state_q == FUSE_SCAN);
-  assign table_raddr_o = index_q;
+  assign table_we_o       = pass_read_q && fused_read_q;
+  assign table_waddr_o    = TABLE_AW'(pass_index_q - 1'b1);
+  assign table_req_o      = (state_q == FUSE_SCAN) || (from_table && chain_fetch);
+  assign table_raddr_o    = (state_q == FUSE_SCAN) ? index_q : chain_index;
 
   // ==========================================================================
   // Status
   // ==========================================================================
 
-  assign error_o       = error_q;
-  assign busy_o        = (state_q != FUSE_IDLE);
-  assign loaded_o      = loaded_q;
-  assign warn_count_o  = warn_q;
-  assign fuse_event_o  = load_fuse_error;
-  assign chain_event_o = chain_done && chain_error;
+  assign error_o          = error_q;
+  assign busy_o           = (state_q != FUSE_IDLE);
+  assign chain_busy_o     = from_table;
+  assign loaded_o         = loaded_q;
+  assign warn_count_o     = warn_q;
+  assign fuse_event_o     = load_fuse_error;
+  assign chain_event_o    = check_failed || (readback_done && (chain_error || mismatch_any_q));
+  assign chain_first_o    = first_q;
+  assign chain_mismatch_o = mismatch_flag_q;
+  assign chain_broken_o   = broken_q;
+  assign held_o           = held_q;
 
   // ==========================================================================
   // Assertions
@@ -387,6 +529,17 @@ module sno_fuse #(
   a_program_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) program_i |-> (state_q == FUSE_IDLE))
   else $error("fuse program command while busy");
+
+  a_chain_command_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      readback_i || reload_i |-> (state_q == FUSE_IDLE) && loaded_q)
+  else $error("fuse readback or reload command while busy");
+
+  a_one_command :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) $onehot0(
+      {program_i, readback_i, reload_i}
+  ))
+  else $error("more than one fuse command in a cycle");
 
   a_table_written_before_ready :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !loaded_q)
@@ -403,6 +556,30 @@ module sno_fuse #(
   a_slot_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) prog_start |-> int'(next_slot_q) < SLOTS)
   else $error("record written past the last slot");
+
+  // The update stages move only in a load or reload, never in a readback
+  a_update_only_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      chain_update_o |-> (state_q == FUSE_CHAIN) || (state_q == FUSE_RELOAD))
+  else $error("chain update outside a load or reload");
+
+  a_held_cleared_by_failed_check :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      check_failed && (held_set_i == '0) |=> (held_q == '0) && broken_q)
+  else $error("held bits survive a failed chain check");
+
+  a_held_only_by_readback :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      !readback_done && (held_set_i == '0) |=> (held_q & ~$past(
+      held_q
+  )) == '0)
+  else $error("held bit set without a readback or a held result");
+
+  a_mismatch_clears_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      readback_done && !chain_error && (held_set_i == '0) |=>
+      ((held_q & mismatch_q) == '0))
+  else $error("a mismatching collar is still marked held");
 `endif
 
 endmodule
