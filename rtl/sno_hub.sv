@@ -42,12 +42,14 @@ module sno_hub #(
     output logic                       chain_o,
     input  logic                       chain_i,
     output logic                       chain_shift_o,
-    output logic                       chain_update_o
+    output logic                       chain_update_o,
+    output logic                       chain_capture_o
 );
 
   import sno_pkg::*;
 
   localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? clog2(NUM_COLLARS) : 1;
+  localparam int unsigned CPC = int'(CFG.collars_per_ctrl);
   localparam int unsigned PAGE_W = REG_ADDR_W - 12;
 
   typedef enum logic [1:0] {
@@ -213,32 +215,39 @@ module sno_hub #(
   // Hub registers
   // ==========================================================================
 
-  logic                       run_start;
-  logic        [NUM_CTRL-1:0] run_start_mask;
-  logic                       run_abort;
-  logic        [NUM_CTRL-1:0] run_abort_mask;
-  logic        [BUDGET_W-1:0] budget;
-  logic        [        15:0] quiesce_timeout;
-  logic        [        31:0] watchdog;
-  logic        [NUM_CTRL-1:0] running;
-  logic        [NUM_CTRL-1:0] run_done;
-  logic        [NUM_CTRL-1:0] run_error;
-  logic        [BUDGET_W-1:0] weight_sum;
-  logic                       watchdog_event;
-  logic                       run_done_event;
-  logic                       run_error_event;
-  logic                       regs_table_req;
-  logic        [TABLE_AW-1:0] regs_table_raddr;
-  logic                       regs_table_gnt;
-  logic                       regs_table_rvalid;
-  sno_repair_t                regs_table_rdata;
-  logic                       fuse_program;
-  sno_err_e                   fuse_error;
-  logic                       fuse_busy;
-  logic                       fuse_loaded;
-  logic        [ COUNT_W-1:0] fuse_warn;
-  logic                       fuse_event;
-  logic                       chain_event;
+  logic                          run_start;
+  logic        [   NUM_CTRL-1:0] run_start_mask;
+  logic                          run_abort;
+  logic        [   NUM_CTRL-1:0] run_abort_mask;
+  logic        [   BUDGET_W-1:0] budget;
+  logic        [           15:0] quiesce_timeout;
+  logic        [           31:0] watchdog;
+  logic        [   NUM_CTRL-1:0] running;
+  logic        [   NUM_CTRL-1:0] run_done;
+  logic        [   NUM_CTRL-1:0] run_error;
+  logic        [   BUDGET_W-1:0] weight_sum;
+  logic                          watchdog_event;
+  logic                          run_done_event;
+  logic                          run_error_event;
+  logic                          regs_table_req;
+  logic        [   TABLE_AW-1:0] regs_table_raddr;
+  logic                          regs_table_gnt;
+  logic                          regs_table_rvalid;
+  sno_repair_t                   regs_table_rdata;
+  logic                          fuse_program;
+  logic                          fuse_readback;
+  logic                          fuse_reload;
+  sno_err_e                      fuse_error;
+  logic                          fuse_busy;
+  logic                          fuse_chain_busy;
+  logic                          fuse_loaded;
+  logic        [  GCOLLAR_W-1:0] chain_first;
+  logic                          chain_mismatch;
+  logic                          chain_broken;
+  logic        [NUM_COLLARS-1:0] repair_held;
+  logic        [    COUNT_W-1:0] fuse_warn;
+  logic                          fuse_event;
+  logic                          chain_event;
 
   sno_hub_regs #(
       .CFG      (CFG),
@@ -277,12 +286,19 @@ module sno_hub #(
       .table_rvalid_i   (regs_table_rvalid),
       .table_rdata_i    (regs_table_rdata),
       .fuse_program_o   (fuse_program),
+      .fuse_readback_o  (fuse_readback),
+      .fuse_reload_o    (fuse_reload),
       .fuse_error_i     (fuse_error),
       .fuse_busy_i      (fuse_busy),
+      .fuse_chain_busy_i(fuse_chain_busy),
       .fuse_loaded_i    (fuse_loaded),
       .fuse_warn_i      (fuse_warn),
       .fuse_event_i     (fuse_event),
       .chain_event_i    (chain_event),
+      .chain_first_i    (chain_first),
+      .chain_mismatch_i (chain_mismatch),
+      .chain_broken_i   (chain_broken),
+      .repair_held_i    (repair_held),
       .irq_o            (irq_o),
       .error_o          (error_o),
       .repair_ready_o   (repair_ready_o)
@@ -292,6 +308,8 @@ module sno_hub #(
   // Scheduler
   // ==========================================================================
 
+  // The power-on run waits for the end of the power-up load, whatever its
+  // outcome, not for every collar to hold its repair.
   logic                       sched_table_re;
   logic        [TABLE_AW-1:0] sched_table_raddr;
   sno_repair_t                sched_table_rdata;
@@ -314,7 +332,7 @@ module sno_hub #(
       .quiesce_timeout_i(quiesce_timeout),
       .watchdog_i       (watchdog),
       .por_run_i        (por_run_i),
-      .repair_ready_i   (repair_ready_o),
+      .repair_ready_i   (fuse_loaded),
       .running_o        (running),
       .done_o           (run_done),
       .error_o          (run_error),
@@ -337,6 +355,43 @@ module sno_hub #(
   );
 
   assign busy_o = (running != '0);
+
+  // ==========================================================================
+  // Held results
+  // ==========================================================================
+
+  // A RESULT with held set means the collar now holds its granted entry with
+  // applied set. The events are registered before they reach the held bits
+  // and the table flags, because the sideband arrives late in the cycle.
+  logic [NUM_COLLARS-1:0] held_event;
+  logic [NUM_COLLARS-1:0] applied_event;
+  logic [NUM_COLLARS-1:0] held_event_q;
+  logic [NUM_COLLARS-1:0] applied_event_q;
+
+  always_comb begin
+    held_event    = '0;
+    applied_event = '0;
+    for (int c = 0; c < int'(NUM_CTRL); c++) begin
+      for (int k = 0; k < CPC; k++) begin
+        if (sb_up_i[c].valid && sb_up_ready_o[c] && (sb_up_i[c].kind == SB_RESULT)
+            && sb_up_i[c].result.held && (sb_up_i[c].collar == COLLAR_W'(k))) begin
+          held_event[c*CPC+k] = 1'b1;
+          applied_event[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_ABORTED)
+                                   || sb_up_i[c].result.diagnostic;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      held_event_q    <= '0;
+      applied_event_q <= '0;
+    end else begin
+      held_event_q    <= held_event;
+      applied_event_q <= applied_event;
+    end
+  end
 
   // ==========================================================================
   // Repair table
@@ -374,7 +429,8 @@ module sno_hub #(
       .wdata_i      (table_wdata),
       .fuse_we_i    (fuse_table_we),
       .fuse_waddr_i (fuse_table_waddr),
-      .fuse_wdata_i (fuse_table_wdata)
+      .fuse_wdata_i (fuse_table_wdata),
+      .applied_set_i(applied_event_q)
   );
 
   // ==========================================================================
@@ -386,29 +442,38 @@ module sno_hub #(
       .otp_req_t(otp_req_t),
       .otp_rsp_t(otp_rsp_t)
   ) u_fuse (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n_i),
-      .otp_req_o     (otp_req_o),
-      .otp_rsp_i     (otp_rsp_i),
-      .chain_o       (chain_o),
-      .chain_i       (chain_i),
-      .chain_shift_o (chain_shift_o),
-      .chain_update_o(chain_update_o),
-      .table_req_o   (fuse_table_req),
-      .table_raddr_o (fuse_table_raddr),
-      .table_gnt_i   (fuse_table_gnt),
-      .table_rvalid_i(fuse_table_rvalid),
-      .table_rdata_i (fuse_table_rdata),
-      .table_we_o    (fuse_table_we),
-      .table_waddr_o (fuse_table_waddr),
-      .table_wdata_o (fuse_table_wdata),
-      .program_i     (fuse_program),
-      .error_o       (fuse_error),
-      .busy_o        (fuse_busy),
-      .loaded_o      (fuse_loaded),
-      .warn_count_o  (fuse_warn),
-      .fuse_event_o  (fuse_event),
-      .chain_event_o (chain_event)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .otp_req_o       (otp_req_o),
+      .otp_rsp_i       (otp_rsp_i),
+      .chain_o         (chain_o),
+      .chain_i         (chain_i),
+      .chain_shift_o   (chain_shift_o),
+      .chain_update_o  (chain_update_o),
+      .chain_capture_o (chain_capture_o),
+      .table_req_o     (fuse_table_req),
+      .table_raddr_o   (fuse_table_raddr),
+      .table_gnt_i     (fuse_table_gnt),
+      .table_rvalid_i  (fuse_table_rvalid),
+      .table_rdata_i   (fuse_table_rdata),
+      .table_we_o      (fuse_table_we),
+      .table_waddr_o   (fuse_table_waddr),
+      .table_wdata_o   (fuse_table_wdata),
+      .program_i       (fuse_program),
+      .readback_i      (fuse_readback),
+      .reload_i        (fuse_reload),
+      .error_o         (fuse_error),
+      .busy_o          (fuse_busy),
+      .chain_busy_o    (fuse_chain_busy),
+      .loaded_o        (fuse_loaded),
+      .warn_count_o    (fuse_warn),
+      .fuse_event_o    (fuse_event),
+      .chain_event_o   (chain_event),
+      .chain_first_o   (chain_first),
+      .chain_mismatch_o(chain_mismatch),
+      .chain_broken_o  (chain_broken),
+      .held_set_i      (held_event_q),
+      .held_o          (repair_held)
   );
 
   // ==========================================================================
@@ -436,6 +501,24 @@ module sno_hub #(
       net_req_q
   ))
   else $error("network request changed before it was taken");
+
+  a_ready_is_all_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) repair_ready_o == (&repair_held))
+  else $error("repair_ready_o differs from the AND of the held bits");
+
+  a_chain_still_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      (running != '0) |-> !chain_shift_o && !chain_update_o && !chain_capture_o)
+  else $error("repair chain moved while a controller runs");
+
+  a_held_result_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      held_event_q != '0 |=> (repair_held & $past(
+      held_event_q
+  )) == $past(
+      held_event_q
+  ))
+  else $error("held result did not set its REPAIR_HELD bit");
 `endif
 
 endmodule

@@ -53,14 +53,21 @@ module sno_hub_regs #(
     input  sno_pkg::sno_repair_t                table_rdata_i,
 
     // Fuse unit. Without one (HAS_FUSE clear) the defaults hold, the repair
-    // is ready at once and a program command is refused.
-    output logic                                     fuse_program_o,
-    input  sno_pkg::sno_err_e                        fuse_error_i = sno_pkg::ERR_NONE,
-    input  logic                                     fuse_busy_i = 1'b0,
-    input  logic                                     fuse_loaded_i = 1'b1,
-    input  logic              [sno_pkg::COUNT_W-1:0] fuse_warn_i = '0,
-    input  logic                                     fuse_event_i = 1'b0,
-    input  logic                                     chain_event_i = 1'b0,
+    // is ready at once and every fuse command is refused.
+    output logic                                       fuse_program_o,
+    output logic                                       fuse_readback_o,
+    output logic                                       fuse_reload_o,
+    input  sno_pkg::sno_err_e                          fuse_error_i = sno_pkg::ERR_NONE,
+    input  logic                                       fuse_busy_i = 1'b0,
+    input  logic                                       fuse_chain_busy_i = 1'b0,
+    input  logic                                       fuse_loaded_i = 1'b1,
+    input  logic              [  sno_pkg::COUNT_W-1:0] fuse_warn_i = '0,
+    input  logic                                       fuse_event_i = 1'b0,
+    input  logic                                       chain_event_i = 1'b0,
+    input  logic              [sno_pkg::GCOLLAR_W-1:0] chain_first_i = '0,
+    input  logic                                       chain_mismatch_i = 1'b0,
+    input  logic                                       chain_broken_i = 1'b0,
+    input  logic              [       NUM_COLLARS-1:0] repair_held_i = '1,
 
     // Status
     output logic irq_o,
@@ -82,7 +89,8 @@ module sno_hub_regs #(
       INT_W'((1 << INT_LINK) | (1 << INT_WATCHDOG) | (1 << INT_FUSE) | (1 << INT_RUN_ERROR)
              | (1 << INT_CHAIN));
   localparam logic [MAX_CTRL-1:0] CTRL_PRESENT = MAX_CTRL'((1 << NUM_CTRL) - 1);
-  localparam logic [REG_DATA_W-1:0] FUSE_PROGRAM = 32'h1;
+  localparam int unsigned HELD_WORDS = 4;
+  localparam int unsigned HELD_W = HELD_WORDS * REG_DATA_W;
 
   typedef enum logic [1:0] {
     REGS_IDLE   = 2'd0,
@@ -110,6 +118,9 @@ module sno_hub_regs #(
   logic                         abort_q;
   logic        [  NUM_CTRL-1:0] abort_mask_q;
   logic                         program_q;
+  logic                         readback_q;
+  logic                         reload_q;
+  logic                         loaded_before_q;
 
   // ==========================================================================
   // Decode
@@ -127,19 +138,27 @@ module sno_hub_regs #(
   logic                         take_table;
   logic do_start, do_abort, do_budget, do_timeout, do_watchdog;
   logic do_int_clear, do_int_enable;
-  logic do_program;
+  logic do_program, do_readback, do_reload;
+  logic              fuse_command_busy;
+  logic [HELD_W-1:0] held_padded;
 
   // The page is decoded by the router and the source by the lock checks
-  logic unused_request;
-  assign unused_request  = ^{req_i.addr[REG_ADDR_W-1:12], req_i.addr[1:0], req_i.source};
+  logic              unused_request;
+  assign unused_request = ^{req_i.addr[REG_ADDR_W-1:12], req_i.addr[1:0], req_i.source};
 
-  assign offset          = {req_i.addr[11:2], 2'b00};
-  assign write           = req_i.write;
-  assign wdata           = req_i.wdata;
-  assign wmask           = wdata[MAX_CTRL-1:0];
-  assign is_repair       = (offset >= HUB_REPAIR_BASE);
-  assign repair_row      = 8'(offset[11:4] - HUB_REPAIR_BASE[11:4]);
+  assign offset = {req_i.addr[11:2], 2'b00};
+  assign write = req_i.write;
+  assign wdata = req_i.wdata;
+  assign wmask = wdata[MAX_CTRL-1:0];
+  assign is_repair = (offset >= HUB_REPAIR_BASE);
+  assign repair_row = 8'(offset[11:4] - HUB_REPAIR_BASE[11:4]);
   assign repair_in_range = (int'(repair_row) < NUM_COLLARS);
+  assign held_padded = HELD_W'(repair_held_i);
+
+  // A readback or reload may not meet a run. The power-on run starts in the
+  // cycle loaded rises, before running shows it, so the commands also wait
+  // one cycle after loaded.
+  assign fuse_command_busy = fuse_busy_i || !fuse_loaded_i || !loaded_before_q || (running_i != '0);
 
   always_comb begin
     status        = ST_OK;
@@ -153,6 +172,8 @@ module sno_hub_regs #(
     do_int_clear  = 1'b0;
     do_int_enable = 1'b0;
     do_program    = 1'b0;
+    do_readback   = 1'b0;
+    do_reload     = 1'b0;
 
     if (is_repair) begin
       if (!repair_in_range) status = ST_DECODE;
@@ -174,7 +195,7 @@ module sno_hub_regs #(
           if (write) begin
             if ((wmask & ~CTRL_PRESENT) != '0) status = ST_ILLEGAL;
             else if ((NUM_CTRL'(wmask) & running_i) != '0) status = ST_BUSY;
-            else if (!fuse_loaded_i) status = ST_BUSY;
+            else if (!fuse_loaded_i || fuse_chain_busy_i) status = ST_BUSY;
             else do_start = 1'b1;
           end
         end
@@ -241,12 +262,19 @@ module sno_hub_regs #(
           if (write) status = ST_ILLEGAL;
         end
 
-        // Readback (bit 1) is not built and is refused with the reserved bits
+        // One command bit per write
         HUB_FUSE_CTRL: begin
           if (write) begin
-            if ((wdata & ~FUSE_PROGRAM) != '0 || (wdata[0] && !HAS_FUSE)) status = ST_ILLEGAL;
-            else if (wdata[0] && (fuse_busy_i || !fuse_loaded_i)) status = ST_BUSY;
-            else do_program = wdata[0];
+            if (wdata == '0) status = ST_OK;
+            else if (!$onehot(wdata) || wdata[REG_DATA_W-1:FUSE_CMD_RELOAD+1] != '0 || !HAS_FUSE)
+              status = ST_ILLEGAL;
+            else if (wdata[FUSE_CMD_PROGRAM] && (fuse_busy_i || !fuse_loaded_i)) status = ST_BUSY;
+            else if (!wdata[FUSE_CMD_PROGRAM] && fuse_command_busy) status = ST_BUSY;
+            else begin
+              do_program  = wdata[FUSE_CMD_PROGRAM];
+              do_readback = wdata[FUSE_CMD_READBACK];
+              do_reload   = wdata[FUSE_CMD_RELOAD];
+            end
           end
         end
 
@@ -259,6 +287,19 @@ module sno_hub_regs #(
 
         HUB_FUSE_WARN: begin
           rdata = fuse_warn_i;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_FUSE_CHAIN: begin
+          rdata[GCOLLAR_W-1:0] = chain_first_i;
+          rdata[8]             = chain_mismatch_i;
+          rdata[9]             = chain_broken_i;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_REPAIR_HELD_BASE, HUB_REPAIR_HELD_BASE + 12'h4, HUB_REPAIR_HELD_BASE + 12'h8,
+            HUB_REPAIR_HELD_BASE + 12'hC: begin
+          rdata = held_padded[offset[3:2]*REG_DATA_W+:REG_DATA_W];
           if (write) status = ST_ILLEGAL;
         end
 
@@ -373,12 +414,20 @@ module sno_hub_regs #(
       abort_q           <= 1'b0;
       abort_mask_q      <= '0;
       program_q         <= 1'b0;
+      readback_q        <= 1'b0;
+      reload_q          <= 1'b0;
+      loaded_before_q   <= 1'b0;
     end else begin
-      start_q   <= 1'b0;
-      abort_q   <= 1'b0;
-      program_q <= 1'b0;
+      start_q         <= 1'b0;
+      abort_q         <= 1'b0;
+      program_q       <= 1'b0;
+      readback_q      <= 1'b0;
+      reload_q        <= 1'b0;
+      loaded_before_q <= fuse_loaded_i;
       if (req_valid_i && (state_q == REGS_IDLE)) begin
         if (do_program) program_q <= 1'b1;
+        if (do_readback) readback_q <= 1'b1;
+        if (do_reload) reload_q <= 1'b1;
         if (do_start) begin
           start_q      <= 1'b1;
           start_mask_q <= NUM_CTRL'(wmask);
@@ -414,7 +463,9 @@ module sno_hub_regs #(
   assign quiesce_timeout_o = quiesce_timeout_q;
   assign watchdog_o        = watchdog_q;
   assign fuse_program_o    = program_q;
-  assign repair_ready_o    = fuse_loaded_i;
+  assign fuse_readback_o   = readback_q;
+  assign fuse_reload_o     = reload_q;
+  assign repair_ready_o    = &repair_held_i;
   assign irq_o             = |(int_status_q & int_enable_q);
   assign error_o           = |(int_status_q & INT_ERROR_MASK);
 
@@ -427,6 +478,20 @@ module sno_hub_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       req_valid_i |-> (state_q == REGS_IDLE) && !rsp_valid_q)
   else $error("hub register access while another is open");
+
+  a_ready_is_all_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) repair_ready_o == (&repair_held_i))
+  else $error("repair_ready_o differs from the AND of the held bits");
+
+  a_chain_command_not_running :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      readback_q || reload_q |-> (running_i == '0) && fuse_loaded_i)
+  else $error("fuse readback or reload issued while a controller runs");
+
+  a_no_start_during_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      start_q |-> !fuse_chain_busy_i && fuse_loaded_i)
+  else $error("run started while the repair chain moves");
 `endif
 
 endmodule
