@@ -39,6 +39,8 @@
 #define SNO_HUB_FUSE_CTRL            0x060u
 #define SNO_HUB_FUSE_STATUS          0x064u
 #define SNO_HUB_FUSE_WARN            0x068u
+#define SNO_HUB_FUSE_CHAIN           0x06Cu
+#define SNO_HUB_REPAIR_HELD(j)       (0x070u + 4u * (uint32_t)(j))
 #define SNO_HUB_REPAIR(i, word)      (0x400u + 16u * (uint32_t)(i) + 4u * (uint32_t)(word))
 
 #define SNO_HUB_ID_VALUE             0x534E4F01u
@@ -63,6 +65,25 @@
 #define SNO_RUN_RUNNING(v)           ((v) & 0xFFu)
 #define SNO_RUN_DONE(v)              (((v) >> 8) & 0xFFu)
 #define SNO_RUN_ERROR(v)             (((v) >> 16) & 0xFFu)
+
+/* FUSE_CTRL commands, one per write */
+#define SNO_FUSE_PROGRAM             (1u << 0)
+#define SNO_FUSE_READBACK            (1u << 1)
+#define SNO_FUSE_RELOAD              (1u << 2)
+
+/* FUSE_STATUS fields */
+#define SNO_FUSE_ERROR(v)            ((v) & 0xFu)
+#define SNO_FUSE_BUSY(v)             (((v) >> 4) & 1u)
+#define SNO_FUSE_LOADED(v)           (((v) >> 5) & 1u)
+
+/* FUSE_CHAIN fields */
+#define SNO_CHAIN_FIRST(v)           ((v) & 0x7Fu)
+#define SNO_CHAIN_MISMATCH(v)        (((v) >> 8) & 1u)
+#define SNO_CHAIN_BROKEN(v)          (((v) >> 9) & 1u)
+
+/* REPAIR_HELD: word and bit of collar i */
+#define SNO_HELD_WORD(i)             ((uint32_t)(i) / 32u)
+#define SNO_HELD_BIT(i)              (1u << ((uint32_t)(i) % 32u))
 
 /* INT_STATUS and INT_ENABLE bits */
 #define SNO_INT_LINK                 (1u << 0)
