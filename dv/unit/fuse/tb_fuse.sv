@@ -12,6 +12,7 @@ module tb_fuse;
   localparam int unsigned LOAD_BUDGET = 666_000;
   localparam longint LOAD_TIMEOUT = 200_000;
   localparam int unsigned RANDOM_RUNS = 200;
+  localparam int unsigned READBACK_BUDGET = TB_COLLARS * CHAIN_W + 64;
 
   typedef enum int {
     CHAIN_GOOD   = 0,
@@ -49,7 +50,9 @@ module tb_fuse;
   logic                        chain_return;
   logic                        chain_shift;
   logic                        chain_update;
+  logic                        chain_capture;
   logic         [TB_COLLARS:0] chain;
+  logic         [TB_COLLARS:0] chain_link;
 
   logic                        fuse_table_req;
   logic         [TABLE_AW-1:0] fuse_table_raddr;
@@ -61,9 +64,19 @@ module tb_fuse;
   sno_repair_t                 fuse_table_wdata;
 
   logic                        program_cmd;
+  logic                        readback_cmd;
+  logic                        reload_cmd;
   sno_err_e                    fuse_error;
   logic                        fuse_busy;
+  logic                        fuse_chain_busy;
   logic                        fuse_loaded;
+  logic         [GCOLLAR_W-1:0] chain_first;
+  logic                        chain_mismatch;
+  logic                        chain_broken;
+  logic         [TB_COLLARS-1:0] held_set;
+  logic         [TB_COLLARS-1:0] held;
+  logic         [TB_COLLARS-1:0] applied_set;
+  logic         [TB_CFG.num_ctrl-1:0] running;
   logic         [ COUNT_W-1:0] fuse_warn;
   logic                        fuse_event;
   logic                        chain_event;
@@ -89,6 +102,7 @@ module tb_fuse;
       .chain_i       (chain_return),
       .chain_shift_o (chain_shift),
       .chain_update_o(chain_update),
+      .chain_capture_o(chain_capture),
       .table_req_o   (fuse_table_req),
       .table_raddr_o (fuse_table_raddr),
       .table_gnt_i   (fuse_table_gnt),
@@ -98,12 +112,20 @@ module tb_fuse;
       .table_waddr_o (fuse_table_waddr),
       .table_wdata_o (fuse_table_wdata),
       .program_i     (program_cmd),
+      .readback_i    (readback_cmd),
+      .reload_i      (reload_cmd),
       .error_o       (fuse_error),
       .busy_o        (fuse_busy),
+      .chain_busy_o  (fuse_chain_busy),
       .loaded_o      (fuse_loaded),
       .warn_count_o  (fuse_warn),
       .fuse_event_o  (fuse_event),
-      .chain_event_o (chain_event)
+      .chain_event_o (chain_event),
+      .chain_first_o (chain_first),
+      .chain_mismatch_o(chain_mismatch),
+      .chain_broken_o(chain_broken),
+      .held_set_i    (held_set),
+      .held_o        (held)
   );
 
   // Hub registers, driven by the testbench as the access unit would
@@ -135,7 +157,7 @@ module tb_fuse;
       .budget_o         (),
       .quiesce_timeout_o(),
       .watchdog_o       (),
-      .running_i        ('0),
+      .running_i        (running),
       .done_i           ('0),
       .error_i          ('0),
       .weight_sum_i     ('0),
@@ -153,12 +175,19 @@ module tb_fuse;
       .table_rvalid_i   (regs_rvalid),
       .table_rdata_i    (regs_rdata),
       .fuse_program_o   (program_cmd),
+      .fuse_readback_o  (readback_cmd),
+      .fuse_reload_o    (reload_cmd),
       .fuse_error_i     (fuse_error),
       .fuse_busy_i      (fuse_busy),
+      .fuse_chain_busy_i(fuse_chain_busy),
       .fuse_loaded_i    (fuse_loaded),
       .fuse_warn_i      (fuse_warn),
       .fuse_event_i     (fuse_event),
       .chain_event_i    (chain_event),
+      .chain_first_i    (chain_first),
+      .chain_mismatch_i (chain_mismatch),
+      .chain_broken_i   (chain_broken),
+      .repair_held_i    (held),
       .irq_o            (irq),
       .error_o          (error_any),
       .repair_ready_o   (repair_ready)
@@ -188,7 +217,8 @@ module tb_fuse;
       .wdata_i      (tb_wdata),
       .fuse_we_i    (fuse_table_we),
       .fuse_waddr_i (fuse_table_waddr),
-      .fuse_wdata_i (fuse_table_wdata)
+      .fuse_wdata_i (fuse_table_wdata),
+      .applied_set_i(applied_set)
   );
 
   tb_fuse_otp u_otp (
@@ -199,6 +229,7 @@ module tb_fuse;
   );
 
   logic [CHAIN_W-1:0] stage_update [TB_COLLARS];
+  sno_red_t           stage_red    [TB_COLLARS];
   logic [CHAIN_W-1:0] preset_value [TB_COLLARS];
   logic               preset_load;
   logic               last_stage_bit1;
@@ -213,23 +244,32 @@ module tb_fuse;
     ) u_repair (
         .clk_i         (clk),
         .rst_n_i       (rst_n),
-        .chain_i       (chain[g]),
-        .chain_o       (chain[g+1]),
-        .chain_shift_i (chain_shift),
-        .chain_update_i(chain_update),
-        .load_i        (preset_load),
-        .repair_i      (preset_value[g]),
-        .red_o         (red)
+        .chain_i        (chain_link[g]),
+        .chain_o        (chain[g+1]),
+        .chain_shift_i  (chain_shift),
+        .chain_update_i (chain_update),
+        .chain_capture_i(chain_capture),
+        .load_i         (preset_load),
+        .repair_i       (preset_value[g]),
+        .red_o          (red)
     );
 
     assign stage_update[g] = u_repair.update_q;
+    assign stage_red[g]    = red;
   end
 
   assign last_stage_bit1 = g_stage[TB_COLLARS-1].u_repair.shift_q[1];
 
-  // Chain faults on the return path
+  // Chain faults on the return path, and a broken link into one stage
   chain_mode_e chain_mode;
   logic        extra_stage_q;
+  int          broken_link;
+  logic        broken_value;
+
+  for (genvar g = 0; g < int'(TB_COLLARS); g++) begin : g_link
+    assign chain_link[g] = (broken_link == g) ? broken_value : chain[g];
+  end
+  assign chain_link[TB_COLLARS] = chain[TB_COLLARS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) extra_stage_q <= 1'b0;
@@ -251,13 +291,20 @@ module tb_fuse;
   // ==========================================================================
 
   int unsigned update_pulses;
+  int unsigned capture_pulses;
   int unsigned fuse_events;
   int unsigned chain_events;
 
   always @(posedge clk) begin
     if (rst_n && chain_update) update_pulses++;
+    if (rst_n && chain_capture) capture_pulses++;
     if (rst_n && fuse_event) fuse_events++;
     if (rst_n && chain_event) chain_events++;
+  end
+
+  // repair_ready_o follows the held bits in every cycle
+  always @(negedge clk) begin
+    if (rst_n && repair_ready !== (&held)) fail("repair_ready differs from the AND of the held bits");
   end
 
   // ==========================================================================
@@ -310,9 +357,10 @@ module tb_fuse;
     repeat (3) @(posedge clk);
     otp_write_image(image);
     foreach (u_otp.programs[i]) u_otp.programs[i] = 0;
-    update_pulses = 0;
-    fuse_events   = 0;
-    chain_events  = 0;
+    update_pulses  = 0;
+    capture_pulses = 0;
+    fuse_events    = 0;
+    chain_events   = 0;
     foreach (preset_value[g]) begin
       for (int i = 0; i < int'(CHAIN_W); i += 32) preset_value[g][i+:32] = $urandom;
     end
@@ -325,8 +373,11 @@ module tb_fuse;
 
     // Register rules while the load runs
     reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h1, ST_BUSY);
+    reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h2, ST_BUSY);
+    reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h4, ST_BUSY);
     reg_check("during load", 1'b0, HUB_FUSE_STATUS, '0, ST_OK, 32'h10);
     reg_check("during load", 1'b1, HUB_RUN_START, 32'h1, ST_BUSY);
+    reg_check("during load", 1'b0, HUB_REPAIR_HELD_BASE, '0, ST_OK, 32'h0);
     if (repair_ready !== 1'b0) fail("repair_ready high during the load");
     while (!fuse_loaded && cycle - start < LOAD_TIMEOUT) @(posedge clk);
     cycles = int'(cycle - start);
@@ -371,6 +422,9 @@ module tb_fuse;
   // Checks
   // ==========================================================================
 
+  // A good chain ends the load with a readback that finds every collar
+  // holding its entry. A failed check leaves the stages and clears every
+  // held bit.
   task automatic check_load(string name, fuse_expect expect_load, bit chain_ok);
     sno_repair_t entry;
     sno_err_e    code;
@@ -400,8 +454,10 @@ module tb_fuse;
     if (fuse_events != expect_load.errors) begin
       fail($sformatf("%s: %0d fuse events, expected %0d", name, fuse_events, expect_load.errors));
     end
-    if (chain_events != (chain_ok ? 0 : 1) || update_pulses != (chain_ok ? 1 : 0)) begin
-      fail($sformatf("%s: %0d chain events and %0d updates", name, chain_events, update_pulses));
+    if (chain_events != (chain_ok ? 0 : 1) || update_pulses != (chain_ok ? 1 : 0) ||
+        capture_pulses != (chain_ok ? 1 : 0)) begin
+      fail($sformatf("%s: %0d chain events, %0d updates and %0d captures", name, chain_events,
+                     update_pulses, capture_pulses));
     end
     if (fuse_busy) fail($sformatf("%s: busy after the load", name));
 
@@ -410,11 +466,26 @@ module tb_fuse;
     reg_check(name, 1'b0, HUB_FUSE_WARN, '0, ST_OK, expect_load.warnings);
     reg_check(name, 1'b0, HUB_INT_STATUS, '0, ST_OK,
               32'(((expect_load.errors != 0) << INT_FUSE) | ((!chain_ok) << INT_CHAIN)));
-    reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h2, ST_ILLEGAL);
+    check_held(name, chain_ok ? '1 : '0, chain_ok ? 32'h0 : 32'h200);
+    reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h3, ST_ILLEGAL);
+    reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h8, ST_ILLEGAL);
     reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h0, ST_OK);
+    reg_check(name, 1'b1, HUB_FUSE_CHAIN, 32'h0, ST_ILLEGAL);
     reg_check(name, 1'b1, HUB_INT_STATUS, '1, ST_OK);
-    if (repair_ready !== 1'b1) fail($sformatf("%s: repair_ready low after the load", name));
+    if (repair_ready !== chain_ok) fail($sformatf("%s: repair_ready %b after the load", name,
+                                                   repair_ready));
     if (error_any !== 1'b0) fail($sformatf("%s: error output still set after clearing", name));
+  endtask
+
+  // REPAIR_HELD words and FUSE_CHAIN against the expected held bits
+  task automatic check_held(string name, logic [TB_COLLARS-1:0] expected, logic [31:0] chain_reg);
+    logic [4*32-1:0] padded;
+    padded = (4 * 32)'(expected);
+    if (held !== expected) fail($sformatf("%s: held %h, expected %h", name, held, expected));
+    for (int j = 0; j < 4; j++) begin
+      reg_check(name, 1'b0, HUB_REPAIR_HELD_BASE + 12'(4 * j), '0, ST_OK, padded[32*j+:32]);
+    end
+    reg_check(name, 1'b0, HUB_FUSE_CHAIN, '0, ST_OK, chain_reg);
   endtask
 
   task automatic check_image(string name, fuse_image expected);
@@ -427,13 +498,14 @@ module tb_fuse;
   endtask
 
   // Power up with the image and check the load against the model
-  task automatic load_and_check(string name, fuse_image image, chain_mode_e mode = CHAIN_GOOD);
+  task automatic load_and_check(string name, fuse_image image, chain_mode_e mode = CHAIN_GOOD,
+                                int chain_ok = -1);
     fuse_expect  expect_load;
     int unsigned cycles;
     expect_load = new();
     expect_load.load(image);
     power_up(image, mode, cycles);
-    check_load(name, expect_load, mode == CHAIN_GOOD);
+    check_load(name, expect_load, (chain_ok < 0) ? (mode == CHAIN_GOOD) : (chain_ok != 0));
   endtask
 
   // ==========================================================================
@@ -455,6 +527,11 @@ module tb_fuse;
     preset_load = 1'b0;
     reg_valid   = 1'b0;
     reg_req     = '0;
+    held_set    = '0;
+    applied_set = '0;
+    running     = '0;
+    broken_link = -1;
+    broken_value = 1'b0;
 
     test_empty();
     test_records();
@@ -464,6 +541,13 @@ module tb_fuse;
     test_copies_differ();
     test_copy_a_blank();
     test_chain_faults();
+    test_readback_pass();
+    test_readback_stuck();
+    test_readback_broken_link();
+    test_readback_flipped_bit();
+    test_reload_after_failure();
+    test_readback_rules();
+    test_held_results();
     test_program();
     test_program_verify();
     test_otp_full();

@@ -149,6 +149,309 @@ task automatic test_chain_faults();
 endtask
 
 // ============================================================================
+// Readback and reload
+// ============================================================================
+
+localparam int FLIP_A = 5;
+localparam int FLIP_B = 37;
+localparam int FLIP_C = 50;
+
+logic [CHAIN_W-1:0] stage_snapshot[TB_COLLARS];
+sno_red_t           red_snapshot  [TB_COLLARS];
+bit                 red_watch;
+bit                 red_skip      [TB_COLLARS];
+logic [CHAIN_W-1:0] force_value;
+
+// Redundancy pins of every collar must hold while a readback runs, and
+// while a reload rewrites entries the collars already hold
+always @(negedge clk) begin
+  if (rst_n && red_watch) begin
+    foreach (stage_red[i]) begin
+      if (!red_skip[i] && stage_red[i] !== red_snapshot[i]) begin
+        fail($sformatf("redundancy pins of collar %0d changed at cycle %0d", i, cycle));
+        red_watch = 0;
+      end
+    end
+  end
+end
+
+task automatic snapshot_stages();
+  foreach (stage_update[i]) begin
+    stage_snapshot[i] = stage_update[i];
+    red_snapshot[i]   = stage_red[i];
+  end
+endtask
+
+task automatic check_stages_kept(string name);
+  foreach (stage_update[i]) begin
+    if (stage_update[i] !== stage_snapshot[i]) begin
+      fail($sformatf("%s: update stage %0d changed from %h to %h", name, i, stage_snapshot[i],
+                     stage_update[i]));
+    end
+  end
+endtask
+
+// Held bits and FUSE_CHAIN of a readback, worked out from the update stages
+// and the table entries. The testbench knows when it has broken the chain.
+task automatic readback_model(bit broken, output logic [TB_COLLARS-1:0] expected,
+                              output logic [31:0] chain_reg);
+  sno_repair_t entry;
+  int          first;
+  expected  = '0;
+  chain_reg = 32'h200;
+  if (broken) return;
+  first = -1;
+  for (int i = int'(TB_COLLARS) - 1; i >= 0; i--) begin
+    read_entry(i, entry);
+    expected[i] = (stage_update[i] === entry[CHAIN_W-1:0]);
+    if (!expected[i]) first = i;
+  end
+  chain_reg = (first < 0) ? 32'h0 : (32'h100 | 32'(first));
+endtask
+
+// FUSE_CTRL readback (2) or reload (4), then wait until the unit is idle.
+// RUN_START and a second command are BUSY meanwhile.
+task automatic chain_command(string name, logic [31:0] command, output int unsigned cycles);
+  longint start;
+  update_pulses  = 0;
+  capture_pulses = 0;
+  chain_events   = 0;
+  reg_check(name, 1'b1, HUB_FUSE_CTRL, command, ST_OK);
+  start = cycle;
+  reg_check(name, 1'b1, HUB_RUN_START, 32'h1, ST_BUSY);
+  reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h2, ST_BUSY);
+  reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h4, ST_BUSY);
+  reg_check(name, 1'b1, HUB_FUSE_CTRL, 32'h1, ST_BUSY);
+  while (fuse_busy && cycle - start < LOAD_TIMEOUT) @(posedge clk);
+  cycles = int'(cycle - start);
+  if (fuse_busy) fail($sformatf("%s: unit still busy", name));
+  @(negedge clk);
+endtask
+
+// A readback with the expected outcome, the stages and pins left alone
+task automatic readback_and_check(string name, bit broken, sno_err_e code,
+                                  output int unsigned cycles);
+  logic [TB_COLLARS-1:0] expected;
+  logic [          31:0] chain_reg;
+  bit                    failed;
+  readback_model(broken, expected, chain_reg);
+  failed = broken || (chain_reg != 0);
+  snapshot_stages();
+  red_watch = 1;
+  chain_command(name, 32'h2, cycles);
+  red_watch = 0;
+  check_stages_kept(name);
+  check_held(name, expected, chain_reg);
+  if (update_pulses != 0 || capture_pulses != 1) begin
+    fail($sformatf("%s: %0d updates and %0d captures", name, update_pulses, capture_pulses));
+  end
+  if (chain_events != (failed ? 1 : 0)) fail($sformatf("%s: %0d chain events", name, chain_events));
+  if (fuse_error != code) fail($sformatf("%s: error %s, expected %s", name, fuse_error.name(),
+                                          code.name()));
+  reg_check(name, 1'b0, HUB_INT_STATUS, '0, ST_OK, 32'(failed << INT_CHAIN));
+  reg_check(name, 1'b1, HUB_INT_STATUS, '1, ST_OK);
+  if (repair_ready !== (expected == '1)) fail($sformatf("%s: repair_ready %b", name, repair_ready));
+endtask
+
+// A reload whose check passes runs a readback of its own. Collars that
+// already hold their entry keep their pins, the skipped ones may change.
+task automatic reload_and_check(string name, bit check_ok, sno_err_e code, bit all_held,
+                                int skip_a = -1, int skip_b = -1);
+  logic [TB_COLLARS-1:0] expected;
+  logic [          31:0] chain_reg;
+  int unsigned           reads;
+  int unsigned           cycles;
+  sno_repair_t           entry;
+  reads = u_otp.reads;
+  snapshot_stages();
+  for (int i = 0; i < int'(TB_COLLARS); i++) begin
+    read_entry(i, entry);
+    red_skip[i] = (stage_update[i] !== entry[CHAIN_W-1:0]) || (i == skip_a) || (i == skip_b);
+  end
+  red_watch = 1;
+  chain_command(name, 32'h4, cycles);
+  red_watch = 0;
+  foreach (red_skip[i]) red_skip[i] = 0;
+  if (u_otp.reads != reads) fail($sformatf("%s: reload read the OTP", name));
+  if (!check_ok) check_stages_kept(name);
+  readback_model(!check_ok, expected, chain_reg);
+  if (all_held && expected != '1) fail($sformatf("%s: stages differ from the table", name));
+  check_held(name, expected, chain_reg);
+  if (update_pulses != (check_ok ? 1 : 0) || capture_pulses != (check_ok ? 1 : 0)) begin
+    fail($sformatf("%s: %0d updates and %0d captures", name, update_pulses, capture_pulses));
+  end
+  if (fuse_error != code) fail($sformatf("%s: error %s, expected %s", name, fuse_error.name(),
+                                          code.name()));
+  if (chain_events != ((chain_reg != 0) ? 1 : 0)) begin
+    fail($sformatf("%s: %0d chain events", name, chain_events));
+  end
+  reg_check(name, 1'b1, HUB_INT_STATUS, '1, ST_OK);
+  $display("%s: %0d cycles", name, cycles);
+endtask
+
+function automatic fuse_image record_image();
+  fuse_image image;
+  image = new();
+  image.put(0, FLIP_A, random_entry());
+  image.put(1, FLIP_B, random_entry());
+  image.put(2, 12, random_entry());
+  image.put(3, int'(TB_COLLARS) - 1, random_entry());
+  return image;
+endfunction
+
+task automatic test_readback_pass();
+  int unsigned cycles;
+  load_and_check("readback pass: load", record_image());
+  readback_and_check("readback pass", 0, ERR_NONE, cycles);
+  $display("test readback pass: done, %0d cycles", cycles);
+  if (cycles > READBACK_BUDGET) fail($sformatf("readback takes %0d cycles", cycles));
+endtask
+
+task automatic test_readback_stuck();
+  int unsigned cycles;
+  load_and_check("readback stuck: load", record_image());
+  chain_mode = CHAIN_STUCK0;
+  readback_and_check("readback stuck at 0", 1, ERR_CHAIN, cycles);
+  chain_mode = CHAIN_STUCK1;
+  readback_and_check("readback stuck at 1", 1, ERR_CHAIN, cycles);
+
+  // A readback that passes again does not clear CHAIN, a reload does
+  chain_mode = CHAIN_GOOD;
+  readback_and_check("readback after repair", 0, ERR_CHAIN, cycles);
+  reload_and_check("reload after stuck", 1, ERR_NONE, 1);
+  $display("test readback stuck: done");
+endtask
+
+task automatic test_readback_broken_link();
+  int unsigned cycles;
+  load_and_check("broken link: load", record_image());
+  broken_link  = 20;
+  broken_value = 1'b0;
+  readback_and_check("broken link at 0", 1, ERR_CHAIN, cycles);
+  broken_value = 1'b1;
+  reload_and_check("reload with broken link", 0, ERR_CHAIN, 0);
+
+  // The same link broken at power-up fails the load check
+  load_and_check("broken link at power-up", record_image(), CHAIN_GOOD, 0);
+  broken_link = -1;
+  reload_and_check("reload after broken link", 1, ERR_NONE, 1);
+  $display("test readback broken link: done");
+endtask
+
+// Update stage bits are flipped by forcing the stage, as a dropped bit would
+task automatic test_readback_flipped_bit();
+  int unsigned        cycles;
+  load_and_check("flipped bit: load", record_image());
+
+  force_value = stage_update[FLIP_B] ^ (CHAIN_W'(1) << ($urandom % CHAIN_W));
+  force g_stage[FLIP_B].u_repair.update_q = force_value;
+  release g_stage[FLIP_B].u_repair.update_q;
+  readback_and_check("one flipped bit", 0, ERR_CHAIN, cycles);
+  if (held[FLIP_B] !== 1'b0 || chain_first != GCOLLAR_W'(FLIP_B)) fail("one flipped bit: collar");
+
+  force_value = stage_update[FLIP_A] ^ (CHAIN_W'(1) << ($urandom % CHAIN_W));
+  force g_stage[FLIP_A].u_repair.update_q = force_value;
+  release g_stage[FLIP_A].u_repair.update_q;
+  force_value = stage_update[FLIP_C] ^ (CHAIN_W'(1) << ($urandom % CHAIN_W));
+  force g_stage[FLIP_C].u_repair.update_q = force_value;
+  release g_stage[FLIP_C].u_repair.update_q;
+  readback_and_check("three flipped collars", 0, ERR_CHAIN, cycles);
+  if (chain_first != GCOLLAR_W'(FLIP_A)) fail("three flipped collars: not the lowest first");
+  $display("test readback flipped bit: done");
+endtask
+
+// A stage that keeps a wrong bit through the power-up load, then a reload
+// once it is released
+task automatic test_reload_after_failure();
+  fuse_image             image;
+  fuse_expect            expect_load;
+  int unsigned           cycles;
+  logic [TB_COLLARS-1:0] expected;
+  sno_repair_t           entry;
+
+  image = record_image();
+  expect_load = new();
+  expect_load.load(image);
+  force_value = expect_load.table_entry[FLIP_B][CHAIN_W-1:0] ^
+      (CHAIN_W'(1) << ($urandom % CHAIN_W));
+  force g_stage[FLIP_B].u_repair.update_q = force_value;
+  power_up(image, CHAIN_GOOD, cycles);
+  expected = '1;
+  expected[FLIP_B] = 1'b0;
+  check_held("dropped bit at power-up", expected, 32'h100 | FLIP_B);
+  if (fuse_error != ERR_CHAIN || chain_events != 1 || update_pulses != 1) begin
+    fail($sformatf("dropped bit at power-up: error %s, %0d chain events", fuse_error.name(),
+                   chain_events));
+  end
+  reg_check("dropped bit at power-up", 1'b0, HUB_FUSE_STATUS, '0, ST_OK, {26'h0, 1'b1, 1'b0,
+                                                                         ERR_CHAIN});
+  reg_check("dropped bit at power-up", 1'b1, HUB_RUN_START, 32'h1, ST_OK);
+  if (repair_ready !== 1'b0) fail("dropped bit at power-up: repair_ready high");
+
+  // Still stuck: the reload cannot fix it
+  reload_and_check("reload with stuck stage", 1, ERR_CHAIN, 0);
+  release g_stage[FLIP_B].u_repair.update_q;
+
+  // A changed table entry goes to its collar, and the other collars keep
+  // their pins
+  entry = random_entry();
+  write_entry(12, entry);
+  reload_and_check("reload after release", 1, ERR_NONE, 1, 12, FLIP_B);
+  if (stage_update[12] !== entry[CHAIN_W-1:0]) fail("reload: collar 12 misses its new entry");
+  if (repair_ready !== 1'b1) fail("reload: repair_ready low");
+  $display("test reload after failure: done, load with readback %0d cycles", cycles);
+endtask
+
+task automatic test_readback_rules();
+  fuse_image image;
+  image = record_image();
+  load_and_check("rules: load", image);
+  running = 1;
+  reg_check("rules: running", 1'b1, HUB_FUSE_CTRL, 32'h2, ST_BUSY);
+  reg_check("rules: running", 1'b1, HUB_FUSE_CTRL, 32'h4, ST_BUSY);
+  running = 0;
+  reg_check("rules", 1'b1, HUB_FUSE_CTRL, 32'h6, ST_ILLEGAL);
+  reg_check("rules", 1'b1, HUB_FUSE_CTRL, 32'h5, ST_ILLEGAL);
+  reg_check("rules", 1'b1, HUB_FUSE_CTRL, 32'h10, ST_ILLEGAL);
+  reg_check("rules", 1'b1, HUB_FUSE_CTRL, 32'h8000_0000, ST_ILLEGAL);
+  reg_check("rules", 1'b1, HUB_REPAIR_HELD_BASE, 32'h1, ST_ILLEGAL);
+
+  // A run may start after a failed load
+  load_and_check("rules: stuck load", image, CHAIN_STUCK1);
+  reg_check("rules: after failed load", 1'b1, HUB_RUN_START, 32'h1, ST_OK);
+  $display("test readback rules: done");
+endtask
+
+// A held result sets its bit, and an applied flag can be set alone
+task automatic test_held_results();
+  sno_repair_t        entry;
+  sno_repair_t        after;
+  int unsigned        cycles;
+  load_and_check("held: load", record_image());
+  force_value = stage_update[FLIP_A] ^ CHAIN_W'(1);
+  force g_stage[FLIP_A].u_repair.update_q = force_value;
+  release g_stage[FLIP_A].u_repair.update_q;
+  readback_and_check("held: mismatch", 0, ERR_CHAIN, cycles);
+  @(negedge clk);
+  held_set[FLIP_A] = 1'b1;
+  @(negedge clk);
+  held_set = '0;
+  if (held !== '1 || repair_ready !== 1'b1) fail("held: result did not set the held bit");
+
+  entry = random_entry();
+  entry.applied = 1'b0;
+  write_entry(9, entry);
+  @(negedge clk);
+  applied_set[9] = 1'b1;
+  @(negedge clk);
+  applied_set = '0;
+  read_entry(9, after);
+  entry.applied = 1'b1;
+  if (after != entry) fail($sformatf("held: entry %h after applied set, expected %h", after, entry));
+  $display("test held results: done");
+endtask
+
+// ============================================================================
 // Programming
 // ============================================================================
 
