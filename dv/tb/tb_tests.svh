@@ -986,6 +986,7 @@ endtask
 `include "tb_repair_tests.svh"
 `include "tb_robust_tests.svh"
 `include "tb_diag_tests.svh"
+`include "tb_sweep_tests.svh"
 `include "tb_readback_tests.svh"
 `include "tb_mask_tests.svh"
 
@@ -1052,6 +1053,7 @@ initial begin
     "mask_faults":      test_mask_faults();
     "abort_after_repair": test_abort_after_repair();
     "scramble_both_ways": test_scramble_both_ways();
+    "sweep":            test_sweep();
     "readback_clean":   test_readback_clean();
     "readback_chain_faults": test_readback_chain_faults();
     "readback_reload":  test_readback_reload();

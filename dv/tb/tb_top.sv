@@ -4,11 +4,15 @@
 
 `timescale 1ns / 1ps
 
+`ifndef SNO_TOP_CFG
+`define SNO_TOP_CFG SNO_CFG_DEFAULT
+`endif
+
 module tb_top;
   import sno_pkg::*;
   import sno_tb_pkg::*;
 
-  localparam sno_cfg_t CFG = SNO_CFG_DEFAULT;
+  localparam sno_cfg_t CFG = `SNO_TOP_CFG;
   localparam int unsigned NUM_CTRL = int'(CFG.num_ctrl);
   localparam int unsigned PER_CTRL = int'(CFG.collars_per_ctrl);
   localparam int unsigned N = NUM_CTRL * PER_CTRL;
