@@ -7,8 +7,12 @@ module tb_bira;
   import sno_pkg::*;
   import tb_bira_pkg::*;
 
-  localparam int UNITS = 6;
-  localparam int MEASURED = 5;
+  localparam int GRID_ROWS = MAX_SPARE_ROWS + 1;
+  localparam int GRID_COLS = MAX_SPARE_COLS + 1;
+  localparam int GRID = GRID_ROWS * GRID_COLS;
+  localparam int UNITS = GRID + 2;
+  localparam int MEASURED = GRID + 1;
+  localparam int SHORT = GRID + 1;
   localparam real AGREEMENT_MIN = 98.0;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
 
@@ -32,12 +36,46 @@ module tb_bira;
     rst_n = 1'b1;
   end
 
+  // Maps and seed of a spare count. The seeds of 4/2, 0/0, 1/0 and 0/1 are
+  // those of the first release, so their maps are unchanged.
+  function automatic int unsigned grid_maps(int rows, int cols);
+    if (rows == MAX_SPARE_ROWS && cols == MAX_SPARE_COLS) return 500;
+    if (rows == 0 || cols == 0) return 100;
+    return 150;
+  endfunction
+
+  function automatic int unsigned grid_seed(int rows, int cols);
+    if (rows == 4 && cols == 2) return 42;
+    if (rows == 0 && cols == 0) return 7;
+    if (rows == 1 && cols == 0) return 23;
+    if (rows == 0 && cols == 1) return 31;
+    return 100 + 10 * rows + cols;
+  endfunction
+
+  function automatic string digit(int value);
+    case (value)
+      0:       return "0";
+      1:       return "1";
+      2:       return "2";
+      3:       return "3";
+      default: return "4";
+    endcase
+  endfunction
+
+  function automatic string unit_name(int unit);
+    if (unit == 0) return "2/1 F 4, directed";
+    if (unit == SHORT) return "4/2 F 6";
+    return $sformatf("%0d/%0d F %0d", (unit - 1) / GRID_COLS, (unit - 1) % GRID_COLS,
+                     2 * ((unit - 1) / GRID_COLS) * ((unit - 1) % GRID_COLS));
+  endfunction
+
   // ==========================================================================
   // Builds
   // ==========================================================================
 
-  // Units 0 to 4 make up the measured set. Unit 5 has a list shorter than
-  // its bound and is reported on its own.
+  // Unit 0 and the grid of every spare count, each with the list at its
+  // bound 2RC, make up the measured set. The last unit has a list shorter
+  // than its bound and is reported on its own.
   tb_bira_unit #(
       .CFG     (SNO_CFG_DEFAULT),
       .NAME    ("2/1"),
@@ -57,73 +95,28 @@ module tb_bira;
       .max_cycles_o(max_cycles[0])
   );
 
-  tb_bira_unit #(
-      .CFG (bira_cfg(4, 2, 16)),
-      .NAME("4/2"),
-      .MAPS(500),
-      .SEED(42)
-  ) u_wide (
-      .clk_i       (clk),
-      .rst_n_i     (rst_n),
-      .done_o      (unit_done[1]),
-      .maps_o      (maps[1]),
-      .repairable_o(repairable[1]),
-      .agreed_o    (agreed[1]),
-      .overflowed_o(overflowed[1]),
-      .errors_o    (errors[1]),
-      .max_cycles_o(max_cycles[1])
-  );
+  for (genvar rows = 0; rows < GRID_ROWS; rows++) begin : g_rows
+    for (genvar cols = 0; cols < GRID_COLS; cols++) begin : g_cols
+      localparam int UNIT = 1 + rows * GRID_COLS + cols;
 
-  tb_bira_unit #(
-      .CFG (bira_cfg(0, 0, 0)),
-      .NAME("0/0"),
-      .MAPS(100),
-      .SEED(7)
-  ) u_none (
-      .clk_i       (clk),
-      .rst_n_i     (rst_n),
-      .done_o      (unit_done[2]),
-      .maps_o      (maps[2]),
-      .repairable_o(repairable[2]),
-      .agreed_o    (agreed[2]),
-      .overflowed_o(overflowed[2]),
-      .errors_o    (errors[2]),
-      .max_cycles_o(max_cycles[2])
-  );
-
-  tb_bira_unit #(
-      .CFG (bira_cfg(1, 0, 0)),
-      .NAME("1/0"),
-      .MAPS(100),
-      .SEED(23)
-  ) u_row (
-      .clk_i       (clk),
-      .rst_n_i     (rst_n),
-      .done_o      (unit_done[3]),
-      .maps_o      (maps[3]),
-      .repairable_o(repairable[3]),
-      .agreed_o    (agreed[3]),
-      .overflowed_o(overflowed[3]),
-      .errors_o    (errors[3]),
-      .max_cycles_o(max_cycles[3])
-  );
-
-  tb_bira_unit #(
-      .CFG (bira_cfg(0, 1, 0)),
-      .NAME("0/1"),
-      .MAPS(100),
-      .SEED(31)
-  ) u_col (
-      .clk_i       (clk),
-      .rst_n_i     (rst_n),
-      .done_o      (unit_done[4]),
-      .maps_o      (maps[4]),
-      .repairable_o(repairable[4]),
-      .agreed_o    (agreed[4]),
-      .overflowed_o(overflowed[4]),
-      .errors_o    (errors[4]),
-      .max_cycles_o(max_cycles[4])
-  );
+      tb_bira_unit #(
+          .CFG (bira_cfg(rows, cols, 2 * rows * cols)),
+          .NAME({digit(rows), "/", digit(cols)}),
+          .MAPS(grid_maps(rows, cols)),
+          .SEED(grid_seed(rows, cols))
+      ) u_unit (
+          .clk_i       (clk),
+          .rst_n_i     (rst_n),
+          .done_o      (unit_done[UNIT]),
+          .maps_o      (maps[UNIT]),
+          .repairable_o(repairable[UNIT]),
+          .agreed_o    (agreed[UNIT]),
+          .overflowed_o(overflowed[UNIT]),
+          .errors_o    (errors[UNIT]),
+          .max_cycles_o(max_cycles[UNIT])
+      );
+    end
+  end
 
   tb_bira_unit #(
       .CFG (bira_cfg(4, 2, 6)),
@@ -133,13 +126,13 @@ module tb_bira;
   ) u_short (
       .clk_i       (clk),
       .rst_n_i     (rst_n),
-      .done_o      (unit_done[5]),
-      .maps_o      (maps[5]),
-      .repairable_o(repairable[5]),
-      .agreed_o    (agreed[5]),
-      .overflowed_o(overflowed[5]),
-      .errors_o    (errors[5]),
-      .max_cycles_o(max_cycles[5])
+      .done_o      (unit_done[SHORT]),
+      .maps_o      (maps[SHORT]),
+      .repairable_o(repairable[SHORT]),
+      .agreed_o    (agreed[SHORT]),
+      .overflowed_o(overflowed[SHORT]),
+      .errors_o    (errors[SHORT]),
+      .max_cycles_o(max_cycles[SHORT])
   );
 
   // ==========================================================================
@@ -173,9 +166,13 @@ module tb_bira;
     total_errors     = 0;
     for (int unit = 0; unit < UNITS; unit++) begin
       $display(
-          "unit %0d: %0d maps, %0d repairable, %0d agreed, %0d overflowed, %0d errors, done in at most %0d cycles",
-          unit, maps[unit], repairable[unit], agreed[unit], overflowed[unit], errors[unit],
-          max_cycles[unit]);
+          "unit %0d (%s): %0d maps, %0d repairable, %0d agreed, %0d overflowed, %0d errors, done in at most %0d cycles",
+          unit, unit_name(unit), maps[unit], repairable[unit], agreed[unit], overflowed[unit],
+          errors[unit], max_cycles[unit]);
+      if (maps[unit] == 0) begin
+        $error("unit %0d (%s) ran no map", unit, unit_name(unit));
+        total_errors++;
+      end
       total_errors += errors[unit];
       if (unit < MEASURED) begin
         total_maps += maps[unit];
@@ -188,8 +185,8 @@ module tb_bira;
     $display("bira maps: %0d, overflowed: %0d", total_maps, total_overflowed);
     $display("bira agreement: %0d of %0d repairable maps (%0.2f%%)", total_agreed,
              total_repairable, percent);
-    $display("short list build: %0d of %0d repairable maps, %0d overflowed", agreed[UNITS-1],
-             repairable[UNITS-1], overflowed[UNITS-1]);
+    $display("short list build: %0d of %0d repairable maps, %0d overflowed", agreed[SHORT],
+             repairable[SHORT], overflowed[SHORT]);
     if (total_maps < 2000) $error("only %0d maps were run", total_maps);
     if (percent < AGREEMENT_MIN)
       $error("agreement %0.2f%% is below %0.1f%%", percent, AGREEMENT_MIN);
