@@ -16,13 +16,16 @@ sno_fuse keeps the repair of every collar in an OTP macro and brings it back
 at power-up. It sits in the hub between the OTP word port, the repair table
 and the repair chain. After the core reset it reads the repair records from
 the OTP, checks both copies of each, shifts the result into the collars over
-the repair chain, fills the repair table and then raises repair_ready_o. On a
-FUSE_CTRL program command it appends a record for every table entry that the
-OTP does not yet hold.
+the repair chain, fills the repair table and reads the chain back to confirm
+that every collar holds its entry. It keeps one held bit per collar, and
+repair_ready_o is the AND of those bits. On FUSE_CTRL commands it appends a
+record for every table entry that the OTP does not yet hold (program), reads
+the chain back (readback) or shifts the repair table into the collars again
+(reload).
 
 The unit is built from four parts. sno_fuse_load reads and checks records,
 sno_fuse_chain streams and checks the repair chain, sno_fuse_prog writes one
-record with read-back verify, and sno_fuse sequences them. sno_fuse also keeps
+record with read-back verify, and sno_fuse sequences them and keeps the held bits. sno_fuse also keeps
 the spares of the last good record of each collar in a RAM (behind
 sno_ram_1r1w) with a valid flag per collar in flops. The chain is loaded from
 that RAM, and programming compares the table against it, so neither needs the
@@ -45,6 +48,7 @@ chain_o          out   logic           Repair chain serial out, to collar 0
 chain_i          in    logic           Repair chain return, from collar N−1
 chain_shift_o    out   logic           Shift every chain stage this cycle
 chain_update_o   out   logic           Copy every shift stage to its update stage
+chain_capture_o  out   logic           Copy every update stage to its shift stage
 table_req_o      out   logic           Repair table read request
 table_raddr_o    out   A               Entry to read
 table_gnt_i      in    logic           Read taken this cycle
@@ -54,12 +58,22 @@ table_we_o       out   logic           Repair table write, only before loaded_o
 table_waddr_o    out   A               Entry to write
 table_wdata_o    out   sno_repair_t    Write data
 program_i        in    logic           Program command pulse, taken when idle
+readback_i       in    logic           Readback command pulse, taken when idle
+reload_i         in    logic           Reload command pulse, taken when idle
 error_o          out   sno_err_e       Last error code
-busy_o           out   logic           Loading or programming
+busy_o           out   logic           Loading, programming, reading back or
+                                       reloading
+chain_busy_o     out   logic           Reading back or reloading
 loaded_o         out   logic           Power-up load finished
 warn_count_o     out   COUNT_W         Bad copies seen, saturating
 fuse_event_o     out   logic           Pulse per record ignored (FUSE)
-chain_event_o    out   logic           Pulse when the chain check fails (CHAIN)
+chain_event_o    out   logic           Pulse when a chain check or readback
+                                       fails (CHAIN)
+chain_first_o    out   7               FUSE_CHAIN first mismatching collar
+chain_mismatch_o out   logic           FUSE_CHAIN mismatch
+chain_broken_o   out   logic           FUSE_CHAIN broken
+held_set_i       in    N               Set held bits, from results with held
+held_o           out   N               Held bits (REPAIR_HELD)
 ================ ===== =============== ==========================================
 
 The OTP port follows the rules of the interface specification. A request is
@@ -129,7 +143,9 @@ ignored record, so a damaged slot never hides the records behind it.
 After the chain load each collar with a used record gets the table entry
 {status REPAIRABLE, applied, spares of the record}, where applied is set only
 when the chain check passed. Other entries keep their reset value (all spares
-FREE, status NONE).
+FREE, status NONE). When the chain check passed, a readback follows, and
+the load ends when it does. Loaded then rises whatever the outcome, and the
+held bits show which collars hold their entry.
 
 Repair chain load
 =================
@@ -160,18 +176,91 @@ and the CRC that was sent. The last checked bit returns with the last shift,
 because the second copy of the data is L bits long. chain_update_o pulses once,
 two cycles after the last shift, only when every check passed.
 
-A failed check pulses chain_event_o, which sets INT_CHAIN, and sets the error
-code to CHAIN. The update stages keep their contents, so every memory runs
-without its fused repair, and the table entries show the fused spares with
-applied clear. A chain stuck at 0 or 1, or one bit longer or shorter than L,
-always fails the check. The integrator should then keep the functional
-clients away from every memory whose REPAIR entry shows a USED spare, and can
-retry the load with a core reset. A test run does not apply those spares,
-because BIRA counts an unapplied USED spare as covering its line.
+A failed check pulses chain_event_o, which sets INT_CHAIN, sets the error
+code to CHAIN, sets FUSE_CHAIN broken and clears every held bit. No readback
+follows. The update stages keep their contents, so every memory runs without
+its fused repair, and the table entries show the fused spares with applied
+clear. A chain stuck at 0 or 1, a broken link, or a chain one bit longer or
+shorter than L always fails the check. Recovery is described in section
+"Reload and recovery".
 
-chain_shift_o and chain_update_o each drive every stage of every collar (4,928
-flops in the default build), so synthesis must buffer them as a tree. Both
-leave the unit from a flop.
+chain_shift_o, chain_update_o and chain_capture_o each drive every stage of
+every collar (4,928 flops in the default build), so synthesis must buffer
+them as a tree. All three leave the unit from a flop, and at most one of
+them is high in a cycle.
+
+Readback
+========
+
+A readback shows whether every update stage still holds its repair table
+entry. It pulses chain_capture_o, which copies each update stage into its
+shift stage, and then shifts the chain L + 16 times. The stream listed below
+goes in on chain_o while the captured words come out on chain_i.
+
+============ ========= =================================================
+Segment      Bits      Content
+============ ========= =================================================
+Marker       16        0xA5C3, bit 0 first
+Fill         L         Zero
+============ ========= =================================================
+
+The first L bits that return are the captured words, collar N−1 first, each
+least significant bit first. They are compared bit by bit with the table
+entry of the same collar, status field excluded ({applied, columns, rows}).
+The last 16 bits that return must be the marker. A marker that does not
+come back whole means the chain is broken, and then no word is trusted.
+The results are listed below.
+
+=========================== ============================ =====================
+Outcome                     FUSE_CHAIN                   Held bits
+=========================== ============================ =====================
+Every word matches          0                            All set
+Some words differ           Bit 8, lowest such collar    Those clear, others
+                            in bits 6:0                  set
+Marker does not return      Bit 9                        All clear
+=========================== ============================ =====================
+
+A mismatch or a broken chain pulses chain_event_o and sets the error code to
+CHAIN. A readback that passes leaves the error code as it is. No update
+stage and no redundancy pin changes, because chain_update_o stays low and
+the shift stages drive no pin. The shift stages hold the fill afterwards.
+
+The table is read through its fuse port, which yields to the scheduler and
+the register reads. Entries are fetched from collar N−1 down, one ahead of
+the word being compared, and a shift is issued only once the entry of the
+bit it returns has arrived, so a busy table port slows the readback but
+never breaks the compare. The table is not a loop over a RAM: one entry is
+compared at a time, as it streams past.
+
+Reload and recovery
+===================
+
+A reload shifts the repair table into the collars with the stream and check
+of the power-up load (marker, data, CRC, data again), taking each collar's
+word from its table entry, status field excluded, instead of from the OTP
+records. chain_update_o pulses only when the check passes, and a readback
+follows. The update writes each collar's own entry, so a collar that
+already holds it sees no change on its redundancy pins. A reload whose check
+and readback both pass clears a CHAIN error code to NONE, sets every held
+bit and so raises repair_ready_o. A failed check leaves the stages as they
+were, clears every held bit and sets FUSE_CHAIN broken.
+
+After a CHAIN error the steps below are taken.
+
+1. Read FUSE_CHAIN and REPAIR_HELD. The functional clients of every collar
+   whose held bit is clear are kept away from it, because its pins may not
+   hold its repair.
+2. Write FUSE_CTRL reload (4) while no controller runs, and poll FUSE_STATUS
+   busy.
+3. When the error code is NONE and repair_ready_o is high, every collar
+   holds its entry. A mismatch that stays after a reload points to a faulty
+   update stage, and a broken chain that stays points to a faulty link.
+   Both can only be worked around by leaving the memories concerned out of
+   functional use.
+
+A test run also restores one collar. At each grant the controller writes the
+granted entry, with applied set, into the collar's update stage, and its
+RESULT then carries held, which sets that collar's held bit.
 
 Programming
 ===========
@@ -218,40 +307,41 @@ The hub page fields of the unit are listed below.
 ============= ====== ===================================================================
 Register      Access Behaviour
 ============= ====== ===================================================================
-FUSE_CTRL     W      Write 1 starts programming. BUSY while busy or before the load ends.
-                     A value with bit 1 (readback) or any other bit set is ILLEGAL.
-                     Write 0 does nothing
+FUSE_CTRL     W      1 programs, 2 reads back, 4 reloads. Rules in the interface
+                     specification
 FUSE_STATUS   R      3:0 last error code, 4 busy, 5 loaded
 FUSE_WARN     R      Bad copies seen since the core reset
+FUSE_CHAIN    R      6:0 first mismatching collar, 8 mismatch, 9 broken
+REPAIR_HELD   R      Four words, bit i%32 of word i/32 is the held bit of collar i
 ============= ====== ===================================================================
 
 The error code is NONE after reset, FUSE when the load ignored a record, and
-CHAIN when the chain check failed (CHAIN replaces FUSE). A program command
-clears it to NONE when it starts. Busy is set from reset until the load ends
-and while programming. Loaded rises when the load ends, with or without an
-error, stays set until the next core reset, and drives repair_ready_o.
-RUN_START is BUSY until loaded is set, so no test runs while the chain loads.
-
-Readback is not built. A collar cannot capture its update stage into its
-shift stage, and the shift stages still hold the data of the power-up load,
-not a repair written since over the test bus, so shifting them out would not
-show what drives the macro. A FUSE_CTRL write with bit 1 set is refused as
-ILLEGAL.
+CHAIN when a chain check or a readback failed (CHAIN replaces FUSE). A
+program command clears it to NONE when it starts, and a passing reload
+clears CHAIN. Busy is set from reset until the load ends and during every
+command. Loaded rises when the load ends, with or without an error, and
+stays set until the next core reset. RUN_START is BUSY until loaded is set
+and while a readback or reload runs, so no test writes an update stage while
+the chain moves. Readback and reload are BUSY while any controller runs for
+the same reason.
 
 Timing
 ======
 
 One OTP read takes the OTP latency plus one cycle. A slot takes eight reads
-and one decision cycle. The chain takes 2L + 32 shifts. The measured load
-times of the default build (64 collars, L = 4,928) with an OTP latency of 4
-are listed below.
+and one decision cycle. The chain load takes 2L + 32 shifts, the table fill
+N cycles and the readback L + 16 shifts. The measured times of the default
+build (64 collars, L = 4,928) with an OTP latency of 4 are listed below.
+Command times run from the register response to busy falling.
 
-=================== ======== ====================
-OTP contents        Cycles   Limit
-=================== ======== ====================
-Blank               9,999    666,000 (2 ms)
-All 128 slots used  15,206   666,000 (2 ms)
-=================== ======== ====================
+============================== ======== ====================
+Operation                      Cycles   Limit
+============================== ======== ====================
+Power-up load, blank OTP       14,950   666,000 (2 ms)
+Power-up load, 128 slots used  20,157   666,000 (2 ms)
+Readback                       4,951
+Reload                         14,843
+============================== ======== ====================
 
 The CRC of a record advances one word per cycle and the chain CRC one bit per
 cycle.
@@ -267,11 +357,18 @@ ports. Its OTP model sets stuck bits per word and can vary its latency. A
 reference model in testbench classes encodes records with a bit-serial CRC and
 derives the expected table, FUSE_WARN and FUSE errors of each load from the
 OTP image. Every load checks every table entry, every update stage, the error code,
-the warning count, the event pulses and the interrupt bits. During every
-load it checks that FUSE_CTRL and RUN_START are BUSY, FUSE_STATUS shows busy
-and repair_ready_o is low. The update stages are preset
-with random values through their test bus load after each reset, so a refused
-update shows. The tests are listed below.
+the warning count, the event pulses, the interrupt bits, the held bits,
+REPAIR_HELD and FUSE_CHAIN. During every load it checks that every FUSE_CTRL
+command and RUN_START are BUSY, FUSE_STATUS shows busy and repair_ready_o is
+low. The update stages are preset with random values through their test bus
+load after each reset, so a refused update shows. The expected readback
+result is worked out from the update stages and the table entries, and the
+testbench breaks the chain only on its own wiring (a stuck return, a broken
+link into one stage) or by forcing an update stage. Every readback checks
+that no update stage and no redundancy pin changed, and every reload that
+the pins of collars already holding their entry did not change and that the
+OTP was not read. repair_ready_o is compared with the AND of the held bits
+in every cycle. The tests are listed below.
 
 ======================= =============================================================
 Test                    Case
@@ -283,7 +380,22 @@ one bad copy            Copy A of one record and copy B of another damaged
 both bad                Record ignored, earlier record of the collar kept, FUSE
 copies differ           Two good copies that differ, FUSE
 copy A blank            Not a blank slot, the records after it are loaded
-chain faults            Stuck at 0 and 1, one bit long and short, CHAIN, no update
+chain faults            Stuck at 0 and 1, one bit long and short, CHAIN, no update,
+                        FUSE_CHAIN broken, no held bit
+readback pass           Readback after a good load, every held bit set, time
+readback stuck          Return stuck at 0 and at 1, broken, a readback that passes
+                        keeps CHAIN, a reload clears it
+broken link             Link into collar 20 stuck at 0 during a readback and at 1
+                        during a reload and a power-up, then a reload
+flipped bit             One flipped bit in collar 37, then flipped bits in collars
+                        5, 37 and 50 (collar 5 named first)
+reload after failure    Collar 37 forced wrong through the power-up load
+                        (mismatch, RUN_START allowed), a reload that cannot fix
+                        it, release, a reload with a changed entry
+readback rules          BUSY while a controller runs, ILLEGAL values, RUN_START
+                        after a failed load
+held results            A held result sets its bit and raises repair_ready_o, an
+                        applied flag set alone
 program                 Changed, new, unrepairable and spare-free entries, exact
                         OTP image, no rewrite on a second command, reload
 program verify          Stuck word programmed three times, PROGRAM_VERIFY, the
