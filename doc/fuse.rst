@@ -229,8 +229,7 @@ The table is read through its fuse port, which yields to the scheduler and
 the register reads. Entries are fetched from collar N−1 down, one ahead of
 the word being compared, and a shift is issued only once the entry of the
 bit it returns has arrived, so a busy table port slows the readback but
-never breaks the compare. The table is not a loop over a RAM: one entry is
-compared at a time, as it streams past.
+never breaks the compare.
 
 Reload and recovery
 ===================
