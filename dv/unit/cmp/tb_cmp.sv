@@ -4,14 +4,21 @@
 
 module tb_cmp;
 
+  import tb_sno_ref_pkg::*;
+
   localparam int unsigned WATCHDOG = 60000;
   localparam int unsigned BENCHES = 2;
   localparam int unsigned IDX_LIST[BENCHES] = '{0, 3};
 
-  logic               clk;
-  logic               rst_n;
-  logic [BENCHES-1:0] done;
-  int                 errors[BENCHES];
+  // Each controller of the sweep build holds every read latency at every
+  // sweep width
+  localparam int unsigned SWEEP_BENCHES = 3;
+  localparam int unsigned ALL = BENCHES + SWEEP_BENCHES;
+
+  logic           clk;
+  logic           rst_n;
+  logic [ALL-1:0] done;
+  int             errors[ALL];
 
   initial begin
     clk = 1'b0;
@@ -35,6 +42,18 @@ module tb_cmp;
     );
   end
 
+  for (genvar bench = 0; bench < SWEEP_BENCHES; bench++) begin : g_sweep
+    tb_cmp_bench #(
+        .CFG(SWEEP_CFG),
+        .IDX(bench)
+    ) u_bench (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .done_o  (done[BENCHES+bench]),
+        .errors_o(errors[BENCHES+bench])
+    );
+  end
+
   initial begin
     int total;
     int cycles;
@@ -47,7 +66,8 @@ module tb_cmp;
     total = 0;
     foreach (errors[bench]) total += errors[bench];
     if (total != 0) $fatal(1, "tb_cmp: %0d errors", total);
-    $display("PASS tb_cmp: %0d comparators in %0d cycles", BENCHES, cycles);
+    $display("PASS tb_cmp: %0d comparators of the default build and %0d of the sweep build in %0d cycles",
+             BENCHES, SWEEP_BENCHES, cycles);
     $finish;
   end
 

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module tb_cmp_bench #(
-    parameter int unsigned IDX = 0
+    parameter sno_pkg::sno_cfg_t CFG = sno_pkg::SNO_CFG_DEFAULT,
+    parameter int unsigned       IDX = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -14,7 +15,6 @@ module tb_cmp_bench #(
   import sno_pkg::*;
   import tb_sno_ref_pkg::*;
 
-  localparam sno_cfg_t CFG = SNO_CFG_DEFAULT;
   localparam int unsigned COLLARS = int'(CFG.collars_per_ctrl);
 
   // ==========================================================================
@@ -144,6 +144,12 @@ module tb_cmp_bench #(
   int            checked_intermittent;
   int            quiet_reads;
 
+  // Reads and fail records of each collar, and reads that expect a masked
+  // inversion
+  int            collar_reads         [MAX_COLLARS_PER_CTRL];
+  int            collar_fails         [MAX_COLLARS_PER_CTRL];
+  int            masked_reads;
+
   function automatic void fail(string message);
     errors++;
     $error("cmp %0d cycle %0d: %s", IDX, cycle, message);
@@ -212,7 +218,9 @@ module tb_cmp_bench #(
     end
     if (group_mode) group_op = op;
     if (read) begin
-      good = read_pattern.word(geom);
+      good = read_pattern.expected(geom);
+      if (!group_mode || group_first) collar_reads[collar]++;
+      if (read_pattern.invert && read_pattern.wmask() != WMASK_ALL) masked_reads++;
       bad  = group_mode ? group_bad : (corrupt ? corruption(geom.width) : '0);
       // The bits above the width must be ignored.
       if ($urandom_range(0, 4) == 0) good |= random_word() & ~width_mask(geom.width);
@@ -286,6 +294,7 @@ module tb_cmp_bench #(
     if (fail_now) begin
       entry = expected.pop_front();
       checked_fails++;
+      collar_fails[entry.rec.collar]++;
       if (fail_rec !== entry.rec) fail($sformatf("record %p, expected %p", fail_rec, entry.rec));
       if (fail_syndrome !== entry.syndrome)
         fail($sformatf("syndrome %h, expected %h", fail_syndrome, entry.syndrome));
@@ -432,6 +441,11 @@ module tb_cmp_bench #(
     checked_groups       = 0;
     checked_intermittent = 0;
     quiet_reads          = 0;
+    masked_reads         = 0;
+    foreach (collar_reads[index]) begin
+      collar_reads[index] = 0;
+      collar_fails[index] = 0;
+    end
     done_o               = 1'b0;
     errors_o             = 0;
     clear                = 1'b0;
@@ -524,17 +538,29 @@ module tb_cmp_bench #(
            checked_intermittent,
            quiet_reads
            ));
-    if (checked_fails < 300 || checked_pops < 100 || full_meets < 10)
+    if (checked_fails < 300 || checked_pops < 100 || full_meets < 10 || masked_reads < 100)
       fail($sformatf(
-           "too little checked: %0d fails, %0d pops, %0d pops meeting a full FIFO",
+           "too little checked: %0d fails, %0d pops, %0d pops meeting a full FIFO, %0d masked reads",
            checked_fails,
            checked_pops,
-           full_meets
+           full_meets,
+           masked_reads
            ));
+    for (int unsigned index = 0; index < COLLARS; index++) begin
+      if (collar_reads[index] < 100 || collar_fails[index] < 10)
+        fail($sformatf(
+             "collar %0d (RL %0d, width %0d): %0d reads and %0d fail records checked",
+             index,
+             geometry(index).latency,
+             geometry(index).width,
+             collar_reads[index],
+             collar_fails[index]
+             ));
+    end
     $display(
-        "cmp %0d: %0d fail records (%0d groups, %0d intermittent), %0d pops, %0d pop and fail meetings at full, %0d cycles, %0d errors",
-        IDX, checked_fails, checked_groups, checked_intermittent, checked_pops, full_meets, cycle,
-        errors);
+        "build %0dx%0d cmp %0d: %0d fail records (%0d groups, %0d intermittent), %0d masked reads, %0d pops, %0d pop and fail meetings at full, %0d cycles, %0d errors",
+        CFG.num_ctrl, CFG.collars_per_ctrl, IDX, checked_fails, checked_groups,
+        checked_intermittent, masked_reads, checked_pops, full_meets, cycle, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -3,8 +3,9 @@
 // ============================================================================
 
 module tb_collar_bench #(
-    parameter int unsigned GIDX   = 0,
-    parameter int unsigned ROUNDS = 3
+    parameter sno_pkg::sno_cfg_t CFG    = sno_pkg::SNO_CFG_DEFAULT,
+    parameter int unsigned       GIDX   = 0,
+    parameter int unsigned       ROUNDS = 3
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -15,7 +16,6 @@ module tb_collar_bench #(
   import sno_pkg::*;
   import tb_sno_ref_pkg::*;
 
-  localparam sno_cfg_t CFG = SNO_CFG_DEFAULT;
   localparam sno_collar_cfg_t GEOM = CFG.collar[GIDX];
   localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
   localparam int unsigned LATENCY = int'(GEOM.latency);
@@ -39,23 +39,25 @@ module tb_collar_bench #(
   logic          chain_out;
   logic          chain_shift;
   logic          chain_update;
+  logic          chain_capture;
 
   sno_collar #(
       .CFG (CFG),
       .GIDX(GIDX)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_n_i       (rst_n),
-      .fn_req_i      (fn_req),
-      .fn_rsp_o      (fn_rsp),
-      .mem_req_o     (mem_req),
-      .mem_rsp_i     (mem_rsp),
-      .tbus_req_i    (tbus_req),
-      .tbus_rsp_o    (tbus_rsp),
-      .chain_i       (chain_in),
-      .chain_o       (chain_out),
-      .chain_shift_i (chain_shift),
-      .chain_update_i(chain_update)
+      .clk_i          (clk),
+      .rst_n_i        (rst_n),
+      .fn_req_i       (fn_req),
+      .fn_rsp_o       (fn_rsp),
+      .mem_req_o      (mem_req),
+      .mem_rsp_i      (mem_rsp),
+      .tbus_req_i     (tbus_req),
+      .tbus_rsp_o     (tbus_rsp),
+      .chain_i        (chain_in),
+      .chain_o        (chain_out),
+      .chain_shift_i  (chain_shift),
+      .chain_update_i (chain_update),
+      .chain_capture_i(chain_capture)
   );
 
   tb_collar_macro #(
@@ -91,10 +93,13 @@ module tb_collar_bench #(
   bit                          test_read_b_next;
   sno_red_t                    red_model;
   logic          [CHAIN_W-1:0] chain_model;
+  logic          [CHAIN_W-1:0] update_model;
   int                          fn_reads_checked;
   int                          test_reads_checked;
   int                          grants_seen;
   int                          drain_waits;
+  int                          masked_writes;
+  int                          captures;
 
   function automatic void fail(string message);
     errors++;
@@ -198,8 +203,9 @@ module tb_collar_bench #(
     return request;
   endfunction
 
+  // A test write enables only the bits of its mask pattern
   function automatic sno_mem_port_t expect_port(bit enable, bit write, logic [ADDR_W-1:0] addr,
-                                                word_t data);
+                                                word_t data, sno_wmask_e wmask);
     sno_mem_port_t port;
     port = '0;
     if (enable) begin
@@ -208,7 +214,7 @@ module tb_collar_bench #(
       port.addr = addr;
       if (write) begin
         port.wdata = data & mask;
-        port.bwe   = mask;
+        port.bwe   = mask_pattern(wmask, WIDTH);
       end
     end
     return port;
@@ -220,7 +226,8 @@ module tb_collar_bench #(
 
   task automatic step(input sno_fn_req_t fn_in, input sno_tbus_req_t tbus_in,
                       input word_t op_word = '0, input word_t pair_word = '0,
-                      input bit shift = 1'b0, input bit chain_bit = 1'b0, input bit update = 1'b0);
+                      input bit shift = 1'b0, input bit chain_bit = 1'b0, input bit update = 1'b0,
+                      input bit capture = 1'b0);
     bit            own_here;
     bit            blocked;
     bit            gnt_a;
@@ -233,7 +240,8 @@ module tb_collar_bench #(
     tbus_req     = tbus_in;
     chain_shift  = shift;
     chain_in     = chain_bit;
-    chain_update = update;
+    chain_update  = update;
+    chain_capture = capture;
     #1;
 
     // Ownership and grants
@@ -252,8 +260,8 @@ module tb_collar_bench #(
       port_a = test_a_next;
       port_b = test_b_next;
     end else begin
-      port_a = expect_port(gnt_a, fn_in.a.we, fn_in.a.addr, '0);
-      port_b = expect_port(gnt_b, fn_in.b.we, fn_in.b.addr, '0);
+      port_a = expect_port(gnt_a, fn_in.a.we, fn_in.a.addr, '0, WMASK_ALL);
+      port_b = expect_port(gnt_b, fn_in.b.we, fn_in.b.addr, '0, WMASK_ALL);
       // Functional data and enables pass through on reads too
       if (gnt_a) begin
         port_a.wdata = fn_in.a.wdata & mask;
@@ -332,22 +340,31 @@ module tb_collar_bench #(
     test_a_next = '0;
     test_b_next = '0;
     if (own_here && own_gnt_model) begin
-      bit read_op;
-      read_op = tbus_in.op.en && !tbus_in.op.we;
+      bit         read_op;
+      sno_wmask_e op_mask;
+      sno_wmask_e pair_mask;
+      read_op   = tbus_in.op.en && !tbus_in.op.we;
+      op_mask   = tbus_in.op.desc.wmask;
+      pair_mask = tbus_in.pair.desc.wmask;
       if (IS_SP) begin
-        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
+        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word, op_mask);
       end else if (IS_2P) begin
-        test_a_next = expect_port(read_op, 1'b0, tbus_in.op.addr, op_word);
+        test_a_next = expect_port(read_op, 1'b0, tbus_in.op.addr, op_word, op_mask);
         if (tbus_in.op.en && tbus_in.op.we)
-          test_b_next = expect_port(1'b1, 1'b1, tbus_in.op.addr, op_word);
-        else test_b_next = expect_port(tbus_in.pair.en, 1'b1, tbus_in.pair.addr, pair_word);
+          test_b_next = expect_port(1'b1, 1'b1, tbus_in.op.addr, op_word, op_mask);
+        else
+          test_b_next =
+              expect_port(tbus_in.pair.en, 1'b1, tbus_in.pair.addr, pair_word, pair_mask);
       end else if (tbus_in.main_b) begin
-        test_b_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
-        test_a_next = expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word);
+        test_b_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word, op_mask);
+        test_a_next =
+            expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word, pair_mask);
       end else begin
-        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word);
-        test_b_next = expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word);
+        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word, op_mask);
+        test_b_next =
+            expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word, pair_mask);
       end
+      if (tbus_in.op.en && tbus_in.op.we && op_mask != WMASK_ALL) masked_writes++;
     end
 
     // Ownership is granted the cycle after the last functional read returned
@@ -355,8 +372,13 @@ module tb_collar_bench #(
     own_gnt_model = own_here && (last_fn_read + int'(LATENCY) <= cycle);
 
     // Repair stages
-    if (own_here && tbus_in.repair_we) red_model = decode_repair(tbus_in.repair[CHAIN_W-1:0]);
-    else if (update) red_model = decode_repair(chain_model);
+    if (own_here && tbus_in.repair_we) update_model = tbus_in.repair[CHAIN_W-1:0];
+    else if (update) update_model = chain_model;
+    red_model = decode_repair(update_model);
+    if (capture) begin
+      chain_model = update_model;
+      captures++;
+    end
     if (shift) begin
       if (chain_out !== chain_model[0])
         fail($sformatf("chain out %b, expected %b", chain_out, chain_model[0]));
@@ -437,6 +459,17 @@ module tb_collar_bench #(
       step(fn_random(30), tbus_idle(1'b1, LOCAL));
     end
     step(fn_random(30), tbus_idle(1'b0, LOCAL));
+
+    // Capture copies the update stage back into the chain
+    for (int pass = 0; pass < 2; pass++) begin
+      step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b0, 1'b0, 1'b0, 1'b1);
+      repeat ($urandom_range(0, 3)) step(fn_random(30), tbus_idle(1'b0, LOCAL));
+      for (int unsigned index = 0; index < CHAIN_W; index++) begin
+        step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b1, 1'($urandom));
+      end
+      step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b0, 1'b0, 1'b1);
+      repeat (2) step(fn_random(30), tbus_idle(1'b0, LOCAL));
+    end
   endtask
 
   // ==========================================================================
@@ -458,6 +491,9 @@ module tb_collar_bench #(
     test_b_next        = '0;
     red_model          = '0;
     chain_model        = '0;
+    update_model       = '0;
+    masked_writes      = 0;
+    captures           = 0;
     fn_reads_checked   = 0;
     test_reads_checked = 0;
     grants_seen        = 0;
@@ -469,6 +505,7 @@ module tb_collar_bench #(
     chain_in           = 1'b0;
     chain_shift        = 1'b0;
     chain_update       = 1'b0;
+    chain_capture      = 1'b0;
     @(posedge rst_n);
 
     functional(200, 70, 1'b0, LOCAL);
@@ -490,17 +527,20 @@ module tb_collar_bench #(
     repair_checks();
     functional(20, 70, 1'b0, LOCAL);
 
-    if (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0))
+    if (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0) ||
+        masked_writes < 20 || captures != 2)
       fail($sformatf(
-           "too little checked: %0d functional reads, %0d test reads, %0d drain waits",
+           "too little checked: %0d functional reads, %0d test reads, %0d drain waits, %0d masked writes, %0d captures",
            fn_reads_checked,
            test_reads_checked,
-           drain_waits
+           drain_waits,
+           masked_writes,
+           captures
            ));
     $display(
-        "collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d grants, %0d drain cycles, %0d errors",
-        GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked,
-        test_reads_checked, grants_seen, drain_waits, errors);
+        "build %0dx%0d collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d masked writes, %0d grants, %0d drain cycles, %0d errors",
+        CFG.num_ctrl, CFG.collars_per_ctrl, GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked,
+        test_reads_checked, masked_writes, grants_seen, drain_waits, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -15,6 +15,20 @@ package tb_sno_ref_pkg;
     return mask;
   endfunction
 
+  // Mask pattern M of a write mask, below the width
+  function automatic word_t mask_pattern(sno_wmask_e wmask, int unsigned width);
+    word_t mask;
+    mask = '0;
+    for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
+      case (wmask)
+        WMASK_EVEN: mask[bit_index] = !bit_index[0];
+        WMASK_ODD:  mask[bit_index] = bit_index[0];
+        default:    mask[bit_index] = 1'b1;
+      endcase
+    end
+    return mask;
+  endfunction
+
   // Background of the Backgrounds table, from the physical row r and mux
   // position c, with the physical column worked out bit by bit.
   function automatic word_t background(sno_bg_e bg, int unsigned intra_k, int unsigned row,
@@ -49,13 +63,15 @@ package tb_sno_ref_pkg;
   endfunction
 
   function automatic sno_desc_t descriptor(sno_bg_e bg, int unsigned intra_k, int unsigned row,
-                                           int unsigned position, bit invert, bit scramble);
+                                           int unsigned position, bit invert, bit scramble,
+                                           sno_wmask_e wmask = WMASK_ALL);
     sno_desc_t desc;
     desc.bg         = bg;
     desc.intra_k    = 4'(intra_k);
     desc.row_parity = row[0];
     desc.col_parity = position[0];
     desc.invert     = invert;
+    desc.wmask      = wmask;
     desc.mirror_en  = scramble;
     return desc;
   endfunction
@@ -69,6 +85,7 @@ package tb_sno_ref_pkg;
     bit        scramble;
     bit [11:0] row;
     bit [ 3:0] position;
+    bit [ 1:0] wmask_code;
 
     function void draw(sno_collar_cfg_t geom);
       bg_code  = 3'($urandom_range(0, 5));
@@ -77,6 +94,15 @@ package tb_sno_ref_pkg;
       scramble = 1'($urandom);
       row      = 12'($urandom);
       position = 4'($urandom_range(0, int'(geom.mux) - 1));
+      case ($urandom_range(0, 3))
+        0:       wmask_code = 2'(WMASK_EVEN);
+        1:       wmask_code = 2'(WMASK_ODD);
+        default: wmask_code = 2'(WMASK_ALL);
+      endcase
+    endfunction
+
+    function sno_wmask_e wmask();
+      return sno_wmask_e'(wmask_code);
     endfunction
 
     function sno_bg_e bg();
@@ -84,12 +110,68 @@ package tb_sno_ref_pkg;
     endfunction
 
     function sno_desc_t desc();
-      return descriptor(bg(), intra_k, row, position, invert, scramble);
+      return descriptor(bg(), intra_k, row, position, invert, scramble, wmask());
     endfunction
 
+    // Write data, inverted in every bit for w1
     function word_t word(sno_collar_cfg_t geom);
       return background(bg(), intra_k, row, position, invert, scramble, geom);
     endfunction
+
+    function word_t enables(sno_collar_cfg_t geom);
+      return mask_pattern(wmask(), int'(geom.width));
+    endfunction
+
+    // Read expectation, inverted only where M is set
+    function word_t expected(sno_collar_cfg_t geom);
+      word_t plain;
+      plain = background(bg(), intra_k, row, position, 1'b0, scramble, geom);
+      return invert ? plain ^ enables(geom) : plain;
+    endfunction
   endclass
+
+  // ==========================================================================
+  // Sweep build
+  // ==========================================================================
+
+  localparam int unsigned SWEEP_LATENCIES = 3;
+  localparam int unsigned SWEEP_WIDTH_COUNT = 4;
+  localparam int unsigned SWEEP_WIDTHS[SWEEP_WIDTH_COUNT] = '{8, 9, 72, 144};
+  localparam int unsigned SWEEP_PER_CTRL = SWEEP_LATENCIES * SWEEP_WIDTH_COUNT;
+  localparam int unsigned SWEEP_COLLARS = 3 * SWEEP_PER_CTRL;
+
+  // Controller c holds collars of port type c. Its collar
+  // SWEEP_WIDTH_COUNT * l + w has read latency l + 1 and width
+  // SWEEP_WIDTHS[w], and depth, mux and mirroring vary along.
+  function automatic sno_cfg_t sweep_cfg();
+    sno_cfg_t        cfg;
+    sno_collar_cfg_t entry;
+    int unsigned     index;
+    int unsigned     depth;
+    int unsigned     mux;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd3;
+    cfg.collars_per_ctrl = 5'(SWEEP_PER_CTRL);
+    cfg.ring_stages      = 2'd1;
+    cfg.spare_rows       = 3'(MAX_SPARE_ROWS);
+    cfg.spare_cols       = 2'(MAX_SPARE_COLS);
+    cfg.fail_list        = 5'(2 * MAX_SPARE_ROWS * MAX_SPARE_COLS);
+    for (int c = 0; c < 3; c++) begin
+      for (int l = 0; l < int'(SWEEP_LATENCIES); l++) begin
+        for (int w = 0; w < int'(SWEEP_WIDTH_COUNT); w++) begin
+          index = c * SWEEP_PER_CTRL + l * SWEEP_WIDTH_COUNT + w;
+          depth = 64 << ((l + w) % 3);
+          mux   = 4 << ((c + w) % 3);
+          entry = collar_entry(sno_port_type_e'(c), depth, SWEEP_WIDTHS[w], l + 1, mux,
+                               ((l + w) % 2 == 0) ? perm_swap(0, 1) : perm_identity(),
+                               1'((c + l + w) % 2), 1);
+          cfg.collar[index] = entry;
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t SWEEP_CFG = sweep_cfg();
 
 endpackage
