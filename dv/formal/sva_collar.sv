@@ -46,6 +46,21 @@ module sno_sva_collar #(
   logic [LATENCY+1:0] read_line_q;
   logic [LATENCY+1:0] read_b_line_q;
   logic [ DATA_W-1:0] return_data_q;
+  logic               write_q;
+  logic               write_b_q;
+  logic [ DATA_W-1:0] write_mask_q;
+
+  function automatic logic [DATA_W-1:0] mask_pattern(sno_wmask_e wmask);
+    logic [DATA_W-1:0] pattern;
+    for (int b = 0; b < int'(DATA_W); b++) begin
+      unique case (wmask)
+        WMASK_EVEN: pattern[b] = MASK[b] && (b % 2 == 0);
+        WMASK_ODD:  pattern[b] = MASK[b] && (b % 2 == 1);
+        default:    pattern[b] = MASK[b];
+      endcase
+    end
+    return pattern;
+  endfunction
 
   assign named         = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(LOCAL));
   assign own_gnt       = tbus_rsp_o.own_gnt;
@@ -59,12 +74,18 @@ module sno_sva_collar #(
       read_line_q   <= '0;
       read_b_line_q <= '0;
       return_data_q <= '0;
+      write_q       <= 1'b0;
+      write_b_q     <= 1'b0;
+      write_mask_q  <= '0;
     end else begin
       read_age_q    <= fn_read ? AGE_W'(1) : (read_age_q == '1) ? read_age_q : read_age_q + 1'b1;
       wait_q        <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
       read_line_q   <= {read_line_q[LATENCY:0], accepted_read};
       read_b_line_q <= {read_b_line_q[LATENCY:0], IS_DP && tbus_req_i.main_b};
       return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
+      write_q       <= named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we;
+      write_b_q     <= IS_2P || (IS_DP && tbus_req_i.main_b);
+      write_mask_q  <= mask_pattern(tbus_req_i.op.desc.wmask);
     end
   end
 
@@ -130,6 +151,15 @@ module sno_sva_collar #(
   read_data_returned_a :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     tbus_rsp_o.rdata == (tbus_rsp_o.rvalid ? return_data_q : '0));
+
+  // ==========================================================================
+  // Write enables
+  // ==========================================================================
+
+  test_write_enables_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    write_q |-> (write_b_q ? (mem_req_o.b.en && mem_req_o.b.we && mem_req_o.b.bwe == write_mask_q)
+                           : (mem_req_o.a.en && mem_req_o.a.we && mem_req_o.a.bwe == write_mask_q)));
 
 endmodule
 
