@@ -1,3 +1,4 @@
+rtl/sno_pkg.sv
 dv/cov/cov_access.sv
 dv/cov/cov_tap.sv
 dv/cov/cov_net_master.sv

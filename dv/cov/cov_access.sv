@@ -17,12 +17,14 @@ module cov_access
 
   assign source = apb_rsp_valid_o ? SRC_APB : SRC_JTAG;
 
-  covergroup cg_access_status @(posedge clk_i iff (rst_n_i && (jtag_rsp_valid_o || apb_rsp_valid_o)));
-    cp_source: coverpoint source {
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_access_status with function sample (sno_src_e src, sno_status_e status);
+    cp_source: coverpoint src {
       bins jtag = {SRC_JTAG};
       bins apb = {SRC_APB};
     }
-    cp_status: coverpoint rsp_o.status {
+    cp_status: coverpoint status {
       bins ok = {ST_OK};
       bins not_ready = {ST_NOT_READY};
       bins decode = {ST_DECODE};
@@ -34,11 +36,22 @@ module cov_access
     x_source_status: cross cp_source, cp_status;
   endgroup
 
-  covergroup cg_access_lock @(posedge clk_i iff (rst_n_i && |lock_forced_o));
-    cp_forced: coverpoint 1'b1 {bins forced = {1'b1};}
+  covergroup cg_access_lock with function sample (logic forced);
+    cp_forced: coverpoint forced {bins forced = {1'b1};}
   endgroup
 
   cg_access_status access_status = new();
   cg_access_lock   access_lock = new();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && (jtag_rsp_valid_o || apb_rsp_valid_o)) access_status.sample(source, rsp_o.status);
+    if (rst_n_i && |lock_forced_o) access_lock.sample(1'b1);
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (access_status == null || access_lock == null) $error("cov_access: covergroup lost");
+  end
 
 endmodule

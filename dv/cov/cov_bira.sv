@@ -56,22 +56,34 @@ module cov_bira
     endcase
   end
 
-  covergroup cg_bira @(posedge clk_i iff (rst_n_i && done_o));
-    cp_outcome: coverpoint outcome {
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_bira with function sample (outcome_e result, logic reused, logic marked, logic failed);
+    cp_outcome: coverpoint result {
       bins clean = {OUTCOME_CLEAN};
       bins new_spares = {OUTCOME_NEW_SPARES};
       bins unrepairable = {OUTCOME_UNREPAIRABLE};
       bins overflowed = {OUTCOME_OVERFLOWED};
     }
-    cp_start_entry: coverpoint reused_q {
+    cp_start_entry: coverpoint reused {
       bins fresh = {1'b0};
       bins with_repairs = {1'b1};
     }
-    cp_spare_bad: coverpoint spare_bad {bins marked = {1'b1};}
-    cp_failed: coverpoint failed_q {bins fails = {1'b1};}
+    cp_spare_bad: coverpoint marked {bins marked = {1'b1};}
+    cp_failed: coverpoint failed {bins fails = {1'b1};}
     x_entry_outcome: cross cp_start_entry, cp_outcome;
   endgroup
 
   cg_bira bira = new();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && done_o) bira.sample(outcome, reused_q, spare_bad, failed_q);
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (bira == null) $error("cov_bira: covergroup lost");
+  end
 
 endmodule

@@ -114,8 +114,14 @@ module cov_ctrl
     endcase
   end
 
-  covergroup cg_ctrl_down @(posedge clk_i iff (rst_n_i && down_fire));
-    cp_kind: coverpoint sb_down_i.kind {
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+
+  // Every covergroup takes its values as sample() arguments. A covergroup that
+  // reads module signals itself sees one instance only under Verilator.
+  covergroup cg_ctrl_down with function sample (sno_sb_down_e kind, crossing_e cross_kind);
+    cp_kind: coverpoint kind {
       bins start = {SB_START};
       bins abort = {SB_ABORT};
       bins grant = {SB_GRANT};
@@ -124,7 +130,7 @@ module cov_ctrl
       bins resume = {SB_RESUME};
       bins abort_collar = {SB_ABORT_COLLAR};
     }
-    cp_crossing: coverpoint crossing {
+    cp_crossing: coverpoint cross_kind {
       bins abort_after_done = {CROSS_ABORT_AFTER_DONE};
       bins abort_after_result = {CROSS_ABORT_AFTER_RESULT};
       bins abort_in_grant = {CROSS_ABORT_IN_GRANT};
@@ -135,8 +141,10 @@ module cov_ctrl
     }
   endgroup
 
-  covergroup cg_ctrl_result @(posedge clk_i iff (rst_n_i && up_fire && sb_up_o.kind == SB_RESULT));
-    cp_outcome: coverpoint outcome {
+  covergroup cg_ctrl_result with function sample (
+      outcome_e result_outcome, sno_err_e error, logic pair_na, logic interact_na, logic diagnostic
+  );
+    cp_outcome: coverpoint result_outcome {
       bins pass = {OUTCOME_PASS};
       bins repaired = {OUTCOME_REPAIRED};
       bins unrepairable = {OUTCOME_UNREPAIRABLE};
@@ -144,20 +152,20 @@ module cov_ctrl
       bins aborted = {OUTCOME_ABORTED};
       bins denied = {OUTCOME_DENIED};
     }
-    cp_error: coverpoint sb_up_o.result.error {
+    cp_error: coverpoint error {
       bins none = {ERR_NONE};
       bins budget = {ERR_BUDGET};
       bins quiesce_timeout = {ERR_QUIESCE_TIMEOUT};
       bins watchdog = {ERR_WATCHDOG};
       bins aborted = {ERR_ABORTED};
     }
-    cp_pair_na: coverpoint sb_up_o.result.pair_na {bins skipped = {1'b1};}
-    cp_interact_na: coverpoint sb_up_o.result.interact_na {bins not_applied = {1'b1};}
-    cp_diagnostic: coverpoint sb_up_o.result.diagnostic {bins diagnostic = {1'b1};}
+    cp_pair_na: coverpoint pair_na {bins skipped = {1'b1};}
+    cp_interact_na: coverpoint interact_na {bins not_applied = {1'b1};}
+    cp_diagnostic: coverpoint diagnostic {bins diagnostic = {1'b1};}
   endgroup
 
-  covergroup cg_ctrl_done @(posedge clk_i iff (rst_n_i && up_fire && sb_up_o.kind == SB_DONE));
-    cp_session_error: coverpoint sb_up_o.result.error {
+  covergroup cg_ctrl_done with function sample (sno_err_e session_error);
+    cp_session_error: coverpoint session_error {
       bins none = {ERR_NONE};
       bins illegal_program = {ERR_ILLEGAL_PROGRAM};
       bins collar_error = {[ERR_BUDGET : ERR_ABORTED]};
@@ -167,5 +175,20 @@ module cov_ctrl
   cg_ctrl_down   ctrl_down = new();
   cg_ctrl_result ctrl_result = new();
   cg_ctrl_done   ctrl_done = new();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && down_fire) ctrl_down.sample(sb_down_i.kind, crossing);
+    if (rst_n_i && up_fire && sb_up_o.kind == SB_RESULT) begin
+      ctrl_result.sample(outcome, sb_up_o.result.error, sb_up_o.result.pair_na, sb_up_o.result.interact_na,
+                         sb_up_o.result.diagnostic);
+    end
+    if (rst_n_i && up_fire && sb_up_o.kind == SB_DONE) ctrl_done.sample(sb_up_o.result.error);
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (ctrl_down == null || ctrl_result == null || ctrl_done == null) $error("cov_ctrl: covergroup lost");
+  end
 
 endmodule

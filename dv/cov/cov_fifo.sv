@@ -39,13 +39,15 @@ module cov_fifo #(
     else fifo_event = EVENT_POP;
   end
 
-  covergroup cg_fifo @(posedge clk_i iff (rst_n_i && !clear_i && (push_i || pop_i)));
-    cp_level: coverpoint level {
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_fifo with function sample (level_e fill, event_e kind);
+    cp_level: coverpoint fill {
       bins empty = {LEVEL_EMPTY};
       bins partial = {LEVEL_PARTIAL};
       bins full = {LEVEL_FULL};
     }
-    cp_event: coverpoint fifo_event {
+    cp_event: coverpoint kind {
       bins push = {EVENT_PUSH};
       bins pop = {EVENT_POP};
       bins push_and_pop = {EVENT_BOTH};
@@ -53,8 +55,8 @@ module cov_fifo #(
     x_level_event: cross cp_level, cp_event;
   endgroup
 
-  covergroup cg_fifo_clear @(posedge clk_i iff (rst_n_i && clear_i));
-    cp_level: coverpoint level {
+  covergroup cg_fifo_clear with function sample (level_e fill);
+    cp_level: coverpoint fill {
       bins empty = {LEVEL_EMPTY};
       bins holding = {LEVEL_PARTIAL, LEVEL_FULL};
     }
@@ -62,5 +64,16 @@ module cov_fifo #(
 
   cg_fifo       fifo = new();
   cg_fifo_clear fifo_clear = new();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && !clear_i && (push_i || pop_i)) fifo.sample(level, fifo_event);
+    if (rst_n_i && clear_i) fifo_clear.sample(level);
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (fifo == null || fifo_clear == null) $error("cov_fifo: covergroup lost");
+  end
 
 endmodule

@@ -41,13 +41,14 @@ module cov_fuse
 
   assign run = programming_q ? RUN_PROGRAM : RUN_LOAD;
 
-  // Sampled as a run ends
-  covergroup cg_fuse_run @(posedge clk_i iff (rst_n_i && busy_q && !busy_o));
-    cp_run: coverpoint run {
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_fuse_run with function sample (run_e kind, sno_err_e error);
+    cp_run: coverpoint kind {
       bins load = {RUN_LOAD};
       bins programming = {RUN_PROGRAM};
     }
-    cp_error: coverpoint error_o {
+    cp_error: coverpoint error {
       bins none = {ERR_NONE};
       bins fuse = {ERR_FUSE};
       bins program_verify = {ERR_PROGRAM_VERIFY};
@@ -56,14 +57,28 @@ module cov_fuse
     }
   endgroup
 
-  covergroup cg_fuse_event @(posedge clk_i iff rst_n_i);
-    cp_bad_copy: coverpoint warn_count_o != warn_q {bins seen = {1'b1};}
-    cp_damaged: coverpoint fuse_event_o {bins seen = {1'b1};}
-    cp_chain_error: coverpoint chain_event_o {bins seen = {1'b1};}
-    cp_otp_write: coverpoint otp_req_o.req && otp_req_o.prog {bins seen = {1'b1};}
+  covergroup cg_fuse_event with function sample (logic bad_copy, logic damaged, logic chain_error, logic otp_write);
+    cp_bad_copy: coverpoint bad_copy {bins seen = {1'b1};}
+    cp_damaged: coverpoint damaged {bins seen = {1'b1};}
+    cp_chain_error: coverpoint chain_error {bins seen = {1'b1};}
+    cp_otp_write: coverpoint otp_write {bins seen = {1'b1};}
   endgroup
 
   cg_fuse_run   fuse_run = new();
   cg_fuse_event fuse_event = new();
+
+  // Runs are sampled as they end
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && busy_q && !busy_o) fuse_run.sample(run, error_o);
+    if (rst_n_i) begin
+      fuse_event.sample(warn_count_o != warn_q, fuse_event_o, chain_event_o, otp_req_o.req && otp_req_o.prog);
+    end
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (fuse_run == null || fuse_event == null) $error("cov_fuse: covergroup lost");
+  end
 
 endmodule

@@ -66,8 +66,12 @@ module cov_net_master
   assign dropped   = drop_count_o != drop_q;
   assign node_down = rsp_o.status == ST_LINK && !sent_q;
 
-  covergroup cg_master_access @(posedge clk_i iff (rst_n_i && rsp_valid_o));
-    cp_status: coverpoint rsp_o.status {
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_master_access with function sample (
+      sno_status_e status, logic write, logic [COUNT_W-1:0] resend_count, logic refused
+  );
+    cp_status: coverpoint status {
       bins ok = {ST_OK};
       bins decode = {ST_DECODE};
       bins busy = {ST_BUSY};
@@ -75,22 +79,22 @@ module cov_net_master
       bins not_ready = {ST_NOT_READY};
       bins link = {ST_LINK};
     }
-    cp_kind: coverpoint write_q {
+    cp_kind: coverpoint write {
       bins read = {1'b0};
       bins write = {1'b1};
     }
-    cp_resends: coverpoint resends {
+    cp_resends: coverpoint resend_count {
       bins none = {0};
       bins one = {1};
       bins two = {2};
       bins limit = {RING_RETRY_LIMIT};
     }
-    cp_node_down: coverpoint node_down {bins refused = {1'b1};}
+    cp_node_down: coverpoint refused {bins refused = {1'b1};}
     x_kind_resends: cross cp_kind, cp_resends;
   endgroup
 
-  covergroup cg_master_drop @(posedge clk_i iff (rst_n_i && dropped));
-    cp_head: coverpoint head_q {
+  covergroup cg_master_drop with function sample (head_e head);
+    cp_head: coverpoint head {
       bins returned_request = {HEAD_REQUEST};
       bins response = {HEAD_RESPONSE};
       bins unknown = {HEAD_UNKNOWN};
@@ -99,5 +103,16 @@ module cov_net_master
 
   cg_master_access master_access = new();
   cg_master_drop   master_drop = new();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && rsp_valid_o) master_access.sample(rsp_o.status, write_q, resends, node_down);
+    if (rst_n_i && dropped) master_drop.sample(head_q);
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (master_access == null || master_drop == null) $error("cov_net_master: covergroup lost");
+  end
 
 endmodule

@@ -51,20 +51,22 @@ module cov_net_node
 
   assign fault = {stale_count_o != stale_q, drop_count_o != drop_q};
 
-  covergroup cg_node_request @(posedge clk_i iff (rst_n_i && request_here));
-    cp_type: coverpoint head_in.ptype {
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_node_request with function sample (logic [2:0] ptype, logic resend);
+    cp_type: coverpoint ptype {
       bins read = {PKT_READ};
       bins write = {PKT_WRITE};
     }
-    cp_retry: coverpoint head_in.reserved[HDR_RETRY_BIT] {
+    cp_retry: coverpoint resend {
       bins first = {1'b0};
       bins resend = {1'b1};
     }
     x_type_retry: cross cp_type, cp_retry;
   endgroup
 
-  covergroup cg_node_response @(posedge clk_i iff (rst_n_i && status_next_q && ring_o.valid));
-    cp_status: coverpoint ring_o.data[3:0] {
+  covergroup cg_node_response with function sample (logic [3:0] status);
+    cp_status: coverpoint status {
       bins ok = {ST_OK};
       bins decode = {ST_DECODE};
       bins busy = {ST_BUSY};
@@ -73,14 +75,30 @@ module cov_net_node
     }
   endgroup
 
-  covergroup cg_node_fault @(posedge clk_i iff (rst_n_i && (|fault || replay_count_o != replay_q)));
-    cp_drop: coverpoint fault[0] {bins dropped = {1'b1};}
-    cp_stale: coverpoint fault[1] {bins stale = {1'b1};}
-    cp_replay: coverpoint replay_count_o != replay_q {bins replayed = {1'b1};}
+  covergroup cg_node_fault with function sample (logic drop, logic stale, logic replay);
+    cp_drop: coverpoint drop {bins dropped = {1'b1};}
+    cp_stale: coverpoint stale {bins stale = {1'b1};}
+    cp_replay: coverpoint replay {bins replayed = {1'b1};}
   endgroup
 
   cg_node_request  node_request = new();
   cg_node_response node_response = new();
   cg_node_fault    node_fault = new();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n_i && request_here) node_request.sample(head_in.ptype, head_in.reserved[HDR_RETRY_BIT]);
+    if (rst_n_i && status_next_q && ring_o.valid) node_response.sample(ring_o.data[3:0]);
+    if (rst_n_i && (|fault || replay_count_o != replay_q)) begin
+      node_fault.sample(fault[0], fault[1], replay_count_o != replay_q);
+    end
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (node_request == null || node_response == null || node_fault == null) begin
+      $error("cov_net_node: covergroup lost");
+    end
+  end
 
 endmodule

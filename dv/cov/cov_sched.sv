@@ -75,11 +75,13 @@ module cov_sched
     }
   endgroup
 
-  covergroup cg_sched_run @(posedge clk_i iff rst_n_i);
-    cp_budget_full: coverpoint weight_sum_o == budget_i && weight_sum_o != 0 {bins reached = {1'b1};}
-    cp_watchdog: coverpoint watchdog_event_o {bins expired = {1'b1};}
-    cp_run_done: coverpoint run_done_event_o {bins done = {1'b1};}
-    cp_run_error: coverpoint run_error_event_o {bins error = {1'b1};}
+  // Values are passed to sample(), because a covergroup that reads module
+  // signals itself sees one instance only under Verilator
+  covergroup cg_sched_run with function sample (logic budget_full, logic watchdog, logic run_done, logic run_error);
+    cp_budget_full: coverpoint budget_full {bins reached = {1'b1};}
+    cp_watchdog: coverpoint watchdog {bins expired = {1'b1};}
+    cp_run_done: coverpoint run_done {bins done = {1'b1};}
+    cp_run_error: coverpoint run_error {bins error = {1'b1};}
   endgroup
 
   cg_sched_down sched_down = new();
@@ -92,7 +94,15 @@ module cov_sched
         if (sb_down_o[ctrl].valid && sb_down_ready_i[ctrl]) sched_down.sample(classify(sb_down_o[ctrl]));
         if (sb_up_i[ctrl].valid && sb_up_ready_o[ctrl]) sched_up.sample(sb_up_i[ctrl].kind);
       end
+      sched_run.sample(weight_sum_o == budget_i && weight_sum_o != 0, watchdog_event_o, run_done_event_o,
+                       run_error_event_o);
     end
+  end
+
+  // A covergroup whose sample() calls were optimized away is freed by Verilator,
+  // which then writes its bins from freed memory. Reading the handles keeps them.
+  final begin
+    if (sched_down == null || sched_up == null || sched_run == null) $error("cov_sched: covergroup lost");
   end
 
 endmodule

@@ -132,6 +132,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--catalog", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--xfail", default="", help="tests whose failure is known")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     status = 0
@@ -146,16 +147,22 @@ def main():
         for text in source:
             target.write(re.sub(r"' \d+$", "' 0", text))
 
-    # Tests to merge
+    # Tests to merge. A test without a result did not run, for example
+    # because its testbench failed to build.
+    known = set(args.xfail.split())
     merged_inputs = [catalog]
     for name in args.tests:
         result = os.path.join(args.build, "test", name + ".result")
         data = os.path.join(args.build, "vtest", name + ".dat")
-        verdict = open(result).read().split("|")[0] if os.path.isfile(result) else "not run"
+        verdict = open(result).read().split("|")[0].strip() if os.path.isfile(result) else "not run"
         if verdict == "pass" and os.path.isfile(data):
             merged_inputs.append(data)
+            continue
+        reason = verdict if verdict != "pass" else "no coverage data"
+        if name in known and verdict != "pass":
+            print(f"  not merged  {name:36s} {reason} (xfail)")
         else:
-            print(f"  not merged  {name:36s} {verdict if verdict != 'pass' else 'no coverage data'}")
+            print(f"  not merged  {name:36s} {reason}")
             status = 1
     print(f"coverage: {len(merged_inputs) - 1} of {len(args.tests)} tests merged")
 
