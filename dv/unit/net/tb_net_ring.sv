@@ -259,9 +259,13 @@ module tb_net_ring #(
   int unsigned             link_pulses;
   int unsigned             errors;
   bit                      first_send;
+  bit                      monitor_on = 1'b0;
 
+  // Checking starts once the first reset has been released. Before it, rst_n
+  // is high on purpose and the master may start from any state, and whether
+  // the clock's first fall at time zero is seen depends on process order.
   always @(negedge clk_i) begin
-    if (rst_n && link_in[0].valid && link_in[0].sop) begin
+    if (monitor_on && rst_n && link_in[0].valid && link_in[0].sop) begin
       sno_pkt_hdr_t header;
       header = sno_pkt_hdr_t'(link_in[0].data);
       request_packets++;
@@ -1029,7 +1033,8 @@ module tb_net_ring #(
     // Separate random streams for the rings
     void'($urandom($urandom() + STAGES * 7919));
     repeat (5) @(negedge clk_i);
-    rst_n = 1'b1;
+    rst_n      = 1'b1;
+    monitor_on = 1'b1;
 
     test_clean();
     test_faults(1'b0);
