@@ -994,6 +994,21 @@ endtask
 // Main
 // ============================================================================
 
+// Each test runs in its own process, so that the simulator compiles it as a
+// function of its own rather than one function holding every test.
+event tests_start;
+bit   test_found;
+
+`define TB_TEST(name) \
+  initial begin \
+    @(tests_start); \
+    if (test_name == `"name`") begin \
+      test_found = 1'b1; \
+      test_``name(); \
+      finish_test(); \
+    end \
+  end
+
 initial begin
   // Reset falls after time zero, so that a random start state sees an edge
   rst_n       = 1'b1;
@@ -1008,6 +1023,7 @@ initial begin
     client_ack_delay[i] = 4;
     client_traffic[i]   = 1'b0;
   end
+  test_found  = 1'b0;
   if (!$value$plusargs("test=%s", test_name)) test_name = "jtag_mats";
   if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 4000000;
   if ($test$plusargs("no_junk")) junk_enable = 1'b0;
@@ -1025,44 +1041,47 @@ initial begin
   #0.5;
   reset_all();
   $display("INFO: test %s starts at cycle %0d", test_name, cycle);
-  case (test_name)
-    "jtag_mats":        test_jtag_mats();
-    "apb_mats":         test_apb_mats();
-    "faults_mats":      test_faults_mats();
-    "march_geometries": test_march_geometries();
-    "cycles_16k":       test_cycles_16k();
-    "last_addr_1536":   test_last_addr_1536();
-    "overflow":         test_overflow();
-    "quiesce_timeout_rerun": test_quiesce_timeout_rerun();
-    "budget":           test_budget();
-    "locks":            test_locks();
-    "resets":           test_resets();
-    "bira_mats":        test_bira_mats();
-    "ring_corrupt":     test_ring_corrupt();
-    "abort_cross":      test_abort_cross();
-    "user_programs":    test_user_programs();
-    "port_interaction": test_port_interaction();
-    "fuse_load":        test_fuse_load();
-    "power_on_run":     test_power_on_run();
-    "robustness":       test_robustness();
-    "fail_one_in_three": test_fail_one_in_three();
-    "diag_stop":        test_diag_stop();
-    "diag_restart":     test_diag_restart();
-    "diag_repeat":      test_diag_repeat();
-    "diag_restart_bira": test_diag_restart_bira();
-    "mask_faults":      test_mask_faults();
-    "abort_after_repair": test_abort_after_repair();
-    "scramble_both_ways": test_scramble_both_ways();
-    "sweep":            test_sweep();
-    "readback_clean":   test_readback_clean();
-    "readback_chain_faults": test_readback_chain_faults();
-    "readback_reload":  test_readback_reload();
-    "readback_test_run": test_readback_test_run();
-    "readback_fuse_ctrl": test_readback_fuse_ctrl();
-    default:            tb_fail($sformatf("unknown test %s", test_name));
-  endcase
-  finish_test();
+  -> tests_start;
+  wait_cycles(1);
+  if (!test_found) begin
+    tb_fail($sformatf("unknown test %s", test_name));
+    finish_test();
+  end
 end
+
+`TB_TEST(jtag_mats)
+`TB_TEST(apb_mats)
+`TB_TEST(faults_mats)
+`TB_TEST(march_geometries)
+`TB_TEST(cycles_16k)
+`TB_TEST(last_addr_1536)
+`TB_TEST(overflow)
+`TB_TEST(quiesce_timeout_rerun)
+`TB_TEST(budget)
+`TB_TEST(locks)
+`TB_TEST(resets)
+`TB_TEST(bira_mats)
+`TB_TEST(ring_corrupt)
+`TB_TEST(abort_cross)
+`TB_TEST(user_programs)
+`TB_TEST(port_interaction)
+`TB_TEST(fuse_load)
+`TB_TEST(power_on_run)
+`TB_TEST(robustness)
+`TB_TEST(fail_one_in_three)
+`TB_TEST(diag_stop)
+`TB_TEST(diag_restart)
+`TB_TEST(diag_repeat)
+`TB_TEST(diag_restart_bira)
+`TB_TEST(mask_faults)
+`TB_TEST(abort_after_repair)
+`TB_TEST(scramble_both_ways)
+`TB_TEST(sweep)
+`TB_TEST(readback_clean)
+`TB_TEST(readback_chain_faults)
+`TB_TEST(readback_reload)
+`TB_TEST(readback_test_run)
+`TB_TEST(readback_fuse_ctrl)
 
 task automatic finish_test();
   wait_cycles(10);
