@@ -330,7 +330,9 @@ task automatic test_readback_clean();
   watch_pins();
   fuse_command(FUSE_CMD_READBACK, "readback after a clean load");
   stop_watch();
-  foreach (pin_moved[g]) tb_check(!pin_moved[g], $sformatf("collar %0d pins moved during a readback", g));
+  foreach (pin_moved[g]) begin
+    tb_check(!pin_moved[g], $sformatf("collar %0d pins moved during a readback", g));
+  end
   check_chain_state(apb_regs, model, 1'b0, no_collars(), "readback after a clean load");
   apb_regs.read(hub(HUB_INT_STATUS), data);
   tb_check(!data[INT_CHAIN] && error === 1'b0,
@@ -358,8 +360,9 @@ task automatic test_readback_chain_faults();
     watch_pins();
     fuse_command(FUSE_CMD_READBACK, {name, " readback"});
     stop_watch();
-    foreach (pin_moved[g]) tb_check(!pin_moved[g], $sformatf("%s: collar %0d pins moved during a readback",
-                                                            name, g));
+    foreach (pin_moved[g]) begin
+      tb_check(!pin_moved[g], $sformatf("%s: collar %0d pins moved during a readback", name, g));
+    end
     check_chain_state(apb_regs, model, 1'b1, no_collars(), {name, " readback"});
     chain_fault(CHAIN_INTACT);
   end
@@ -395,6 +398,7 @@ task automatic reload_and_check(fuse_model model, string what);
   logic [31:0] data;
   bit          holding [N];
   int unsigned holders;
+  int unsigned applied;
   holders = 0;
   for (int g = 0; g < N; g++) begin
     holding[g] = mem_req[g].red == entry_pins(model.table_entries[g], CFG);
@@ -405,7 +409,9 @@ task automatic reload_and_check(fuse_model model, string what);
   fuse_command(FUSE_CMD_RELOAD, what);
   stop_watch();
   for (int g = 0; g < N; g++) begin
-    if (holding[g]) tb_check(!pin_moved[g], $sformatf("%s: collar %0d held its entry, pins moved", what, g));
+    if (holding[g]) begin
+      tb_check(!pin_moved[g], $sformatf("%s: collar %0d held its entry, pins moved", what, g));
+    end
   end
   check_chain_state(apb_regs, model, 1'b0, no_collars(), what);
   for (int g = 0; g < N; g++) begin
@@ -415,7 +421,13 @@ task automatic reload_and_check(fuse_model model, string what);
   end
   apb_regs.read(hub(HUB_INT_STATUS), data);
   tb_check(!data[INT_CHAIN], $sformatf("%s: INT_STATUS %h, CHAIN set by a passing reload", what, data));
-  $display("INFO: %s: %0d collars held their entry before it", what, holders);
+  applied = 0;
+  for (int g = 0; g < N; g++) begin
+    apb_regs.read(hub(HUB_REPAIR_BASE + 12'(16 * g + 12)), data);
+    applied += data[0];
+  end
+  $display("INFO: %s: %0d collars held their entry before it, %0d entries applied after it", what,
+           holders, applied);
 endtask
 
 task automatic test_readback_reload();
@@ -427,6 +439,15 @@ task automatic test_readback_reload();
   chain_fault(CHAIN_OUT_LOW);
   power_up_load(1'b0);
   check_chain_state(apb_regs, model, 1'b1, no_collars(), "stuck output");
+
+  // A reload over the stuck chain fails its check and updates nothing
+  watch_pins();
+  fuse_command(FUSE_CMD_RELOAD, "reload over a stuck output");
+  stop_watch();
+  foreach (pin_moved[g]) begin
+    tb_check(!pin_moved[g], $sformatf("collar %0d pins moved in a failed reload", g));
+  end
+  check_chain_state(apb_regs, model, 1'b1, no_collars(), "reload over a stuck output");
   chain_fault(CHAIN_INTACT);
   reload_and_check(model, "reload after a stuck output");
 
@@ -603,6 +624,8 @@ task automatic test_readback_fuse_ctrl();
   tb_check(data[4] == 1'b0, $sformatf("FUSE_STATUS %h, a command refused during the run started", data));
   wait_done(apb_regs, 8'h01, 200000, 500);
   check_results(apb_regs, sb.sessions[0]);
+  model.table_entries[11].status  = BIRA_REPAIRABLE;
+  model.table_entries[11].applied = 1'b1;
 
   // The run wrote the entry at grant, so a readback still passes
   fuse_command(FUSE_CMD_READBACK, "readback after a test run");
