@@ -32,11 +32,12 @@ bind sno_net_master cov_net_master u_cov_net_master (
     .drop_count_o (drop_count_o)
 );
 
-bind sno_net_node cov_net_node #(
-    .IDX(IDX)
-) u_cov_net_node (
+// Instance constants are passed as ports, because a parameter would give
+// every instance its own copy of the covergroup classes to compile.
+bind sno_net_node cov_net_node u_cov_net_node (
     .clk_i         (clk_i),
     .rst_n_i       (rst_n_i),
+    .node_i        (IDX),
     .ring_i        (ring_i),
     .ring_o        (ring_o),
     .drop_count_o  (drop_count_o),
@@ -69,12 +70,11 @@ bind sno_ctrl cov_ctrl u_cov_ctrl (
     .sb_up_ready_i  (sb_up_ready_i)
 );
 
-bind sno_collar cov_collar #(
-    .CFG (CFG),
-    .GIDX(GIDX)
-) u_cov_collar (
+bind sno_collar cov_collar u_cov_collar (
     .clk_i         (clk_i),
     .rst_n_i       (rst_n_i),
+    .port_type_i   (CFG.collar[GIDX].port_type),
+    .local_i       (GIDX % int'(CFG.collars_per_ctrl)),
     .fn_req_i      (fn_req_i),
     .tbus_req_i    (tbus_req_i),
     .tbus_rsp_o    (tbus_rsp_o),

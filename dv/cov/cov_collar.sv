@@ -4,21 +4,17 @@
 
 module cov_collar
   import sno_pkg::*;
-#(
-    parameter sno_cfg_t    CFG  = SNO_CFG_DEFAULT,
-    parameter int unsigned GIDX = 0
-) (
-    input logic          clk_i,
-    input logic          rst_n_i,
-    input sno_fn_req_t   fn_req_i,
-    input sno_tbus_req_t tbus_req_i,
-    input sno_tbus_rsp_t tbus_rsp_o,
-    input logic          chain_shift_i,
-    input logic          chain_update_i
+(
+    input logic                clk_i,
+    input logic                rst_n_i,
+    input sno_port_type_e      port_type_i,
+    input int unsigned         local_i,
+    input sno_fn_req_t         fn_req_i,
+    input sno_tbus_req_t       tbus_req_i,
+    input sno_tbus_rsp_t       tbus_rsp_o,
+    input logic                chain_shift_i,
+    input logic                chain_update_i
 );
-
-  localparam sno_port_type_e PORT_TYPE = CFG.collar[GIDX].port_type;
-  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
 
   typedef enum logic [1:0] {
     OP_READ,
@@ -26,14 +22,12 @@ module cov_collar
     OP_PAIRED_READ
   } op_kind_e;
 
-  logic           own_here;
-  logic           issue;
-  logic           own_gnt_q;
-  op_kind_e       op_kind;
-  sno_port_type_e port_type;
+  logic     own_here;
+  logic     issue;
+  logic     own_gnt_q;
+  op_kind_e op_kind;
 
-  assign port_type = PORT_TYPE;
-  assign own_here  = tbus_req_i.own && tbus_req_i.collar == COLLAR_W'(LOCAL);
+  assign own_here  = tbus_req_i.own && tbus_req_i.collar == COLLAR_W'(local_i);
   assign issue     = own_here && tbus_rsp_o.own_gnt && tbus_req_i.op.en;
 
   always_comb begin
@@ -88,8 +82,8 @@ module cov_collar
   cg_collar_owner     collar_owner = new();
 
   always_ff @(posedge clk_i) begin
-    if (rst_n_i && issue) collar_op.sample(port_type, op_kind);
-    if (rst_n_i && issue && PORT_TYPE == PORT_DP) collar_dual_port.sample(tbus_req_i.main_b);
+    if (rst_n_i && issue) collar_op.sample(port_type_i, op_kind);
+    if (rst_n_i && issue && port_type_i == PORT_DP) collar_dual_port.sample(tbus_req_i.main_b);
     if (rst_n_i) begin
       collar_owner.sample(own_here && (fn_req_i.a.req || fn_req_i.b.req), {own_gnt_q, tbus_rsp_o.own_gnt},
                           own_here && tbus_req_i.repair_we, chain_shift_i, chain_update_i);

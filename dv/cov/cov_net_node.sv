@@ -4,11 +4,10 @@
 
 module cov_net_node
   import sno_pkg::*;
-#(
-    parameter int unsigned IDX = 0
-) (
+(
     input logic                      clk_i,
     input logic                      rst_n_i,
+    input int unsigned               node_i,
     input sno_flit_t                 ring_i,
     input sno_flit_t                 ring_o,
     input logic        [COUNT_W-1:0] drop_count_o,
@@ -27,7 +26,7 @@ module cov_net_node
 
   assign head_in  = sno_pkt_hdr_t'(ring_i.data);
   assign head_out = sno_pkt_hdr_t'(ring_o.data);
-  assign request_here = ring_i.valid && ring_i.sop && head_in.node == CTRL_W'(IDX) &&
+  assign request_here = ring_i.valid && ring_i.sop && head_in.node == CTRL_W'(node_i) &&
                         (head_in.ptype == PKT_READ || head_in.ptype == PKT_WRITE);
 
   // The status flit follows the node's own response header
@@ -39,7 +38,7 @@ module cov_net_node
       replay_q      <= '0;
     end else begin
       if (ring_o.valid && ring_o.sop) begin
-        status_next_q <= head_out.ptype == PKT_RESP && head_out.node == CTRL_W'(IDX);
+        status_next_q <= head_out.ptype == PKT_RESP && head_out.node == CTRL_W'(node_i);
       end else if (ring_o.valid) begin
         status_next_q <= 1'b0;
       end
