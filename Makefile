@@ -405,12 +405,13 @@ model:
 	$(MAKE) -C model
 
 mutants: | $(BUILD)/tests.mk
-	@JOBS=$(JOBS) RECORD=$(RECORD) dv/mutants/run.sh
+	@BUILD=$(BUILD) JOBS=$(JOBS) RECORD=$(RECORD) dv/mutants/run.sh
 
 # Outside CI. Reruns the eqy proofs of the rows marked equivalent, one file
-# per row in dv/mutants/eqy/, each on rtl/ against a copy with the row applied.
+# per row in dv/mutants/eqy/ (M26_max.eqy is a further file of row M26), each on
+# rtl/ against a copy with the row applied.
 mutant-proofs:
-	@JOBS=$(JOBS) dv/mutants/eqy/prove.sh
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/eqy/prove.sh
 
 format-check:
 	@status=0; \

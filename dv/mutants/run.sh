@@ -7,7 +7,8 @@ set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.list
-out=build/mutants
+build=${BUILD:-build}
+out=$build/mutants
 jobs=${JOBS:-$(nproc)}
 unset MAKEFLAGS MAKELEVEL MFLAGS
 
@@ -35,17 +36,22 @@ missing=$(printf '%s\n' "$rows" | awk -F'\t' '$7 == "-" { print $1 }' | xargs ec
 # ============================================================================
 
 # Every named test must pass on the unchanged RTL, or any fault would look
-# killed. Its run time sets the wall-clock limit of the mutant runs.
+# killed. Its run time sets the wall-clock limit of the mutant runs. The rows
+# of a test that fails here are not run, and the other rows still are.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
-results=$(for test in $tests; do echo "build/test/$test.result"; done)
-make --no-print-directory -j"$jobs" $results
+results=$(for test in $tests; do echo "$build/test/$test.result"; done)
+make --no-print-directory -k -j"$jobs" BUILD="$build" $results || true
+: > "$out/limits.tmp"
 for test in $tests; do
-  IFS='|' read -r verdict seconds < "build/test/$test.result"
+  verdict="no result"
+  seconds=0
+  [ -f "$build/test/$test.result" ] && IFS='|' read -r verdict seconds < "$build/test/$test.result"
   if [ "$verdict" != pass ]; then
-    echo "mutants: $test fails on the unchanged RTL ($verdict)"
-    exit 1
+    echo "mutants: $test fails on the unchanged RTL ($verdict), its rows are not run"
+    echo "$test -" >> "$out/limits.tmp"
+  else
+    echo "$test $((seconds * 3 + 60))" >> "$out/limits.tmp"
   fi
-  echo "$test $((seconds * 3 + 60))" >> "$out/limits.tmp"
 done
 mv "$out/limits.tmp" "$out/limits"
 
@@ -54,7 +60,8 @@ mv "$out/limits.tmp" "$out/limits"
 # ============================================================================
 
 run_one() {
-  local id unit file line class operator test status old new dir verdict limit
+  local id unit file line class operator test status old new dir verdict limit found where
+  verdict=""
   IFS=$'\t' read -r id unit file line class operator test status old new <<< "$1"
   dir=$out/$id
   rm -rf "$dir"
@@ -62,7 +69,7 @@ run_one() {
   cp -r rtl dv tools Makefile "$dir"/
   [ -d include ] && cp -r include "$dir"/
 
-  if ! OLD=$old NEW=$new LINE=$line awk '
+  if ! OLD=$old NEW=$new LINE=$line FOUND=$dir/found awk '
       FNR == NR { if ($0 == ENVIRON["OLD"]) { seen++; only = FNR } next }
       FNR == ENVIRON["LINE"] + 0 && $0 == ENVIRON["OLD"] { target = FNR }
       { lines[FNR] = $0 }
@@ -70,11 +77,20 @@ run_one() {
         if (!target && seen == 1) target = only
         if (!target) exit 1
         for (i = 1; i <= FNR; i++) print (i == target ? ENVIRON["NEW"] : lines[i])
+        print target > ENVIRON["FOUND"]
       }' "$file" "$file" > "$dir/$file.tmp"; then
     verdict="line gone"
+    found=-
   else
+    found=$(cat "$dir/found")
     mv "$dir/$file.tmp" "$dir/$file"
     limit=$(awk -v test="$test" '$1 == test { print $2 }' "$out/limits")
+  fi
+  if [ "$verdict" = "line gone" ]; then
+    :
+  elif [ "$limit" = - ]; then
+    verdict="no baseline"
+  else
     make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" "build/test/$test.result" > "$dir/make.log" 2>&1 || true
     if [ ! -f "$dir/build/test/$test.result" ]; then
       verdict="no result"
@@ -88,7 +104,9 @@ run_one() {
     esac
   fi
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$status" > "$dir/verdict"
-  printf '  %-4s %-11s %-16s %s:%s %s\n' "$id" "$verdict" "$operator" "$file" "$line" "$test"
+  # A row whose text moved is planted at its one match, shown after the arrow
+  if [ "$found" = "$line" ] || [ "$found" = - ]; then where=$line; else where="$line->$found"; fi
+  printf '  %-4s %-11s %-16s %s:%s %s\n' "$id" "$verdict" "$operator" "$file" "$where" "$test"
 }
 export -f run_one
 export out

@@ -6,7 +6,7 @@
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
-out=build/mutants/eqy
+out=${BUILD:-build}/mutants/eqy
 jobs=${JOBS:-$(nproc)}
 limit=${EQY_TIMEOUT:-1200}
 
@@ -15,8 +15,9 @@ mkdir -p "$out"
 status=0
 
 for proof in $proofs; do
+  # M26_max.eqy is a further proof of row M26
   id=$(basename "$proof" .eqy)
-  row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
+  row=$(awk -F'\t' -v id="${id%%_*}" '!/^#/ && $1 == id' "$table")
   [ -n "$row" ] || { echo "  $id  FAIL  no row in $table"; status=1; continue; }
   IFS=$'\t' read -r _ _ file line _ _ _ _ old new <<< "$row"
 
@@ -41,6 +42,9 @@ for proof in $proofs; do
   fi
 
   cp "$proof" "$dir/$id.eqy"
+  for source in dv/mutants/eqy/"${id%%_*}"_*.sv; do
+    [ -f "$source" ] && cp "$source" "$dir/"
+  done
   start=$(date +%s)
   rc=0
   (cd "$dir" && timeout -k 10 "$limit" eqy -f -j "$jobs" "$id.eqy" > eqy.log 2>&1) || rc=$?
