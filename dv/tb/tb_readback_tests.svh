@@ -139,9 +139,10 @@ endtask
 
 // Status, chain result, held bits, table and pins after a load, readback or
 // reload. A broken chain holds no collar. Otherwise every collar outside
-// the mismatch set holds its entry.
+// the mismatch set holds its entry. Only a reload clears an earlier CHAIN
+// error, so a passing readback may still show one.
 task automatic check_chain_state(reg_layer regs, fuse_model model, bit broken,
-                                 collar_set_t mismatch, string what);
+                                 collar_set_t mismatch, string what, bit chain_error = 1'b0);
   logic [31:0]  data;
   logic [N-1:0] held;
   table_words_t words;
@@ -156,7 +157,7 @@ task automatic check_chain_state(reg_layer regs, fuse_model model, bit broken,
 
   // Status and chain result
   regs.read(hub(HUB_FUSE_STATUS), data);
-  tb_check(data[3:0] == (failed ? ERR_CHAIN : ERR_NONE) && data[5:4] == 2'b10,
+  tb_check(data[3:0] == (failed || chain_error ? ERR_CHAIN : ERR_NONE) && data[5:4] == 2'b10,
            $sformatf("%s: FUSE_STATUS %h", what, data));
   regs.read(hub(HUB_FUSE_CHAIN), data);
   if (broken) begin
@@ -185,7 +186,7 @@ task automatic check_chain_state(reg_layer regs, fuse_model model, bit broken,
   tb_check(repair_ready === !failed, $sformatf("%s: repair_ready_o %b with REPAIR_HELD %h", what,
                                                repair_ready, held));
 
-  // Table and pins of every collar that holds its entry
+  // Table entries, and pins of the held collars
   for (int g = 0; g < N; g++) begin
     read_entry(regs, g, words);
     entry = entry_from_words(words);
@@ -218,10 +219,10 @@ longint load_cycles;
 
 // Core and TAP reset with the OTP and the faults as the test left them,
 // until FUSE_STATUS shows the load has ended, whatever its outcome
-task automatic power_up_load(bit busy_checks);
+task automatic power_up_load(bit busy_checks, bit strap = 1'b0);
   logic [31:0] data;
   rst_n       = 1'b0;
-  por_run     = 1'b0;
+  por_run     = strap;
   jtag.trst_n = 1'b0;
   jtag.tms    = 1'b1;
   apb.req     = '0;
@@ -630,4 +631,75 @@ task automatic test_readback_fuse_ctrl();
   // The run wrote the entry at grant, so a readback still passes
   fuse_command(FUSE_CMD_READBACK, "readback after a test run");
   check_chain_state(apb_regs, model, 1'b0, no_collars(), "readback after a test run");
+endtask
+
+// ============================================================================
+// Recovery by the power-on run
+// ============================================================================
+
+// The strap run starts when the failed load ends, and its grants write every
+// collar's entry, so repair_ready_o rises at its end without a reload
+task automatic test_readback_power_on_run();
+  fuse_model    model;
+  session_cfg   sessions[NUM_CTRL];
+  logic [31:0]  data;
+  logic [N-1:0] held;
+  bit           ok;
+  word_t        pattern;
+  word_t        seen;
+  int unsigned  addr;
+  int unsigned  bit_high;
+  int unsigned  bit_low;
+  plant_records(model);
+  recover_word(addr, bit_high, bit_low);
+  for (int c = 0; c < NUM_CTRL; c++) begin
+    sessions[c]      = new(c);
+    sessions[c].mask = 16'((1 << PER_CTRL) - 1);
+    sessions[c].pairs.push_back(make_pair(ALG_MATS_PLUS));
+  end
+
+  // Failed load with the strap set
+  chain_fault(CHAIN_OUT_LOW);
+  fork
+    power_up_load(1'b0, 1'b1);
+    begin
+      @(posedge rst_n);
+      foreach (sessions[c]) sb.expect_session(sessions[c]);
+    end
+  join
+  jtag_regs.write(hub(HUB_FUSE_CTRL), 32'(1 << FUSE_CMD_READBACK), ST_BUSY);
+  jtag_regs.write(hub(HUB_FUSE_CTRL), 32'(1 << FUSE_CMD_RELOAD), ST_BUSY);
+  apb_regs.read(hub(HUB_RUN_STATUS), data);
+  tb_check(data[7:0] == 8'h0F, $sformatf("RUN_STATUS %h after a failed load with the strap set", data));
+  apb_regs.read(hub(HUB_FUSE_STATUS), data);
+  tb_check(data[3:0] == ERR_CHAIN, $sformatf("FUSE_STATUS %h after a failed load", data));
+  apb_regs.read_check(hub(HUB_FUSE_CHAIN), 32'h200, "FUSE_CHAIN after a failed load");
+  tb_check(repair_ready === 1'b0, "repair_ready_o high after a failed load");
+
+  // Every collar tested and held
+  apb_regs.poll(hub(HUB_RUN_STATUS), 32'h0000_FFFF, 32'h0000_0F00, 40000, ok, data);
+  tb_check(ok, $sformatf("RUN_STATUS %h, power-on run not done", data));
+  for (int c = 0; c < NUM_CTRL; c++) check_results(apb_regs, sessions[c]);
+  read_held(apb_regs, held);
+  tb_check(held == '1, $sformatf("REPAIR_HELD %h after the power-on run", held));
+  tb_check(repair_ready === 1'b1, "repair_ready_o low with every collar held");
+  for (int g = 0; g < N; g++) begin
+    tb_check(pins_match(mem_req[g].red, entry_pins(model.table_entries[g], CFG)),
+             $sformatf("collar %0d pins %h after the power-on run, record gives %h", g,
+                       mem_req[g].red, entry_pins(model.table_entries[g], CFG)));
+    model.table_entries[g].status  = BIRA_REPAIRABLE;
+    model.table_entries[g].applied = 1'b1;
+  end
+  pattern = word_t'(16'hC3A5);
+  g_collar[RECOVER_GIDX].u_client.direct_access(1'b1, addr, pattern, seen);
+  g_collar[RECOVER_GIDX].u_client.direct_access(1'b0, addr, '0, seen);
+  tb_check(seen == pattern, $sformatf("row %0d on its spare read %h after writing %h", RECOVER_ROW, seen,
+                                      pattern));
+
+  // With the chain repaired a readback agrees, and the CHAIN error stays
+  chain_fault(CHAIN_INTACT);
+  fuse_command(FUSE_CMD_READBACK, "readback after the power-on run");
+  check_chain_state(apb_regs, model, 1'b0, no_collars(), "readback after the power-on run", 1'b1);
+  sb.collars[RECOVER_GIDX].mem.clear_faults();
+  por_run = 1'b0;
 endtask

@@ -1082,6 +1082,7 @@ end
 `TB_TEST(readback_reload)
 `TB_TEST(readback_test_run)
 `TB_TEST(readback_fuse_ctrl)
+`TB_TEST(readback_power_on_run)
 
 task automatic finish_test();
   wait_cycles(10);
