@@ -510,8 +510,8 @@ task automatic test_readback_test_run();
            "spare row applied although the chain load failed");
 
   // The faulty row reads wrong through the functional port
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b1, addr, pattern, seen);
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b0, addr, '0, seen);
+  client_access(RECOVER_GIDX, 1'b1, addr, pattern, seen);
+  client_access(RECOVER_GIDX, 1'b0, addr, '0, seen);
   tb_check(seen == ((pattern | (word_t'(1) << bit_high)) & ~(word_t'(1) << bit_low)),
            $sformatf("row %0d without its spare read %h after writing %h", RECOVER_ROW, seen, pattern));
 
@@ -543,13 +543,13 @@ task automatic test_readback_test_run();
                      mem_req[RECOVER_GIDX].red, entry_pins(model.table_entries[RECOVER_GIDX], CFG)));
 
   // The spare row now serves the functional port
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b1, addr, pattern, seen);
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b0, addr, '0, seen);
+  client_access(RECOVER_GIDX, 1'b1, addr, pattern, seen);
+  client_access(RECOVER_GIDX, 1'b0, addr, '0, seen);
   tb_check(seen == pattern, $sformatf("row %0d on its spare read %h after writing %h", RECOVER_ROW, seen,
                                       pattern));
   pattern = ~pattern & sb.collars[RECOVER_GIDX].geo.width_mask;
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b1, addr, pattern, seen);
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b0, addr, '0, seen);
+  client_access(RECOVER_GIDX, 1'b1, addr, pattern, seen);
+  client_access(RECOVER_GIDX, 1'b0, addr, '0, seen);
   tb_check(seen == pattern, $sformatf("row %0d on its spare read %h after writing %h", RECOVER_ROW, seen,
                                       pattern));
   chain_fault(CHAIN_INTACT);
@@ -691,8 +691,8 @@ task automatic test_readback_power_on_run();
     model.table_entries[g].applied = 1'b1;
   end
   pattern = word_t'(16'hC3A5);
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b1, addr, pattern, seen);
-  g_collar[RECOVER_GIDX].u_client.direct_access(1'b0, addr, '0, seen);
+  client_access(RECOVER_GIDX, 1'b1, addr, pattern, seen);
+  client_access(RECOVER_GIDX, 1'b0, addr, '0, seen);
   tb_check(seen == pattern, $sformatf("row %0d on its spare read %h after writing %h", RECOVER_ROW, seen,
                                       pattern));
 

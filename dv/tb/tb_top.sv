@@ -133,6 +133,49 @@ module tb_top;
   );
 
   // ==========================================================================
+  // Functional access by collar index
+  // ==========================================================================
+
+  // A test names the collar with a variable, and the client of that index
+  // takes the access. A constant index into g_collar would not elaborate on a
+  // build with fewer collars.
+  int unsigned direct_gidx;
+  bit          direct_write;
+  int unsigned direct_addr;
+  word_t       direct_wdata;
+  word_t       direct_rdata;
+  bit          direct_go = 1'b0;
+  bit          direct_done = 1'b0;
+
+  for (genvar g = 0; g < N; g++) begin : g_direct
+    initial begin
+      forever begin
+        wait (direct_go && !direct_done && direct_gidx == g);
+        g_collar[g].u_client.direct_access(direct_write, direct_addr, direct_wdata, direct_rdata);
+        direct_done = 1'b1;
+      end
+    end
+  end
+
+  task automatic client_access(int unsigned gidx, bit write, int unsigned addr, word_t wdata,
+                               output word_t rdata);
+    rdata = '0;
+    if (gidx >= N) begin
+      tb_fail($sformatf("functional access to collar %0d of a build of %0d", gidx, N));
+      return;
+    end
+    direct_gidx  = gidx;
+    direct_write = write;
+    direct_addr  = addr;
+    direct_wdata = wdata;
+    direct_done  = 1'b0;
+    direct_go    = 1'b1;
+    wait (direct_done);
+    direct_go = 1'b0;
+    rdata     = direct_rdata;
+  endtask
+
+  // ==========================================================================
   // Sideband monitor
   // ==========================================================================
 
