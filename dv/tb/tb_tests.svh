@@ -568,7 +568,8 @@ task automatic test_budget();
   apb_regs.write(hub(HUB_RUN_START), 32'h2);
   wait_done(apb_regs, 8'h02, 50000, 200);
   apb_regs.read(ctrl_reg(1, CTRL_RESULT_BASE), data);
-  tb_check(data[2:0] == VERDICT_DENIED && data[8:5] == ERR_BUDGET, $sformatf("RESULT %h, expected DENIED with BUDGET", data));
+  tb_check(data[2:0] == VERDICT_DENIED && data[8:5] == ERR_BUDGET && !data[12],
+           $sformatf("RESULT %h, expected DENIED with BUDGET and held clear", data));
   tb_check(sb.collars[big].denied && sb.collars[big].deny_reason == ERR_BUDGET, "no DENY with BUDGET on the sideband");
   tb_check(sb.collars[big].ops_seen == 0, "denied collar was tested");
 
@@ -986,6 +987,7 @@ endtask
 `include "tb_repair_tests.svh"
 `include "tb_robust_tests.svh"
 `include "tb_diag_tests.svh"
+`include "tb_sideband_tests.svh"
 `include "tb_sweep_tests.svh"
 `include "tb_readback_tests.svh"
 `include "tb_mask_tests.svh"
@@ -1083,6 +1085,10 @@ end
 `TB_TEST(readback_test_run)
 `TB_TEST(readback_fuse_ctrl)
 `TB_TEST(readback_power_on_run)
+`TB_TEST(sideband_cross)
+`TB_TEST(watchdog_quiesce)
+`TB_TEST(watchdog_ring)
+`TB_TEST(run_lock_race)
 
 task automatic finish_test();
   wait_cycles(10);
