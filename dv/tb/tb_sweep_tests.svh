@@ -243,9 +243,9 @@ task automatic sweep_extreme_session();
   sweep_run("extremes", sessions);
 endtask
 
-// Every controller, a random pair list, random collars up to the operation
-// limit and random faults. A collar with faults is counted twice, for its
-// verify pass.
+// Every controller, the bit-write-enable test and a March pair in random
+// order, random collars up to the operation limit and random faults. A
+// collar with faults is counted twice, for its verify pass.
 task automatic sweep_random_session();
   session_cfg  sessions[$];
   pair_cfg_t   pairs[$];
@@ -257,7 +257,9 @@ task automatic sweep_random_session();
   int unsigned gidx;
   int unsigned cheapest;
   sweep_clear_faults();
-  repeat ($urandom_range(1, 2)) pairs.push_back(sweep_pair(sweep_alg(), 1'b1));
+  pairs.push_back(sweep_pair(sweep_alg(), 1'b1));
+  pairs.push_back(sweep_pair(ALG_BWE, 1'b1));
+  pairs.shuffle();
   for (int c = 0; c < NUM_CTRL; c++) begin
     order.delete();
     for (int k = 0; k < PER_CTRL; k++) order.push_back(k);
