@@ -36,8 +36,11 @@ missing=$(printf '%s\n' "$rows" | awk -F'\t' '$7 == "-" { print $1 }' | xargs ec
 # ============================================================================
 
 # Every named test must pass on the unchanged RTL, or any fault would look
-# killed. Its run time sets the wall-clock limit of the mutant runs. The rows
-# of a test that fails here are not run, and the other rows still are.
+# killed. Its run time sets the wall-clock limit of the mutant runs, three
+# times the baseline and at least 600 s. A mutant that stalls the design runs
+# until the testbench watchdog, which on a loaded host took longer than three
+# baselines. The rows of a test that fails here are not run, and the other
+# rows still are.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
 results=$(for test in $tests; do echo "$build/test/$test.result"; done)
 make --no-print-directory -k -j"$jobs" BUILD="$build" $results || true
@@ -50,7 +53,9 @@ for test in $tests; do
     echo "mutants: $test fails on the unchanged RTL ($verdict), its rows are not run"
     echo "$test -" >> "$out/limits.tmp"
   else
-    echo "$test $((seconds * 3 + 60))" >> "$out/limits.tmp"
+    limit=$((seconds * 3 + 60))
+    [ $limit -ge 600 ] || limit=600
+    echo "$test $limit" >> "$out/limits.tmp"
   fi
 done
 mv "$out/limits.tmp" "$out/limits"
