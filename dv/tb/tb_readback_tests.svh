@@ -490,6 +490,7 @@ task automatic test_readback_test_run();
   session_cfg   session;
   logic [N-1:0] held;
   logic [N-1:0] only_recovered;
+  int unsigned  aborted;
   logic [31:0]  data;
   word_t        pattern;
   word_t        seen;
@@ -533,11 +534,37 @@ task automatic test_readback_test_run();
     apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'(16 * RECOVER_GIDX + 4 * w)), repair_word(entry, 2'(w)),
                         $sformatf("REPAIR[%0d] word %0d after the test run", RECOVER_GIDX, w));
   end
+
+  // An aborted run of collar 1.1 holds its entry too, and sets only applied
+  aborted = sb.gidx_of(1, 1);
+  apb_regs.lock(8'h02);
+  start_session(apb_regs, one_collar(1, 1, '{make_pair(ALG_MATS_PLUS)}));
+  wait (grant_open[1] === 1'b1);
+  wait_cycles(2000);
+  apb_regs.write(hub(HUB_RUN_ABORT), 32'h2);
+  wait_done(apb_regs, 8'h02, 40000, 200);
+  apb_regs.read(ctrl_reg(1, CTRL_RESULT_BASE + 12'h4), data);
+  $display("INFO: collar 1.1 RESULT %h after an abort %0d cycles into its grant", data,
+           cycle - grant_cycle[aborted]);
+  tb_check(data[2:0] == VERDICT_ABORTED && data[8:5] == ERR_ABORTED && data[12],
+           $sformatf("collar 1.1: RESULT %h after an abort in mid-run, expected ABORTED with held", data));
+  for (int w = 0; w < 4; w++) begin
+    sno_repair_t entry;
+    entry         = model.table_entries[aborted];
+    entry.applied = 1'b1;
+    apb_regs.read_check(hub(HUB_REPAIR_BASE + 12'(16 * aborted + 4 * w)), repair_word(entry, 2'(w)),
+                        $sformatf("REPAIR[%0d] word %0d after an aborted run", aborted, w));
+  end
+  tb_check(pins_match(mem_req[aborted].red, entry_pins(model.table_entries[aborted], CFG)),
+           $sformatf("collar 1.1 pins %h after an aborted run, record gives %h", mem_req[aborted].red,
+                     entry_pins(model.table_entries[aborted], CFG)));
+
   read_held(apb_regs, held);
-  only_recovered                = '0;
+  only_recovered               = '0;
   only_recovered[RECOVER_GIDX] = 1'b1;
-  tb_check(held == only_recovered, $sformatf("REPAIR_HELD %h after the test run", held));
-  tb_check(repair_ready === 1'b0, "repair_ready_o high with one collar held");
+  only_recovered[aborted]      = 1'b1;
+  tb_check(held == only_recovered, $sformatf("REPAIR_HELD %h after the test runs", held));
+  tb_check(repair_ready === 1'b0, "repair_ready_o high with two collars held");
   tb_check(pins_match(mem_req[RECOVER_GIDX].red, entry_pins(model.table_entries[RECOVER_GIDX], CFG)),
            $sformatf("collar 0.%0d pins %h after the test run, record gives %h", RECOVER_GIDX,
                      mem_req[RECOVER_GIDX].red, entry_pins(model.table_entries[RECOVER_GIDX], CFG)));
