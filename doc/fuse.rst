@@ -405,5 +405,5 @@ random damage           200 power-ups with random records, bit flips, blank copi
 load time               Blank and full OTP, printed and checked against 2 ms
 ======================= =============================================================
 
-The testbench passes in the simulator with seeds 1 to 5, also from a random
-start state of sno_fuse, and in Verilator.
+The testbench passes in the simulator with seeds 1 to 3 (fuse_unit_1 to
+fuse_unit_3), the last two from a random start state of sno_fuse.
