@@ -24,10 +24,11 @@ the chain back (readback) or shifts the repair table into the collars again
 (reload).
 
 The unit is built from four parts. sno_fuse_load reads and checks records,
-sno_fuse_chain streams and checks the repair chain, sno_fuse_prog writes one
-record with read-back verify, and sno_fuse sequences them and keeps the held bits. sno_fuse also keeps
-the spares of the last good record of each collar in a RAM (behind
-sno_ram_1r1w) with a valid flag per collar in flops. The chain is loaded from
+sno_fuse_chain streams, checks and reads back the repair chain,
+sno_fuse_prog writes one record with read-back verify, and sno_fuse
+sequences them and keeps the held bits. sno_fuse also keeps the spares of
+the last good record of each collar in a RAM (behind sno_ram_1r1w) with a
+valid flag per collar in flops. The chain is loaded from
 that RAM, and programming compares the table against it, so neither needs the
 OTP a second time.
 
