@@ -19,7 +19,6 @@ int unsigned watch_grants;
 int unsigned watch_results;
 longint      watch_grant_cycle;
 longint      watch_result_shown;
-longint      watch_result_taken;
 sno_result_t watch_result;
 down_event_t watch_events [$];
 
@@ -41,7 +40,6 @@ task automatic watch_collar(int unsigned ctrl, int unsigned local_index);
   watch_grants       = 0;
   watch_results      = 0;
   watch_result_shown = -1;
-  watch_result_taken = -1;
   watch_events.delete();
   watch_enable       = 1'b1;
 endtask
@@ -61,7 +59,6 @@ always @(posedge clk) begin
       if (watch_result_shown < 0) watch_result_shown = cycle;
       if (dut.sb_up_ready[watch_ctrl]) begin
         watch_results++;
-        watch_result_taken = cycle;
         watch_result       = up.result;
       end
     end
@@ -72,7 +69,6 @@ always @(posedge clk) begin
           watch_grants++;
           watch_grant_cycle  = cycle;
           watch_result_shown = -1;
-          watch_result_taken = -1;
           watch_results      = 0;
           watch_events.delete();
           hub_paused         = 1'b0;
@@ -165,7 +161,6 @@ typedef enum int {
 task automatic test_sideband_cross();
   session_cfg   session;
   session_cfg   second;
-  collar_track  track;
   sno_result_t  reference;
   longint       duration;
   int unsigned  gidx;
@@ -177,12 +172,11 @@ task automatic test_sideband_cross();
   int unsigned  backs    [$];
   int unsigned  timeouts [$];
   int           last_offset;
-  gidx    = sb.gidx_of(0, 6);
-  track   = sb.collars[gidx];
-  session = new(0);
+  gidx          = sb.gidx_of(0, 6);
+  session       = new(0);
   session.mask  = 16'h0140;
   session.pairs = '{make_pair(ALG_MATS_PLUS, BG_CHECKER)};
-  second  = only_collar(session, 8);
+  second        = only_collar(session, 8);
   foreach (crossed[i]) begin
     crossed[i]   = 0;
     same_edge[i] = 0;
@@ -264,6 +258,7 @@ task automatic cross_step(session_cfg session, session_cfg second, int unsigned 
                           int unsigned back, int unsigned timeout, ref int unsigned crossed[3],
                           ref int unsigned same_edge[3], ref int unsigned aborted);
   logic [31:0] entry_before[4];
+  logic [31:0] entry_after [4];
   logic [31:0] data;
   string       name;
   longint      limit;
@@ -347,6 +342,12 @@ task automatic cross_step(session_cfg session, session_cfg second, int unsigned 
              $sformatf("%s: RESULT %h differs from the undisturbed %h", name, watch_result,
                        reference));
     check_table_entry(apb_regs, sb.collars[gidx]);
+    read_repair_words(gidx, entry_after);
+    for (int w = 0; w < 4; w++) begin
+      tb_check(entry_after[w] == repair_word(watch_result.repair, 2'(w)),
+               $sformatf("%s: REPAIR word %0d is %h, the RESULT entry gives %h", name, w,
+                         entry_after[w], repair_word(watch_result.repair, 2'(w))));
+    end
   end
   apb_regs.read(ctrl_reg(0, CTRL_RESULT_BASE + 12'(4 * 6)), data);
   tb_check(data[12:0] == result_bits(watch_result),
