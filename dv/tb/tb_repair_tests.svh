@@ -182,7 +182,7 @@ task automatic test_fuse_load();
 
   power_up(1'b0, 1'b1);
   check_fuse_load(apb_regs, model, "first load");
-  apb_regs.write(hub(HUB_FUSE_CTRL), 32'h2, ST_ILLEGAL);
+  apb_regs.write(hub(HUB_FUSE_CTRL), 32'h3, ST_ILLEGAL);
   apb_regs.write(hub(HUB_FUSE_CTRL), 32'h0);
   apb_regs.read(hub(HUB_FUSE_STATUS), data);
   tb_check(data[4] == 1'b0, "FUSE_CTRL 0 started programming");
