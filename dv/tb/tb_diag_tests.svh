@@ -535,7 +535,7 @@ task automatic test_diag_restart_bira();
   end
   tb_check(alloc[3][2:1] == BIRA_REPAIRABLE, $sformatf("ALLOC word 3 %h after the restart", alloc[3]));
 
-  // Diagnostic result; the table gains only the applied flag
+  // Diagnostic result, with only the applied flag added to the table
   tb_check(sb.collars[0].result_seen && sb.collars[0].result.diagnostic &&
            sb.collars[0].result.verdict == VERDICT_FAIL &&
            sb.collars[0].result.bira == BIRA_REPAIRABLE && sb.collars[0].result.held,

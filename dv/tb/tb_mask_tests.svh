@@ -131,7 +131,7 @@ task automatic test_mask_faults();
   session_cfg  session;
   pair_cfg_t   pairs [$];
 
-  // SP 2.5, 2P 1.6 and DP 2.6; a 2P collar writes through port b
+  // SP 2.5, 2P 1.6 and DP 2.6, where the 2P collar writes through port b
   collars = '{sb.gidx_of(2, 5), sb.gidx_of(1, 6), sb.gidx_of(2, 6)};
   foreach (collars[i]) write_b[i] = CFG.collar[collars[i]].port_type == PORT_2P;
   tb_check(CFG.collar[collars[0]].port_type == PORT_SP && CFG.collar[collars[1]].port_type == PORT_2P &&

@@ -67,7 +67,7 @@ function automatic bit pins_equal(sno_red_t seen, sno_red_t expected);
   return 1'b1;
 endfunction
 
-// Spares and applied flag, which the update stage holds; status is not held
+// Spares and applied flag, which the update stage holds without the status
 function automatic bit same_spares(sno_repair_t seen, sno_repair_t expected);
   seen.status     = BIRA_NONE;
   expected.status = BIRA_NONE;
@@ -154,7 +154,7 @@ class bira_model;
     return total;
   endfunction
 
-  // Lowest FREE spare; an applied spare on the same line becomes BAD
+  // Lowest FREE spare, and an applied spare on the same line becomes BAD
   function void allocate_row(int unsigned row);
     for (int s = 0; s < int'(spare_rows); s++) begin
       if (entry.rows[s].state != SPARE_FREE) continue;
