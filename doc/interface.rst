@@ -261,7 +261,7 @@ The redundancy pins (``sno_red_t``) carry, for each spare row s,
 spare column s, ``col_en[s]`` and the IO ``col_io[s]`` it replaces. A row
 address is the row part of the macro address, ``addr >> log2(mux)``. The
 pins are driven from the collar's update stage and change only as section
-9.5 allows.
+9.4 allows.
 
 Clocks and resets
 =================
@@ -581,7 +581,7 @@ Offset Name              Access Reset   Fields
 0x180  PROG[e]           RW C   0       Element word e, 0x180 + 4·e
 0x200  RESULT[k]         R      0       Result of collar k, 0x200 + 4·k
 0x300  ALLOC[k]          R      0       Allocation of collar k, four words at
-                                        0x300 + 16·k, layout of section 11.3
+                                        0x300 + 16·k, layout of section 12.1
 ====== ================= ====== ======= =========================================
 
 PAIR[0] resets to MATS+ on a solid background, row-fast, port A. The other
@@ -693,7 +693,7 @@ Bits   Field     Values
 15:13  type      1 READ, 2 WRITE, 3 RESP, others unknown
 12:10  node      Destination node of a request, source node of a response
 9:6    seq       Sequence number
-5:3    len      Payload flits: READ 1, WRITE 3, RESP 3
+5:3    len       Payload flits: READ 1, WRITE 3, RESP 3
 2      retry     Set on every resend of a request, zero on the first send
                  and on responses
 1:0    reserved  Zero
@@ -826,10 +826,16 @@ they leave out are described in the protocol model document.
    that arrives after ABORT is answered at once with such a RESULT without
    touching the collar. A controller that is idle or has sent DONE ignores
    ABORT, so an ABORT that crosses DONE never causes a second DONE.
-4. PAUSE, RESUME and ABORT_COLLAR name a collar. A controller ignores them
-   unless that collar is granted to it and its RESULT has not been sent.
-   The hub sends them only for a granted collar whose RESULT it has not
-   received, so a message that crosses the RESULT is harmless.
+4. PAUSE, RESUME and ABORT_COLLAR name a collar. The controller takes a
+   message in the cycle after the hub sends it, and acts on these three
+   only while that collar is granted to it and its RESULT is not yet
+   decided. The RESULT is decided when the controller releases the collar,
+   at most three cycles before the RESULT appears on the channel, so a
+   message sent in those cycles is ignored and the RESULT stands. Up to that
+   point the messages act, also between the last operation of a pass and a
+   verify pass that follows it. The hub sends them only for a granted collar
+   whose RESULT it has not received, so a message that crosses the RESULT
+   is harmless.
 5. PAUSE stops issue as a stop-on-nth-fail does. RESUME continues from the
    resume point. ABORT_COLLAR ends the collar with verdict ABORTED and the
    given reason, and the controller goes on with its next collar.

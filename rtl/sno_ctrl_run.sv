@@ -147,9 +147,11 @@ module sno_ctrl_run
   logic collar_live;
   logic names_collar;
 
-  // A collar is live from its grant until its result has been sent
+  // A collar is live from its grant until its result is decided, which is
+  // when RESTORE or RESULT is entered. A verify pass may still follow the
+  // analysis, so messages taken there must act.
   assign collar_live = (state_q == RUN_OWN) || (state_q == RUN_TEST) || (state_q == RUN_DRAIN) ||
-                       (state_q == RUN_RESTORE) || (state_q == RUN_RESULT && !up_q.valid);
+                       (state_q == RUN_ANALYZE) || (state_q == RUN_APPLY);
   assign names_collar = collar_live && (down_q.collar == collar_q);
 
   assign msg_start = down_q.valid && (down_q.kind == SB_START);
@@ -412,7 +414,7 @@ module sno_ctrl_run
         end
 
         RUN_ANALYZE: begin
-          if (stopping) begin
+          if (stopping || msg_collar_abort) begin
             state_q <= RUN_DRAIN;
           end else if (bira_done_i) begin
             if (bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
