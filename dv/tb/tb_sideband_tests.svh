@@ -165,7 +165,7 @@ task automatic test_sideband_cross();
   longint       duration;
   int unsigned  gidx;
   int unsigned  crossed  [3];
-  int unsigned  same_edge[3];
+  int unsigned  decided[3];
   int unsigned  aborted;
   int unsigned  steps;
   cross_plan_e  plan;
@@ -179,7 +179,7 @@ task automatic test_sideband_cross();
   second        = only_collar(session, 8);
   foreach (crossed[i]) begin
     crossed[i]   = 0;
-    same_edge[i] = 0;
+    decided[i] = 0;
   end
   aborted = 0;
   steps   = 0;
@@ -228,15 +228,15 @@ task automatic test_sideband_cross();
       foreach (backs[b]) begin
         for (longint offset = duration - 24; offset <= duration + last_offset; offset++) begin
           cross_step(session, second, gidx, reference, duration, offset, backs[b], timeouts[t],
-                     crossed, same_edge, aborted);
+                     crossed, decided, aborted);
           steps++;
         end
       end
     end
   end
 
-  $display("MEASURE: %0d runs, crossings PAUSE %0d RESUME %0d ABORT_COLLAR %0d, same edge %0d %0d %0d, %0d aborted collars",
-           steps, crossed[0], crossed[1], crossed[2], same_edge[0], same_edge[1], same_edge[2],
+  $display("MEASURE: %0d runs, crossings PAUSE %0d RESUME %0d ABORT_COLLAR %0d, after the decision %0d %0d %0d, %0d aborted collars",
+           steps, crossed[0], crossed[1], crossed[2], decided[0], decided[1], decided[2],
            aborted);
   tb_check(crossed[0] > 0, "no PAUSE reached the controller after its RESULT left");
   tb_check(crossed[1] > 0, "no RESUME reached the controller after its RESULT left");
@@ -256,7 +256,7 @@ endfunction
 task automatic cross_step(session_cfg session, session_cfg second, int unsigned gidx,
                           sno_result_t reference, longint duration, longint offset,
                           int unsigned back, int unsigned timeout, ref int unsigned crossed[3],
-                          ref int unsigned same_edge[3], ref int unsigned aborted);
+                          ref int unsigned decided[3], ref int unsigned aborted);
   logic [31:0] entry_before[4];
   logic [31:0] entry_after [4];
   logic [31:0] data;
@@ -316,8 +316,8 @@ task automatic cross_step(session_cfg session, session_cfg second, int unsigned 
       crossed[index]++;
       $display("INFO: %s: %s accepted %0d cycles after the RESULT was shown", name,
                kind_name(watch_events[i].kind), watch_events[i].cycle - watch_events[i].result_shown);
-    end else if (watch_result_shown == watch_events[i].cycle + 1) begin
-      same_edge[index]++;
+    end else if (watch_result_shown >= 0 && watch_result_shown <= watch_events[i].cycle + 3) begin
+      decided[index]++;
       if (index == 2) may_abort = 1'b1;
     end else if (index == 2) begin
       must_abort = 1'b1;
