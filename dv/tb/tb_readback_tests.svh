@@ -6,10 +6,10 @@
 // Update stage faults
 // ============================================================================
 
-// The whole update stage of a collar is forced, to the value the chain load
-// would write with one bit flipped, because a bit of a variable cannot be
-// forced on its own. The force is held from before the load, so the readback
-// captures it whenever the update happens.
+// The whole update stage is forced to the word the chain load writes, with
+// one bit flipped, because not every simulator forces a bit of a variable.
+// The force is held from before the load, so the readback captures it
+// whenever the update happens.
 bit                 update_flip       [N];
 logic [CHAIN_W-1:0] update_flip_value [N];
 event               update_flip_change;
@@ -46,7 +46,7 @@ task automatic chain_fault(chain_fault_e fault);
   endcase
 endtask
 
-// Chain data word of a collar: {applied, columns, rows} of its table entry
+// Chain data word of a collar, {applied, columns, rows} of its table entry
 function automatic logic [CHAIN_W-1:0] chain_word(fuse_model model, int unsigned gidx);
   sno_repair_t entry;
   entry         = model.table_entries[gidx];
@@ -352,7 +352,7 @@ task automatic test_readback_chain_faults();
   faults = '{CHAIN_OUT_LOW, CHAIN_OUT_HIGH, CHAIN_LINK_BROKEN};
   plant_records(model);
 
-  // Stuck output and a broken link: no collar holds, a readback says so again
+  // No collar holds after a stuck output or a broken link, nor in a readback
   foreach (faults[i]) begin
     name = faults[i].name();
     chain_fault(faults[i]);
@@ -368,7 +368,7 @@ task automatic test_readback_chain_faults();
     chain_fault(CHAIN_INTACT);
   end
 
-  // One update bit flipped: a spare row address of collar 40
+  // Row address bit flipped in collar 40
   mismatch     = no_collars();
   mismatch[40] = 1'b1;
   flip_update(model, 40, 0);
@@ -378,7 +378,7 @@ task automatic test_readback_chain_faults();
   check_chain_state(apb_regs, model, 1'b0, mismatch, "readback with collar 40 flipped");
   release_updates();
 
-  // Two collars, one without a record: the lower index is named
+  // Flips in two collars, one without a record, name the lower
   mismatch     = no_collars();
   mismatch[17] = 1'b1;
   mismatch[50] = 1'b1;
