@@ -31,7 +31,7 @@ SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test coverage model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
+.PHONY: ci lint elab test coverage cov-benches model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -40,7 +40,7 @@ RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) M
 # Every check runs even after one fails, so one run reports them all. The
 # tests go last because their summary is the closing line of the run.
 MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
-CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd test
+CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd coverage test
 
 ci:
 	@status=0; \
@@ -235,37 +235,82 @@ test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 # Coverage
 # ============================================================================
 
-# The tests run under Verilator with the cover point modules bound in. The
-# catalog is sno_top built the same way and run for no cycles, so that code
-# and cover points that no test reaches still count as missed. Only tests
-# that pass are merged.
+# Every test of the list runs under Verilator with the cover point modules
+# bound in. Tests of one testbench and file list share one build, and the
+# builds and runs share the JOBS slots. The catalog is sno_top built the same
+# way and run for no cycles, so that code and cover points that no test
+# reaches still count as missed. Only tests that pass are merged.
 COV_BUILD     ?= $(BUILD)/coverage
-COV_SOURCES   := -f dv/cov/cov.f
+COV_SOURCES   := -f dv/cov/cov.f dv/cov/cov.vlt
 COV_CATALOG   := $(COV_BUILD)/catalog
+COV_LENGTHS   := dv/cov/lengths.txt
 
-# The C++ is compiled without optimization. The runs take seconds, and the
-# build at the default -Os takes several times longer than at -O0.
+# The model code is compiled at -O1 and the constructors at -O0. Line and
+# branch counters are kept out of the testbenches (dv/cov/cov.vlt).
 COV_FLAGS     := --coverage-line --coverage-user \
-                 $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+                 $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
+# The catalog runs for no cycles, so its C++ is not optimized
+COV_CATALOG_FLAGS := --coverage-line --coverage-user \
+                     $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+
+# The Verilator wrapper also reads VERILATOR_TEST_FLAGS from the environment,
+# where make places command-line variables, so they are kept out of it.
+unexport VERILATOR_TEST_FLAGS VERILATOR_TEST_SOURCES
 
 coverage: $(BUILD)/tests.mk
-	@rm -f $(COV_BUILD)/vtest/*.dat
+	@rm -f $(COV_BUILD)/vtest/*.dat $(COV_BUILD)/test/*.result
 	@status=0; start=$$(date +%s); \
+	echo "coverage: $(words $(TESTS)) tests, $(JOBS) jobs, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	$(MAKE) -k -j$(JOBS) --no-print-directory BUILD=$(COV_BUILD) COV_BUILD=$(COV_BUILD) TEST_SIM=verilator \
 	  VERILATOR_TEST_FLAGS="$(COV_FLAGS)" VERILATOR_TEST_SOURCES="$(COV_SOURCES)" \
-	  test $(COV_CATALOG)/coverage.dat || status=1; \
+	  cov-benches $(COV_CATALOG)/coverage.dat test || status=1; \
 	python3 dv/cov/report.py --build $(COV_BUILD) --catalog $(COV_CATALOG)/coverage.dat \
-	  --exclusions dv/cov/exclusions.txt $(TESTS) || status=1; \
-	echo "coverage: $$(( $$(date +%s) - start )) s"; \
+	  --exclusions dv/cov/exclusions.txt --xfail "$(XFAIL)" $(TESTS) || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	exit $$status
 
-$(COV_CATALOG)/coverage.dat: rtl/sno_top.f $(RTL_INPUTS) $(wildcard dv/cov/*.sv dv/cov/*.f)
+$(COV_CATALOG)/coverage.dat: rtl/sno_top.f $(RTL_INPUTS) $(wildcard dv/cov/*.sv dv/cov/*.f dv/cov/*.vlt)
 	@mkdir -p $(@D)
-	@verilator --binary --timing --assert -Wno-fatal -j 4 $(COV_FLAGS) --top-module sno_top \
+	+@verilator --binary --timing --assert -Wno-fatal $(COV_CATALOG_FLAGS) --top-module sno_top \
 	  -f rtl/sno_top.f -f $(MACRO_MODELS) $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  || { tail -n 20 $(@D)/build.log; echo "coverage: catalog build FAILED ($(@D)/build.log)"; exit 1; }
 	@$(@D)/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 \
 	  || { rm -f $@; cat $(@D)/run.log; echo "coverage: catalog run FAILED"; exit 1; }
+
+ifeq ($(TEST_SIM),verilator)
+# One build per testbench directory, made by the first test that uses it.
+# The recipes run as recursive make, so the C++ compile of every build draws
+# on the same JOBS slots. Each test result waits for its build, and the
+# builds start with the testbench that has the most tests.
+VTEST_FIRST   = $(firstword $(foreach test,$(TESTS),$(if $(filter $(1),$(call VTEST_DIR,$(test))),$(test))))
+VTEST_DIRS    = $(shell printf '%s\n' $(foreach test,$(TESTS),$(call VTEST_DIR,$(test))) \
+                  | sort | uniq -c | sort -k1,1nr -k2 | awk '{ print $$2 }')
+
+define VTEST_RULE
+$(1)/sim: FORCE | $$(BUILD)/tests.mk
+	@mkdir -p $(1)
+	+@( $$(call TEST_BUILD,$(2)) ) > $(1)/build.log 2>&1 \
+	  || { tail -n 20 $(1)/build.log; echo "coverage: build of $(notdir $(1)) FAILED ($(1)/build.log)"; exit 1; }
+endef
+
+$(foreach dir,$(VTEST_DIRS),$(eval $(call VTEST_RULE,$(dir),$(call VTEST_FIRST,$(dir)))))
+$(foreach test,$(TESTS),$(eval $(BUILD)/test/$(test).result: $(call VTEST_DIR,$(test))/sim))
+
+cov-benches: $(addsuffix /sim,$(VTEST_DIRS))
+
+# Coverage lengths: plusargs that shorten a long test under coverage only
+$(BUILD)/lengths.mk: $(COV_LENGTHS) $(TEST_LIST)
+	@mkdir -p $(@D)
+	@awk 'FNR == NR { if (!/^[ \t]*(#|$$)/) listed[$$1] = 1; next } \
+	  /^[ \t]*(#|$$)/ { next } \
+	  !($$1 in listed) { printf "%s:%d: %s is not in $(TEST_LIST)\n", FILENAME, FNR, $$1 > "/dev/stderr"; bad = 1; next } \
+	  { name = $$1; $$1 = ""; print name ".args +=" $$0 } END { exit bad }' $(TEST_LIST) $< > $@.tmp \
+	  || { rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+-include $(BUILD)/lengths.mk
+endif
 
 # ============================================================================
 # Synthesis
