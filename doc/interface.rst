@@ -819,7 +819,11 @@ they leave out are described in the protocol model document.
 2. The hub releases a collar's weight and quiesce request only on its
    RESULT or on its own DENY, never on ABORT or ABORT_COLLAR.
 3. ABORT carries a reason, ABORTED for RUN_ABORT and WATCHDOG for the run
-   watchdog, which becomes the error of every ABORTED result it causes.
+   watchdog, which becomes the error of every ABORTED result it causes. A
+   DENY that an ABORT overtook carries ABORTED whatever the ABORT's reason,
+   so after a watchdog abort the session error of a controller whose first
+   error is such a denial is ABORTED. RUN_STATUS error and INT_WATCHDOG
+   show the watchdog in either case.
    After ABORT the controller stops issue at the end of the current
    repeat-read group, lets the operations in flight finish, releases the
    collar and sends RESULT with verdict ABORTED. A GRANT
