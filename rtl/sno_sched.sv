@@ -57,7 +57,6 @@ module sno_sched #(
   import sno_pkg::*;
 
   localparam int unsigned CPC = int'(CFG.collars_per_ctrl);
-  localparam int unsigned SUM_W = BUDGET_W;
 
   // ==========================================================================
   // Collar weights
@@ -95,18 +94,15 @@ module sno_sched #(
   // Declarations
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    SERVE_IDLE    = 2'd0,
-    SERVE_BUDGET  = 2'd1,
-    SERVE_QUIESCE = 2'd2
-  } serve_state_e;
-
   // Run state per controller
-  logic [NUM_CTRL-1:0] running_q, done_q, error_q;
-  logic [NUM_CTRL-1:0][NUM_CTRL-1:0] group_q;
+  logic [NUM_CTRL-1:0] running, aborting;
+  logic [NUM_CTRL-1:0] start_now, abort_now;
+  logic abort_watchdog;
+  logic [NUM_CTRL-1:0] done_error;
+
+  // Run messages owed to each controller
   logic [NUM_CTRL-1:0] start_owed_q;
   logic [NUM_CTRL-1:0] abort_owed_q;
-  logic [NUM_CTRL-1:0] aborting_q;
   sno_err_e [NUM_CTRL-1:0] abort_reason_q;
 
   // Answer to the open admission
@@ -117,34 +113,13 @@ module sno_sched #(
   sno_repair_t [NUM_CTRL-1:0] answer_repair_q;
 
   // Granted collar per controller
-  logic [NUM_CTRL-1:0][COLLAR_W-1:0] granted_collar_q;
-  logic [NUM_CTRL-1:0][WEIGHT_W-1:0] held_q;
-  logic [SUM_W-1:0] weight_sum_q;
-  logic [NUM_COLLARS-1:0] quiesce_q;
-  logic [NUM_COLLARS-1:0] ack_q;
-  logic [(1 << TABLE_AW)-1:0] ack_padded;
+  logic [NUM_CTRL-1:0][COLLAR_W-1:0] granted_collar;
 
   // Repair table writes waiting for the port
   logic [NUM_CTRL-1:0] write_owed_q;
   logic [NUM_CTRL-1:0] write_pick;
   logic [NUM_CTRL-1:0][TABLE_AW-1:0] write_index_q;
   sno_repair_t [NUM_CTRL-1:0] write_data_q;
-
-  // Head of the admission queue in service
-  serve_state_e serve_q;
-  logic [NUM_CTRL-1:0] serve_sel_q;
-  logic [COLLAR_W-1:0] serve_collar_q;
-  logic [WEIGHT_W-1:0] serve_weight_q;
-  logic [TABLE_AW-1:0] serve_index_q;
-  logic [TIMEOUT_W-1:0] serve_timer_q;
-  logic serve_loaded_q;
-  sno_repair_t serve_repair_q;
-
-  // Watchdog and power-on run
-  logic [WATCHDOG_W-1:0] watchdog_count_q;
-  logic watchdog_armed_q;
-  logic strap_sampled_q;
-  logic por_owed_q;
 
   // Sideband registers
   sb_down_t [NUM_CTRL-1:0] down_q;
@@ -154,18 +129,12 @@ module sno_sched #(
   logic [NUM_CTRL-1:0] up_accept, admit, result, done_msg;
   logic [NUM_CTRL-1:0] release_collar, record_repair;
   logic [NUM_CTRL-1:0] revoke, revoked_q, deny_out_q, release_weight;
-  logic [NUM_CTRL-1:0] start_now, abort_now, deny_queued;
+  logic [NUM_CTRL-1:0] deny_queued;
   logic [NUM_CTRL-1:0] arrive_deny, arrive_queue;
   sno_err_e [NUM_CTRL-1:0] arrive_reason;
   logic [NUM_CTRL-1:0] down_free, take_start, take_abort, take_answer, take_watch;
   logic [NUM_CTRL-1:0] watch_valid, watch_granted;
   sno_sb_down_e [NUM_CTRL-1:0] watch_kind;
-  logic [NUM_CTRL-1:0] granted_ack;
-  logic [NUM_CTRL-1:0][MAX_COLLARS_PER_CTRL-1:0] ack_grid;
-  logic por_start;
-  logic watchdog_expire;
-  logic [NUM_CTRL-1:0] all_ctrl;
-  logic [NUM_CTRL-1:0] running_next;
 
   // Admission queue
   logic [NUM_CTRL-1:0] queue_pending;
@@ -177,15 +146,13 @@ module sno_sched #(
   logic [COLLAR_W-1:0] queue_head_collar;
   logic queue_pop;
 
-  // Service outcome
+  // Service of the head
+  logic serve_busy;
   logic serve_grant, serve_deny;
   sno_err_e serve_reason;
-  logic serve_ack;
-  logic serve_raise;
-  logic serve_fits;
-  logic [SUM_W-1:0] release_sum;
-
-  assign all_ctrl = '1;
+  logic [NUM_CTRL-1:0] serve_sel;
+  logic [COLLAR_W-1:0] serve_collar;
+  sno_repair_t serve_repair;
 
   // ==========================================================================
   // Sideband input decode
@@ -198,9 +165,9 @@ module sno_sched #(
       admit[c] = up_accept[c] && (sb_up_i[c].kind == SB_ADMIT);
       result[c] = up_accept[c] && (sb_up_i[c].kind == SB_RESULT);
       done_msg[c] = up_accept[c] && (sb_up_i[c].kind == SB_DONE);
+      done_error[c] = sb_up_i[c].result.error != ERR_NONE;
 
-      release_collar[c] = result[c] && watch_granted[c]
-                          && (sb_up_i[c].collar == granted_collar_q[c]);
+      release_collar[c] = result[c] && watch_granted[c] && (sb_up_i[c].collar == granted_collar[c]);
       record_repair[c] = release_collar[c] && !sb_up_i[c].result.diagnostic
                          && ((sb_up_i[c].result.verdict == VERDICT_PASS)
                              || (sb_up_i[c].result.verdict == VERDICT_FAIL));
@@ -210,7 +177,7 @@ module sno_sched #(
       arrive_queue[c] = 1'b0;
       arrive_reason[c] = ERR_NONE;
       if (admit[c]) begin
-        if (aborting_q[c]) begin
+        if (aborting[c]) begin
           arrive_deny[c]   = 1'b1;
           arrive_reason[c] = ERR_ABORTED;
         end else if (BUDGET_W'(WEIGHTS[c][sb_up_i[c].collar]) > budget_i) begin
@@ -228,117 +195,62 @@ module sno_sched #(
   // and quiesce request go when that denial leaves on the channel.
   always_comb begin
     for (int c = 0; c < NUM_CTRL; c++) begin
-      revoke[c] = aborting_q[c] && answer_owed_q[c] && (answer_kind_q[c] == SB_GRANT);
+      revoke[c] = aborting[c] && answer_owed_q[c] && (answer_kind_q[c] == SB_GRANT);
       release_weight[c] = release_collar[c] ||
                           (deny_out_q[c] && down_q[c].valid && sb_down_ready_i[c]);
     end
   end
 
   // ==========================================================================
-  // Run commands
+  // Run control
   // ==========================================================================
 
-  assign por_start = por_owed_q && repair_ready_i && !run_start_i;
-  assign watchdog_expire = watchdog_armed_q && (running_q != '0) && (watchdog_i != '0)
-                           && (watchdog_count_q >= watchdog_i);
+  sno_sched_run #(
+      .NUM_CTRL  (NUM_CTRL),
+      .WATCHDOG_W(WATCHDOG_W)
+  ) u_run (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .run_start_i      (run_start_i),
+      .run_start_mask_i (run_start_mask_i),
+      .run_abort_i      (run_abort_i),
+      .run_abort_mask_i (run_abort_mask_i),
+      .watchdog_i       (watchdog_i),
+      .por_run_i        (por_run_i),
+      .repair_ready_i   (repair_ready_i),
+      .done_msg_i       (done_msg),
+      .done_error_i     (done_error),
+      .running_o        (running),
+      .done_o           (done_o),
+      .error_o          (error_o),
+      .aborting_o       (aborting),
+      .start_now_o      (start_now),
+      .abort_now_o      (abort_now),
+      .abort_watchdog_o (abort_watchdog),
+      .watchdog_event_o (watchdog_event_o),
+      .run_done_event_o (run_done_event_o),
+      .run_error_event_o(run_error_event_o)
+  );
 
-  always_comb begin
-    start_now = '0;
-    if (run_start_i) start_now = run_start_mask_i & ~running_q;
-    else if (por_start) start_now = all_ctrl & ~running_q;
-
-    abort_now = '0;
-    if (watchdog_expire) abort_now = running_q & ~aborting_q & ~done_msg;
-    else if (run_abort_i) abort_now = run_abort_mask_i & running_q & ~aborting_q & ~done_msg;
-
-    running_next = (running_q & ~done_msg) | start_now;
-  end
-
-  // ==========================================================================
-  // Run state
-  // ==========================================================================
-
+  // A DONE that ends the run clears an ABORT still owed, because the
+  // controller has nothing left to stop.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      running_q         <= '0;
-      done_q            <= '0;
-      error_q           <= '0;
-      group_q           <= '0;
-      start_owed_q      <= '0;
-      abort_owed_q      <= '0;
-      aborting_q        <= '0;
-      abort_reason_q    <= '{default: ERR_NONE};
-      run_done_event_o  <= 1'b0;
-      run_error_event_o <= 1'b0;
-      watchdog_event_o  <= 1'b0;
+      start_owed_q   <= '0;
+      abort_owed_q   <= '0;
+      abort_reason_q <= '{default: ERR_NONE};
     end else begin
-      run_done_event_o  <= 1'b0;
-      run_error_event_o <= 1'b0;
-      watchdog_event_o  <= watchdog_expire;
-
       for (int c = 0; c < NUM_CTRL; c++) begin
-        // DONE of a controller that is not running crossed an ABORT and
-        // carries no news, so it is dropped.
-        if (done_msg[c] && running_q[c]) begin
-          running_q[c]    <= 1'b0;
-          done_q[c]       <= 1'b1;
-          aborting_q[c]   <= 1'b0;
-          abort_owed_q[c] <= 1'b0;
-          if (error_q[c] || (sb_up_i[c].result.error != ERR_NONE)) begin
-            error_q[c]        <= 1'b1;
-            run_error_event_o <= 1'b1;
-          end
-          if ((running_next & group_q[c]) == '0) run_done_event_o <= 1'b1;
-        end
-
-        // A controller leaves the group of its earlier run when it starts again
-        if (start_now[c]) begin
-          running_q[c]    <= 1'b1;
-          done_q[c]       <= 1'b0;
-          error_q[c]      <= 1'b0;
-          group_q[c]      <= start_now;
-          start_owed_q[c] <= 1'b1;
-        end else begin
-          group_q[c] <= group_q[c] & ~start_now;
-          if (take_start[c]) start_owed_q[c] <= 1'b0;
-        end
+        if (start_now[c]) start_owed_q[c] <= 1'b1;
+        else if (take_start[c]) start_owed_q[c] <= 1'b0;
 
         if (abort_now[c]) begin
           abort_owed_q[c]   <= 1'b1;
-          aborting_q[c]     <= 1'b1;
-          abort_reason_q[c] <= watchdog_expire ? ERR_WATCHDOG : ERR_ABORTED;
-          if (watchdog_expire) error_q[c] <= 1'b1;
-        end else if (take_abort[c]) begin
+          abort_reason_q[c] <= abort_watchdog ? ERR_WATCHDOG : ERR_ABORTED;
+        end else if (take_abort[c] || (done_msg[c] && running[c])) begin
           abort_owed_q[c] <= 1'b0;
         end
       end
-    end
-  end
-
-  // ==========================================================================
-  // Watchdog and power-on run
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      watchdog_count_q <= '0;
-      watchdog_armed_q <= 1'b0;
-      strap_sampled_q  <= 1'b0;
-      por_owed_q       <= 1'b0;
-    end else begin
-      if (start_now != '0) begin
-        watchdog_count_q <= '0;
-        watchdog_armed_q <= 1'b1;
-      end else if (watchdog_expire || (running_q == '0)) begin
-        watchdog_armed_q <= 1'b0;
-      end else if (watchdog_armed_q) begin
-        watchdog_count_q <= watchdog_count_q + 1'b1;
-      end
-
-      // The strap is sampled once, in the first cycle after reset
-      strap_sampled_q <= 1'b1;
-      if (!strap_sampled_q) por_owed_q <= por_run_i;
-      else if (por_start) por_owed_q <= 1'b0;
     end
   end
 
@@ -347,7 +259,7 @@ module sno_sched #(
   // ==========================================================================
 
   always_comb begin
-    deny_queued = queue_pending & aborting_q;
+    deny_queued = queue_pending & aborting;
   end
 
   sno_sched_admit #(
@@ -358,7 +270,7 @@ module sno_sched #(
       .push_i       (arrive_queue),
       .push_collar_i(up_collar),
       .remove_i     (deny_queued),
-      .eligible_i   (~aborting_q),
+      .eligible_i   (~aborting),
       .pop_i        (queue_pop),
       .pending_o    (queue_pending),
       .collar_o     (queue_collar),
@@ -371,8 +283,6 @@ module sno_sched #(
   // ==========================================================================
   // Service of the head
   // ==========================================================================
-
-  assign queue_pop = (serve_q == SERVE_IDLE) && queue_head_valid;
 
   // The repair entry is read when the head is taken and lands in the first
   // budget cycle, long before the GRANT can leave.
@@ -389,149 +299,38 @@ module sno_sched #(
     return index;
   endfunction
 
-  // Padded to a power of two so that every index reads a defined bit
-  assign ack_padded = (1 << TABLE_AW)'(ack_q);
-  assign serve_ack = ack_padded[serve_index_q];
-  assign serve_fits = ({1'b0, weight_sum_q} + (SUM_W + 1)'(serve_weight_q))
-                      <= (SUM_W + 1)'(budget_i);
-
-  assign serve_raise = (serve_q == SERVE_BUDGET) && !serve_deny && serve_loaded_q && serve_fits
-                       && !serve_ack;
-
-  always_comb begin
-    serve_grant  = 1'b0;
-    serve_deny   = 1'b0;
-    serve_reason = ERR_NONE;
-    if (serve_q != SERVE_IDLE && |(aborting_q & serve_sel_q)) begin
-      serve_deny   = 1'b1;
-      serve_reason = ERR_ABORTED;
-    end else if (serve_q == SERVE_QUIESCE) begin
-      if (serve_ack) begin
-        serve_grant = 1'b1;
-      end else if (serve_timer_q >= quiesce_timeout_i) begin
-        serve_deny   = 1'b1;
-        serve_reason = ERR_QUIESCE_TIMEOUT;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      serve_q        <= SERVE_IDLE;
-      serve_sel_q    <= '0;
-      serve_collar_q <= '0;
-      serve_weight_q <= '0;
-      serve_index_q  <= '0;
-      serve_timer_q  <= '0;
-      serve_loaded_q <= 1'b0;
-      serve_repair_q <= '0;
-    end else begin
-      unique case (serve_q)
-        SERVE_IDLE: begin
-          if (queue_pop) begin
-            serve_q        <= SERVE_BUDGET;
-            serve_sel_q    <= queue_head;
-            serve_collar_q <= queue_head_collar;
-            serve_weight_q <= collar_weight(queue_head_ctrl, queue_head_collar);
-            serve_index_q  <= table_raddr_o;
-            serve_loaded_q <= 1'b0;
-          end
-        end
-
-        // A collar is quiesced only once its acknowledge from the previous
-        // use has fallen, so a late acknowledge is never taken for a new one.
-        SERVE_BUDGET: begin
-          if (!serve_loaded_q) begin
-            serve_repair_q <= table_rdata_i;
-            serve_loaded_q <= 1'b1;
-          end
-          if (serve_deny) begin
-            serve_q <= SERVE_IDLE;
-          end else if (serve_raise) begin
-            serve_q       <= SERVE_QUIESCE;
-            serve_timer_q <= '0;
-          end
-        end
-
-        SERVE_QUIESCE: begin
-          if (serve_grant || serve_deny) serve_q <= SERVE_IDLE;
-          else serve_timer_q <= serve_timer_q + 1'b1;
-        end
-
-        default: serve_q <= SERVE_IDLE;
-      endcase
-    end
-  end
-
-  // ==========================================================================
-  // Weight and quiesce
-  // ==========================================================================
-
-  always_comb begin
-    release_sum = '0;
-    for (int c = 0; c < NUM_CTRL; c++) begin
-      if (release_weight[c]) release_sum = release_sum + SUM_W'(held_q[c]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      weight_sum_q     <= '0;
-      held_q           <= '0;
-      granted_collar_q <= '0;
-      quiesce_q        <= '0;
-      ack_q            <= '0;
-    end else begin
-      ack_q        <= quiesce_ack_i;
-      weight_sum_q <= weight_sum_q + (serve_grant ? SUM_W'(serve_weight_q) : '0) - release_sum;
-
-      for (int c = 0; c < NUM_CTRL; c++) begin
-        if (release_weight[c]) begin
-          held_q[c]                                      <= '0;
-          quiesce_q[table_index(c, granted_collar_q[c])] <= 1'b0;
-        end
-      end
-
-      if (serve_raise) quiesce_q[serve_index_q] <= 1'b1;
-      if ((serve_q == SERVE_QUIESCE) && serve_deny) quiesce_q[serve_index_q] <= 1'b0;
-
-      for (int c = 0; c < NUM_CTRL; c++) begin
-        if (serve_grant && serve_sel_q[c]) begin
-          held_q[c]           <= serve_weight_q;
-          granted_collar_q[c] <= serve_collar_q;
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Acknowledge watch per controller
-  // ==========================================================================
-
-  always_comb begin
-    ack_grid = '0;
-    for (int c = 0; c < NUM_CTRL; c++) begin
-      for (int k = 0; k < CPC; k++) ack_grid[c][k] = ack_q[c*CPC+k];
-      granted_ack[c] = ack_grid[c][granted_collar_q[c]];
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CTRL; c++) begin : g_watch
-    sno_sched_quiesce #(
-        .TIMEOUT_W(TIMEOUT_W)
-    ) u_watch (
-        .clk_i      (clk_i),
-        .rst_n_i    (rst_n_i),
-        .grant_i    (serve_grant && serve_sel_q[c]),
-        .release_i  (release_weight[c]),
-        .ack_i      (granted_ack[c]),
-        .timeout_i  (quiesce_timeout_i),
-        .msg_valid_o(watch_valid[c]),
-        .msg_kind_o (watch_kind[c]),
-        .msg_taken_i(take_watch[c]),
-        .granted_o  (watch_granted[c])
-    );
-  end
+  sno_sched_serve #(
+      .CFG(CFG)
+  ) u_serve (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .budget_i         (budget_i),
+      .quiesce_timeout_i(quiesce_timeout_i),
+      .aborting_i       (aborting),
+      .head_valid_i     (queue_head_valid),
+      .head_i           (queue_head),
+      .head_collar_i    (queue_head_collar),
+      .head_weight_i    (collar_weight(queue_head_ctrl, queue_head_collar)),
+      .head_index_i     (table_raddr_o),
+      .pop_o            (queue_pop),
+      .table_rdata_i    (table_rdata_i),
+      .busy_o           (serve_busy),
+      .grant_o          (serve_grant),
+      .deny_o           (serve_deny),
+      .reason_o         (serve_reason),
+      .sel_o            (serve_sel),
+      .collar_o         (serve_collar),
+      .repair_o         (serve_repair),
+      .release_i        (release_weight),
+      .granted_collar_o (granted_collar),
+      .weight_sum_o     (weight_sum_o),
+      .quiesce_req_o    (quiesce_req_o),
+      .quiesce_ack_i    (quiesce_ack_i),
+      .watch_valid_o    (watch_valid),
+      .watch_kind_o     (watch_kind),
+      .watch_taken_i    (take_watch),
+      .watch_granted_o  (watch_granted)
+  );
 
   // ==========================================================================
   // Answers
@@ -571,12 +370,12 @@ module sno_sched #(
           answer_kind_q[c]   <= SB_DENY;
           answer_collar_q[c] <= queue_collar[c];
           answer_reason_q[c] <= ERR_ABORTED;
-        end else if ((serve_grant || serve_deny) && serve_sel_q[c]) begin
+        end else if ((serve_grant || serve_deny) && serve_sel[c]) begin
           answer_owed_q[c]   <= 1'b1;
           answer_kind_q[c]   <= serve_grant ? SB_GRANT : SB_DENY;
-          answer_collar_q[c] <= serve_collar_q;
+          answer_collar_q[c] <= serve_collar;
           answer_reason_q[c] <= serve_reason;
-          answer_repair_q[c] <= serve_repair_q;
+          answer_repair_q[c] <= serve_repair;
         end
       end
     end
@@ -615,7 +414,7 @@ module sno_sched #(
       for (int c = 0; c < NUM_CTRL; c++) begin
         if (record_repair[c]) begin
           write_owed_q[c]  <= 1'b1;
-          write_index_q[c] <= table_index(c, granted_collar_q[c]);
+          write_index_q[c] <= table_index(c, granted_collar[c]);
           write_data_q[c]  <= sb_up_i[c].result.repair;
         end else if (write_pick[c]) begin
           write_owed_q[c] <= 1'b0;
@@ -667,7 +466,7 @@ module sno_sched #(
           end else if (take_watch[c]) begin
             down_q[c].valid <= 1'b1;
             down_q[c].kind <= watch_kind[c];
-            down_q[c].collar <= granted_collar_q[c];
+            down_q[c].collar <= granted_collar[c];
             down_q[c].reason <= (watch_kind[c] == SB_ABORT_COLLAR) ? ERR_QUIESCE_TIMEOUT : ERR_NONE;
           end
         end
@@ -681,44 +480,14 @@ module sno_sched #(
 
   assign sb_down_o     = down_q;
   assign sb_up_ready_o = up_ready_q;
-  assign quiesce_req_o = quiesce_q;
-  assign running_o     = running_q;
-  assign done_o        = done_q;
-  assign error_o       = error_q;
-  assign weight_sum_o  = weight_sum_q;
+  assign running_o     = running;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [SUM_W-1:0] held_total;
-  always_comb begin
-    held_total = '0;
-    for (int c = 0; c < NUM_CTRL; c++) held_total = held_total + SUM_W'(held_q[c]);
-  end
-
-  a_weight_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) weight_sum_q == held_total)
-  else $error("weight sum %0d differs from the granted weight %0d", weight_sum_q, held_total);
-
-  a_weight_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) weight_sum_q <= budget_i)
-  else $error("weight sum %0d above budget %0d", weight_sum_q, budget_i);
-
   for (genvar c = 0; c < NUM_CTRL; c++) begin : g_assert
-    a_granted_quiesced :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i)
-        watch_granted[c] |-> quiesce_q[table_index(
-        c, granted_collar_q[c]
-    )])
-    else $error("controller %0d holds a grant without quiesce", c);
-
-    a_held_granted :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i)
-        !watch_granted[c] |-> (held_q[c] == '0))
-    else $error("controller %0d holds weight without a grant", c);
-
     a_result_granted :
     assert property (@(posedge clk_i) disable iff (!rst_n_i) result[c] |-> release_collar[c])
     else
@@ -727,7 +496,7 @@ module sno_sched #(
     a_admit_single :
     assert property (@(posedge clk_i) disable iff (!rst_n_i)
         admit[c] |-> !queue_pending[c] && !answer_owed_q[c] && !watch_granted[c]
-                     && !((serve_q != SERVE_IDLE) && serve_sel_q[c]))
+                     && !(serve_busy && serve_sel[c]))
     else $error("second admission or grant open on controller %0d", c);
 
     a_admit_collar :
@@ -737,7 +506,7 @@ module sno_sched #(
 
     a_answer_free :
     assert property (@(posedge clk_i) disable iff (!rst_n_i) $onehot0(
-        {arrive_deny[c], deny_queued[c], (serve_grant || serve_deny) && serve_sel_q[c]}
+        {arrive_deny[c], deny_queued[c], (serve_grant || serve_deny) && serve_sel[c]}
     ))
     else $error("two answers at once for controller %0d", c);
 
@@ -757,11 +526,6 @@ module sno_sched #(
     assert property (@(posedge clk_i) disable iff (!rst_n_i) record_repair[c] |-> !write_owed_q[c])
     else $error("repair write of controller %0d overwritten", c);
   end
-
-  a_grant_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      serve_grant |-> ({1'b0, weight_sum_q} + (SUM_W + 1)'(serve_weight_q)) <= (SUM_W + 1)'(budget_i))
-  else $error("grant above budget");
 `endif
 
 endmodule

@@ -252,8 +252,8 @@ module sno_fv_sched #(
   logic [COLLAR_W-1:0] grant_collar;
 
   assign grant_now      = u_sched.serve_grant;
-  assign grant_ctrl_sel = u_sched.serve_sel_q;
-  assign grant_collar   = u_sched.serve_collar_q;
+  assign grant_ctrl_sel = u_sched.serve_sel;
+  assign grant_collar   = u_sched.serve_collar;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin

@@ -125,6 +125,6 @@ bind sno_sched sno_sva_sched #(
     .quiesce_req_o  (quiesce_req_o),
     .weight_sum_o   (weight_sum_o),
     .grant_i        (serve_grant),
-    .grant_sel_i    (serve_sel_q),
-    .grant_collar_i (serve_collar_q)
+    .grant_sel_i    (serve_sel),
+    .grant_collar_i (serve_collar)
 );

@@ -3,6 +3,8 @@ rtl/sno_ram_1r1w.sv
 -f rtl/models/macros.f
 rtl/sno_sched_admit.sv
 rtl/sno_sched_quiesce.sv
+rtl/sno_sched_run.sv
+rtl/sno_sched_serve.sv
 rtl/sno_sched.sv
 rtl/sno_hub_regs.sv
 rtl/sno_repair_table.sv
