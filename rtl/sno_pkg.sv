@@ -347,10 +347,24 @@ package sno_pkg;
     return cfg;
   endfunction
 
+  // Reduced build for layout and gate-level simulation: the deepest
+  // single-port and the widest dual-port memory of controller 1
+  function automatic sno_cfg_t small_cfg();
+    sno_cfg_t cfg;
+    cfg                  = default_cfg();
+    cfg.num_ctrl         = 4'd1;
+    cfg.collars_per_ctrl = 5'd2;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.collar[0] = default_collar(1, 0);
+    cfg.collar[1] = default_collar(1, 1);
+    return cfg;
+  endfunction
+
   localparam sno_cfg_t SNO_CFG_EDGE = edge_cfg();
   localparam sno_cfg_t SNO_CFG_RING = ring_cfg();
   localparam sno_cfg_t SNO_CFG_MIN = min_cfg();
   localparam sno_cfg_t SNO_CFG_MAX = max_cfg();
+  localparam sno_cfg_t SNO_CFG_SMALL = small_cfg();
 
   // ==========================================================================
   // Configuration rules

@@ -3,13 +3,13 @@
 // ============================================================================
 
 // The full build is past the cell count that the layout flow takes in one
-// piece, so layout runs on this configuration. It keeps every unit, and its
-// two collars are the deepest single-port and the widest dual-port memories
-// of controller 1 in the default build.
+// piece, so layout and gate-level simulation run on SNO_CFG_SMALL. It keeps
+// every unit of the default build.
 module sno_top_small
   import sno_pkg::*;
 #(
-    localparam int unsigned NUM_COLLARS = 2
+    localparam int unsigned NUM_COLLARS = int'(SNO_CFG_SMALL.num_ctrl) *
+                                          int'(SNO_CFG_SMALL.collars_per_ctrl)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_n_i,
@@ -37,28 +37,11 @@ module sno_top_small
 );
 
   // ==========================================================================
-  // Configuration
-  // ==========================================================================
-
-  function automatic sno_cfg_t small_cfg();
-    sno_cfg_t cfg;
-    cfg                  = SNO_CFG_DEFAULT;
-    cfg.num_ctrl         = 4'd1;
-    cfg.collars_per_ctrl = 5'(NUM_COLLARS);
-    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
-    cfg.collar[0] = default_collar(1, 0);
-    cfg.collar[1] = default_collar(1, 1);
-    return cfg;
-  endfunction
-
-  localparam sno_cfg_t SMALL_CFG = small_cfg();
-
-  // ==========================================================================
   // Top
   // ==========================================================================
 
   sno_top #(
-      .CFG(SMALL_CFG)
+      .CFG(SNO_CFG_SMALL)
   ) u_top (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
