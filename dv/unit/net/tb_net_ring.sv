@@ -740,6 +740,34 @@ module tb_net_ring #(
     end_test($sformatf("%s retries exhausted", side));
   endtask
 
+  // Two lost sends in a row, then the second resend completes the access
+  task automatic test_two_resends();
+    sno_acc_rsp_t result;
+    logic [31:0]  wdata;
+    bit           write;
+    string        label;
+    begin_test();
+    for (int node = 0; node < int'(NODES); node++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        write = kind == 1;
+        wdata = $urandom();
+        label = $sformatf("two resends %s node %0d", write ? "write" : "read", node);
+        clear_pending();
+        pending[(write ? LEN_WRITE : LEN_READ) + 1].data = 16'h0100;
+        snapshot();
+        want_retry      = 2;
+        want_drop[node] = 2;
+        want_exec[node] = 1;
+        arm(node, write ? PKT_WRITE : PKT_READ, 2);
+        checked(label, node, 12'h0, write, wdata, result);
+        if (result.status != ST_OK) fail($sformatf("%s: status %s", label, result.status.name()));
+        if (!injector_idle()) fail($sformatf("%s: faults were never injected", label));
+        check_counters(label);
+      end
+    end
+    end_test("two resends then success");
+  endtask
+
   // Reset of one node while idle, timed so the master's next number equals
   // the reset value of the node's cached number
   task automatic test_node_reset();
@@ -1043,6 +1071,7 @@ module tb_net_ring #(
     test_bursts(1'b1, 40);
     test_link(1'b0);
     test_link(1'b1);
+    test_two_resends();
     test_stale();
     test_node_reset();
     test_refused_resend();
