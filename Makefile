@@ -410,31 +410,40 @@ $(PNR_TARGETS): pnr-%:
 # Gate-level simulation
 # ============================================================================
 
-# Outside CI. The reduced build is synthesized as for layout, and
-# dv/gate/tb_gate.sv runs on its RTL and then on the netlist from X. It fails
-# on any unknown output after reset and on a wrong register read.
+# Outside CI. The reduced build is synthesized as for layout, and the
+# top-level testbench runs its gate_session test in ports-only mode
+# (dv/gate/tb_gate.f), first on the RTL and then on the netlist from X. A run
+# fails on a non-zero exit, a FAIL line, a missing PASS line or GATE_TIMEOUT.
 GATE_TOP      := sno_top_small
 GATE_DIR      := $(BUILD)/gate
-GATE_BENCH    := -f $(MACRO_MODELS) -f dv/gate/tb_gate.f
+GATE_TEST     := +test=gate_session
+GATE_SEED     ?= 1
+GATE_TIMEOUT  ?= 14400
 
-# $(call GATE_VERDICT,label,log): a PASS line and no FAIL line
+# $(call GATE_VERDICT,label,log): after a run that left rc and start set
 define GATE_VERDICT
-if grep -q '^FAIL' $(2) || ! grep -q '^PASS' $(2); then \
-  grep -E '^(FAIL|gate:)' $(2) | head -n 20; echo "gate: $(1) FAILED ($(2))"; exit 1; fi; \
-grep -E '^(PASS|gate:)' $(2) | sed 's/^/  /'; echo "gate: $(1) clean"
+seconds=$$(( $$(date +%s) - start )); \
+if [ $$rc -ne 0 ] || grep -q '^FAIL' $(2) || ! grep -q '^PASS' $(2); then \
+  grep -E '^(FAIL|INFO)' $(2) | head -n 20; \
+  echo "gate: $(1) FAILED, exit $$rc after $$seconds s ($(2))"; exit 1; fi; \
+grep -E '^(PASS|INFO)' $(2) | sed 's/^/  /'; echo "gate: $(1) clean in $$seconds s"
 endef
 
 gate:
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/synth
 	@echo "gate: RTL of $(GATE_TOP), log in $(GATE_DIR)/rtl.log"
-	@$(call SIM_RUN,$(PNR_SOURCES.$(GATE_TOP)) $(GATE_BENCH),tb_gate,1,,) > $(GATE_DIR)/rtl.log 2>&1 || true
-	@$(call GATE_VERDICT,RTL,$(GATE_DIR)/rtl.log)
+	@start=$$(date +%s); rc=0; \
+	timeout -k 10 $(GATE_TIMEOUT) $(call SIM_RUN,dv/gate/tb_gate_rtl.f,tb_top,$(GATE_SEED),,$(GATE_TEST)) \
+	  > $(GATE_DIR)/rtl.log 2>&1 || rc=$$?; \
+	$(call GATE_VERDICT,RTL,$(GATE_DIR)/rtl.log)
 	@echo "gate: synthesis of $(GATE_TOP), log in $(GATE_DIR)/synth/synth.log"
 	@$(call SYNTH_RUN,$(PNR_SOURCES.$(GATE_TOP)),$(GATE_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(GATE_DIR)/synth) \
 	  > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(GATE_DIR)/synth/synth.log; echo "gate: FAILED in synthesis"; exit 1; }
 	@echo "gate: netlist from X, log in $(GATE_DIR)/netlist.log"
-	@$(call GATE_SIM_RUN,rtl/sno_pkg.sv $(GATE_DIR)/synth/$(GATE_TOP).v,$(GATE_BENCH),tb_gate,1) > $(GATE_DIR)/netlist.log 2>&1 || true
-	@$(call GATE_VERDICT,netlist,$(GATE_DIR)/netlist.log)
+	@start=$$(date +%s); rc=0; \
+	timeout -k 10 $(GATE_TIMEOUT) $(call GATE_SIM_RUN,rtl/sno_pkg.sv $(GATE_DIR)/synth/$(GATE_TOP).v,-f dv/gate/tb_gate.f $(GATE_TEST),tb_top,$(GATE_SEED)) \
+	  > $(GATE_DIR)/netlist.log 2>&1 || rc=$$?; \
+	$(call GATE_VERDICT,netlist,$(GATE_DIR)/netlist.log)
 
 # ============================================================================
 # Formal

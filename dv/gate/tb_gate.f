@@ -1,6 +1,5 @@
-+incdir+dv/tb
-dv/tb/tb_apb_if.sv
-dv/tb/tb_jtag_if.sv
-dv/tb/sno_tb_pkg.sv
-dv/tb/tb_otp.sv
-dv/gate/tb_gate.sv
++define+SNO_TB_PORTS_ONLY
++define+SNO_TB_DUT=sno_top_small
++define+SNO_TOP_CFG=SNO_CFG_SMALL
+-f rtl/models/macros.f
+-f dv/tb/tb.f

@@ -101,14 +101,23 @@ module tb_macro
                 "collar %0d.%0d: redundancy pins changed outside test ownership", CTRL, LOCAL));
       end
 
+`ifdef SNO_TB_PORTS_ONLY
+      // The test bus is out of sight, so the first test operation of a grant
+      // stands for the repair write that precedes it
+      if (sb != null && ((req.a.en && !fn_a) || (req.b.en && !fn_b)))
+        tb_top.port_repair_write(GIDX, req.red);
+`endif
+
       if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX)))
         sb.observe(GIDX, req, fn_a, fn_b);
 
+`ifndef SNO_TB_PORTS_ONLY
       // Repair register load from the test bus
       if (sb != null && tb_top.dut.tbus_req[CTRL].own && tb_top.dut.tbus_req[CTRL].repair_we &&
           int'(tb_top.dut.tbus_req[CTRL].collar) == LOCAL) begin
         sb.on_repair_write(GIDX, tb_top.dut.tbus_req[CTRL].repair);
       end
+`endif
     end
     red_q   = req.red;
     owned_q = owned;

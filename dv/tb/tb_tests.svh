@@ -89,6 +89,9 @@ task automatic wait_done(reg_layer regs, logic [7:0] mask, longint max_cycles,
     end
     wait_cycles(poll_gap);
   end
+`ifdef SNO_TB_PORTS_ONLY
+  port_results(regs, mask);
+`endif
 endtask
 
 task automatic run_sessions(reg_layer regs, session_cfg sessions[$], longint max_cycles);
@@ -99,6 +102,9 @@ task automatic run_sessions(reg_layer regs, session_cfg sessions[$], longint max
     sb.expect_session(sessions[i]);
     mask[sessions[i].ctrl] = 1'b1;
   end
+`ifdef SNO_TB_PORTS_ONLY
+  port_grant_entries(regs, mask);
+`endif
   regs.write(hub(HUB_RUN_START), 32'(mask));
   wait_done(regs, mask, max_cycles);
 endtask
@@ -987,9 +993,13 @@ endtask
 `include "tb_repair_tests.svh"
 `include "tb_robust_tests.svh"
 `include "tb_diag_tests.svh"
+`ifndef SNO_TB_PORTS_ONLY
 `include "tb_sideband_tests.svh"
+`endif
 `include "tb_sweep_tests.svh"
+`ifndef SNO_TB_PORTS_ONLY
 `include "tb_readback_tests.svh"
+`endif
 `include "tb_mask_tests.svh"
 
 // ============================================================================
@@ -1079,6 +1089,7 @@ end
 `TB_TEST(abort_after_repair)
 `TB_TEST(scramble_both_ways)
 `TB_TEST(sweep)
+`ifndef SNO_TB_PORTS_ONLY
 `TB_TEST(readback_clean)
 `TB_TEST(readback_chain_faults)
 `TB_TEST(readback_reload)
@@ -1089,6 +1100,7 @@ end
 `TB_TEST(watchdog_quiesce)
 `TB_TEST(watchdog_ring)
 `TB_TEST(run_lock_race)
+`endif
 
 task automatic finish_test();
   wait_cycles(10);

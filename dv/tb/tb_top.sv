@@ -57,9 +57,13 @@ module tb_top;
   // Design
   // ==========================================================================
 
+`ifdef SNO_TB_DUT
+  `SNO_TB_DUT dut (
+`else
   sno_top #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk_i         (clk),
       .rst_n_i       (rst_n),
       .tck_i         (tck),
@@ -93,8 +97,12 @@ module tb_top;
     localparam int unsigned C = g / PER_CTRL;
     localparam int unsigned K = g % PER_CTRL;
 
+`ifdef SNO_TB_PORTS_ONLY
+    assign owned[g] = quiesce_req[g] && quiesce_ack[g];
+`else
     assign owned[g] = dut.tbus_req[C].own && int'(dut.tbus_req[C].collar) == K &&
         dut.tbus_rsp[C].own_gnt;
+`endif
 
     tb_macro #(
         .CFG (CFG),
@@ -219,6 +227,7 @@ module tb_top;
     junk_word <= {junk_word[DATA_W-2:0], junk_word[DATA_W-1] ^ junk_word[DATA_W-3] ^ 1'b1};
   end
 
+`ifndef SNO_TB_PORTS_ONLY
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       if (sb != null) sb.reset();
@@ -317,6 +326,7 @@ module tb_top;
       if (sb != null) sb.cycle = cycle;
     end
   end
+`endif
 
   // ==========================================================================
   // Ring corruption
@@ -347,6 +357,7 @@ module tb_top;
     end
   end
 
+`ifndef SNO_TB_PORTS_ONLY
   always @(negedge clk) begin
     sno_flit_t [NUM_CTRL:0] hops;
     bit                     hit;
@@ -380,6 +391,7 @@ module tb_top;
       #0.2 release dut.ring_hop;
     end
   end
+`endif
 
   // ==========================================================================
   // Request monitor on link 0
@@ -434,6 +446,7 @@ module tb_top;
     last_request[node] = flits;
   endfunction
 
+`ifndef SNO_TB_PORTS_ONLY
   always @(posedge clk or negedge rst_n) begin
     sno_flit_t    flit;
     sno_pkt_hdr_t header;
@@ -462,6 +475,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Assertions
@@ -491,6 +505,7 @@ module tb_top;
   // ==========================================================================
 
   `include "tb_tests.svh"
+  `include "tb_gate_tests.svh"
   `include "tb_review_tests.svh"
 
 endmodule
