@@ -876,9 +876,10 @@ package sno_pkg;
   } sno_tbus_req_t;
 
   typedef struct packed {
-    logic              own_gnt;
-    logic              rvalid;
-    logic [DATA_W-1:0] rdata;
+    logic               own_gnt;
+    logic               rvalid;
+    logic [DATA_W-1:0]  rdata;
+    logic [CHAIN_W-1:0] repair;
   } sno_tbus_rsp_t;
 
   // ==========================================================================
