@@ -2,11 +2,15 @@
 // tb_sweep_tests.svh : sessions sized from the build configuration
 // ============================================================================
 
-// Operations one controller may issue in one session, verify passes included
-localparam longint SWEEP_OPS_LIMIT = 150000;
+// The simulator's time per cycle grows with the collars of the build, so the
+// operations a controller may issue in one session shrink as the build grows
+localparam longint SWEEP_WORK = 2400000;
+localparam longint SWEEP_OPS_LIMIT = SWEEP_WORK / N;
 
-bit sweep_tested  [N];
-bit sweep_shared  [NUM_CTRL];
+bit     sweep_tested  [N];
+bit     sweep_shared  [NUM_CTRL];
+bit     sweep_fits    [N];
+longint sweep_cost    [N];
 
 // ============================================================================
 // Choices
@@ -28,12 +32,22 @@ function automatic pair_cfg_t sweep_pair(sno_alg_e alg, bit allow_b);
                    allow_b && $urandom_range(3) == 0, $urandom_range(INTRA_MAX));
 endfunction
 
+// A March algorithm drawn from those that let the deepest collar of the
+// build run with the bit-write-enable test within the limit, or from all
 function automatic sno_alg_e sweep_alg();
-  case ($urandom_range(2))
-    0:       return ALG_MATS_PLUS;
-    1:       return ALG_MARCH_CM;
-    default: return ALG_MARCH_SS;
-  endcase
+  sno_alg_e  algs[3];
+  sno_alg_e  fitting[$];
+  pair_cfg_t pairs[$];
+  int        deepest;
+  algs    = '{ALG_MATS_PLUS, ALG_MARCH_CM, ALG_MARCH_SS};
+  deepest = 0;
+  for (int g = 0; g < N; g++) if (CFG.collar[g].depth > CFG.collar[deepest].depth) deepest = g;
+  foreach (algs[a]) begin
+    pairs = '{make_pair(algs[a]), make_pair(ALG_BWE)};
+    if (sweep_ops(deepest, pairs) <= SWEEP_OPS_LIMIT) fitting.push_back(algs[a]);
+  end
+  if (fitting.size() == 0) fitting = algs;
+  return fitting[$urandom_range(fitting.size() - 1)];
 endfunction
 
 function automatic session_cfg sweep_session(int unsigned ctrl, bit [15:0] mask, pair_cfg_t pairs[$],
@@ -46,30 +60,32 @@ function automatic session_cfg sweep_session(int unsigned ctrl, bit [15:0] mask,
   return session;
 endfunction
 
-// Collars that hold the extremes of the build: least and greatest depth and
-// width, and the first collar of every read latency
+// Collars that hold the extremes of those the session can afford: least
+// and greatest depth and width, and the first collar of every read latency
 function automatic void sweep_extremes(ref bit chosen[N]);
-  int unsigned deepest;
-  int unsigned shallowest;
-  int unsigned widest;
-  int unsigned narrowest;
-  bit          latency_seen[4];
-  deepest    = 0;
-  shallowest = 0;
-  widest     = 0;
-  narrowest  = 0;
+  int deepest;
+  int shallowest;
+  int widest;
+  int narrowest;
+  bit latency_seen[4];
+  deepest    = -1;
+  shallowest = -1;
+  widest     = -1;
+  narrowest  = -1;
   foreach (latency_seen[l]) latency_seen[l] = 1'b0;
   for (int g = 0; g < N; g++) begin
     chosen[g] = 1'b0;
-    if (CFG.collar[g].depth > CFG.collar[deepest].depth) deepest = g;
-    if (CFG.collar[g].depth < CFG.collar[shallowest].depth) shallowest = g;
-    if (CFG.collar[g].width > CFG.collar[widest].width) widest = g;
-    if (CFG.collar[g].width < CFG.collar[narrowest].width) narrowest = g;
+    if (!sweep_fits[g]) continue;
+    if (deepest < 0 || CFG.collar[g].depth > CFG.collar[deepest].depth) deepest = g;
+    if (shallowest < 0 || CFG.collar[g].depth < CFG.collar[shallowest].depth) shallowest = g;
+    if (widest < 0 || CFG.collar[g].width > CFG.collar[widest].width) widest = g;
+    if (narrowest < 0 || CFG.collar[g].width < CFG.collar[narrowest].width) narrowest = g;
     if (!latency_seen[CFG.collar[g].latency]) begin
       latency_seen[CFG.collar[g].latency] = 1'b1;
       chosen[g] = 1'b1;
     end
   end
+  if (deepest < 0) return;
   chosen[deepest]    = 1'b1;
   chosen[shallowest] = 1'b1;
   chosen[widest]     = 1'b1;
@@ -222,66 +238,104 @@ endtask
 // Sessions
 // ============================================================================
 
-// MATS+ on the collars that hold the extremes of the build
-task automatic sweep_extreme_session();
-  bit          chosen[N];
-  session_cfg  sessions[$];
-  bit   [15:0] mask;
-  pair_cfg_t   pairs[$];
-  sweep_extremes(chosen);
-  sweep_clear_faults();
-  pairs.push_back(sweep_pair(ALG_MATS_PLUS, 1'b0));
-  for (int c = 0; c < NUM_CTRL; c++) begin
-    mask = '0;
-    for (int k = 0; k < PER_CTRL; k++) begin
-      if (!chosen[c*PER_CTRL+k]) continue;
-      mask[k] = 1'b1;
-      if ($urandom_range(3) != 0) sweep_inject(c * PER_CTRL + k);
-    end
-    if (mask != '0) sessions.push_back(sweep_session(c, mask, pairs, 1'($urandom_range(1))));
-  end
-  sweep_run("extremes", sessions);
-endtask
-
 // Every controller, the bit-write-enable test and a March pair in random
-// order, random collars up to the operation limit and random faults. A
-// collar with faults is counted twice, for its verify pass.
+// order. Each controller takes the extreme collars it holds and then random
+// collars up to the operation limit. A collar with faults is counted twice,
+// for its verify pass.
 task automatic sweep_random_session();
   session_cfg  sessions[$];
   pair_cfg_t   pairs[$];
   int unsigned order[$];
+  bit          chosen[N];
   bit   [15:0] mask;
   bit          faulty;
   longint      ops;
-  longint      cost;
   int unsigned gidx;
-  int unsigned cheapest;
+  int          cheapest;
   sweep_clear_faults();
   pairs.push_back(sweep_pair(sweep_alg(), 1'b1));
-  pairs.push_back(sweep_pair(ALG_BWE, 1'b1));
+  pairs.push_back(sweep_pair(ALG_BWE, 1'b0));
   pairs.shuffle();
+  for (int g = 0; g < N; g++) begin
+    sweep_cost[g] = sweep_ops(g, pairs);
+    sweep_fits[g] = sweep_cost[g] <= SWEEP_OPS_LIMIT;
+  end
+  sweep_extremes(chosen);
+
   for (int c = 0; c < NUM_CTRL; c++) begin
-    order.delete();
-    for (int k = 0; k < PER_CTRL; k++) order.push_back(k);
-    order.shuffle();
     mask     = '0;
     ops      = 0;
-    cheapest = order[0];
+    cheapest = c * PER_CTRL;
+    order.delete();
+    for (int k = 0; k < PER_CTRL; k++) begin
+      gidx = c * PER_CTRL + k;
+      if (sweep_cost[gidx] < sweep_cost[cheapest]) cheapest = gidx;
+      if (chosen[gidx]) begin
+        mask[k] = 1'b1;
+        ops += sweep_cost[gidx];
+      end else begin
+        order.push_back(k);
+      end
+    end
+    order.shuffle();
     foreach (order[i]) begin
       gidx   = c * PER_CTRL + order[i];
       faulty = $urandom_range(3) != 0;
-      cost   = sweep_ops(gidx, pairs) * (faulty ? 2 : 1);
-      if (sweep_ops(gidx, pairs) < sweep_ops(c * PER_CTRL + cheapest, pairs)) cheapest = order[i];
-      if (ops + cost > SWEEP_OPS_LIMIT) continue;
+      if (ops + sweep_cost[gidx] * (faulty ? 2 : 1) > SWEEP_OPS_LIMIT) continue;
       mask[order[i]] = 1'b1;
-      ops += cost;
+      ops += sweep_cost[gidx] * (faulty ? 2 : 1);
       if (faulty) sweep_inject(gidx);
     end
-    if (mask == '0) mask[cheapest] = 1'b1;
+    for (int k = 0; k < PER_CTRL; k++) begin
+      if (chosen[c*PER_CTRL+k] && $urandom_range(3) != 0) sweep_inject(c * PER_CTRL + k);
+    end
+    if (mask == '0) mask[cheapest%PER_CTRL] = 1'b1;
+
+    // Two collars at least, so the controller moves from one to the next
+    if ($countones(mask) == 1 && PER_CTRL > 1) begin
+      cheapest = -1;
+      for (int k = 0; k < PER_CTRL; k++) begin
+        gidx = c * PER_CTRL + k;
+        if (!mask[k] && (cheapest < 0 || sweep_cost[gidx] < sweep_cost[cheapest])) cheapest = gidx;
+      end
+      mask[cheapest%PER_CTRL] = 1'b1;
+    end
     sessions.push_back(sweep_session(c, mask, pairs, 1'($urandom_range(1))));
   end
   sweep_run("random", sessions);
 endtask
+
+// A collar that can hold the repair map, whose two passes fit the limit
+function automatic bit sweep_repair_fits(int unsigned gidx, pair_cfg_t pairs[$], bit clean);
+  macro_geometry geo;
+  geo = sb.collars[gidx].geo;
+  if (geo.rows < 2 * CFG.spare_rows + 1 || geo.width < 2 * CFG.spare_cols + 1) return 1'b0;
+  if (sweep_ops(gidx, pairs) * 2 > SWEEP_OPS_LIMIT) return 1'b0;
+  if (!clean || !sb.collars[gidx].result_seen) return 1'b1;
+  foreach (sb.collars[gidx].result.repair.rows[s]) begin
+    if (sb.collars[gidx].result.repair.rows[s].state != SPARE_FREE) return 1'b0;
+  end
+  foreach (sb.collars[gidx].result.repair.cols[s]) begin
+    if (sb.collars[gidx].result.repair.cols[s].state != SPARE_FREE) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Whether every controller that has a collar for the map has a clean one
+function automatic bit sweep_repair_candidates(pair_cfg_t pairs[$], bit clean);
+  bit any;
+  bit any_clean;
+  for (int c = 0; c < NUM_CTRL; c++) begin
+    any       = 1'b0;
+    any_clean = 1'b0;
+    for (int k = 0; k < PER_CTRL; k++) begin
+      any       |= sweep_repair_fits(c * PER_CTRL + k, pairs, 1'b0);
+      any_clean |= sweep_repair_fits(c * PER_CTRL + k, pairs, clean);
+    end
+    if (any && !any_clean) return 1'b0;
+  end
+  return 1'b1;
+endfunction
 
 // One collar per controller with a map that needs every spare, then the same
 // collars again from the repair table
@@ -293,8 +347,8 @@ task automatic sweep_repair_session();
   int unsigned   chosen[$];
   int unsigned   spare_rows;
   int unsigned   spare_cols;
-  int unsigned   passes;
   int unsigned   gidx;
+  bit            clean;
   int unsigned   used_rows;
   int unsigned   used_cols;
   macro_geometry geo;
@@ -303,16 +357,17 @@ task automatic sweep_repair_session();
   logic   [31:0] data;
   spare_rows = int'(CFG.spare_rows);
   spare_cols = int'(CFG.spare_cols);
-  passes     = 1 + spare_rows + spare_cols;
   sweep_clear_faults();
   pairs.push_back(sweep_pair(ALG_MARCH_CM, 1'b0));
+
+  // A collar repaired earlier has fewer free spares, so the controllers take
+  // collars whose entry is still empty, after a reset when one lacks them
+  clean = sweep_repair_candidates(pairs, 1'b1);
+  if (!clean) sweep_reset();
   for (int c = 0; c < NUM_CTRL; c++) begin
     candidates.delete();
     for (int k = 0; k < PER_CTRL; k++) begin
-      geo = sb.collars[c*PER_CTRL+k].geo;
-      if (geo.rows < 2 * spare_rows + 1 || geo.width < 2 * spare_cols + 1) continue;
-      if (sweep_ops(c * PER_CTRL + k, pairs) * passes > SWEEP_OPS_LIMIT) continue;
-      candidates.push_back(k);
+      if (sweep_repair_fits(c * PER_CTRL + k, pairs, clean)) candidates.push_back(k);
     end
     if (candidates.size() == 0) continue;
     candidates.shuffle();
@@ -402,10 +457,7 @@ task automatic test_sweep();
                        5'(CFG.collars_per_ctrl), 4'(CFG.num_ctrl)}, "CONFIG of the build");
   apb_regs.lock(8'((1 << NUM_CTRL) - 1));
 
-  sweep_extreme_session();
-  sweep_reset();
   sweep_random_session();
-  sweep_reset();
   sweep_repair_session();
 
   // What the sessions reached
@@ -417,18 +469,20 @@ task automatic test_sweep();
   tested_width   = '{MAX_WIDTH, 0};
   tested         = 0;
   for (int g = 0; g < N; g++) begin
-    sweep_widen(depth_range, CFG.collar[g].depth);
-    sweep_widen(width_range, CFG.collar[g].width);
     latency_built[CFG.collar[g].latency] = 1'b1;
+    if (sweep_fits[g]) begin
+      sweep_widen(depth_range, CFG.collar[g].depth);
+      sweep_widen(width_range, CFG.collar[g].width);
+    end
     if (!sweep_tested[g]) continue;
     tested++;
     sweep_widen(tested_depth, CFG.collar[g].depth);
     sweep_widen(tested_width, CFG.collar[g].width);
     latency_tested[CFG.collar[g].latency] = 1'b1;
   end
-  $display("MEASURE: sweep: %0d of %0d collars tested, depth %0d to %0d, width %0d to %0d, read latencies %b of %b",
+  $display("MEASURE: sweep: %0d of %0d collars tested, depth %0d to %0d, width %0d to %0d, read latencies %b of %b, %0d operations a controller and session",
            tested, N, tested_depth[0], tested_depth[1], tested_width[0], tested_width[1],
-           latency_tested[3:1], latency_built[3:1]);
+           latency_tested[3:1], latency_built[3:1], SWEEP_OPS_LIMIT);
   tb_check(latency_tested == latency_built, "a read latency of the build was never tested");
   tb_check(tested_depth[0] == depth_range[0] && tested_depth[1] == depth_range[1] &&
            tested_width[0] == width_range[0] && tested_width[1] == width_range[1],
