@@ -32,6 +32,8 @@ rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_cmp.sv
 rtl/sno_bira_search.sv
+rtl/sno_bira_collect.sv
+rtl/sno_bira_control.sv
 rtl/sno_bira.sv
 rtl/sno_ctrl_regs.sv
 rtl/sno_ctrl_run.sv

@@ -1,0 +1,310 @@
+// ============================================================================
+// sno_bira_collect.sv : fail intake, must-repair checks and fail list
+// ============================================================================
+
+module sno_bira_collect #(
+    parameter  sno_pkg::sno_cfg_t CFG     = sno_pkg::SNO_CFG_DEFAULT,
+    localparam int unsigned       SLOTS   = (CFG.fail_list > 0) ? int'(CFG.fail_list) : 1,
+    localparam int unsigned       TALLY_W = 6,
+    localparam int unsigned       NR      = sno_pkg::MAX_SPARE_ROWS,
+    localparam int unsigned       NC      = sno_pkg::MAX_SPARE_COLS,
+    localparam int unsigned       BITS    = 2
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_n_i,
+    input  logic                                          start_i,
+    input  logic                                          accept_i,
+    input  logic [sno_pkg::ROW_W-1:0]                     fail_row_i,
+    input  logic [sno_pkg::BIT_W-1:0]                     first_bit_i,
+    input  logic [sno_pkg::BIT_W-1:0]                     last_bit_i,
+    input  logic [sno_pkg::BIT_W-1:0]                     bit_count_i,
+    input  logic [            NR-1:0]                     row_cover_i,
+    input  logic [            NC-1:0]                     col_cover_i,
+    input  logic [            NR-1:0][sno_pkg::ROW_W-1:0] row_addr_i,
+    input  logic [            NC-1:0][sno_pkg::BIT_W-1:0] col_io_i,
+    input  logic [            NR-1:0]                     row_write_i,
+    input  logic [            NC-1:0]                     col_write_i,
+    input  logic [            NC-1:0]                     col_write_bit_i,
+    input  logic [               2:0]                     rows_free0_i,
+    input  logic [               1:0]                     cols_free0_i,
+    input  logic [       TALLY_W-1:0]                     bound_i,
+    input  logic                                          unrepairable_i,
+    input  logic [         SLOTS-1:0]                     invalidate_i,
+    output logic                                          upd_valid_o,
+    output logic [sno_pkg::ROW_W-1:0]                     upd_row_o,
+    output logic [          BITS-1:0][sno_pkg::BIT_W-1:0] upd_bit_o,
+    output logic                                          upd_row_must_o,
+    output logic [          BITS-1:0]                     upd_col_must_o,
+    output logic [         SLOTS-1:0]                     upd_drop_o,
+    output logic [         SLOTS-1:0]                     list_valid_o,
+    output logic [         SLOTS-1:0][sno_pkg::ROW_W-1:0] list_row_o,
+    output logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_o,
+    output logic                                          over_bound_o,
+    output logic                                          over_list_o
+);
+
+  import sno_pkg::*;
+
+  localparam int unsigned LIST_SIZE = int'(CFG.fail_list);
+
+  typedef logic [SLOTS-1:0] slot_mask_t;
+  typedef logic [TALLY_W-1:0] tally_t;
+
+  function automatic tally_t tally(slot_mask_t mask);
+    tally_t total;
+    total = '0;
+    for (int i = 0; i < int'(SLOTS); i++) total = total + tally_t'(mask[i]);
+    return total;
+  endfunction
+
+  function automatic slot_mask_t lowest(slot_mask_t mask);
+    slot_mask_t pick;
+    pick = '0;
+    for (int i = int'(SLOTS) - 1; i >= 0; i--) begin
+      if (mask[i]) pick = slot_mask_t'(1) << i;
+    end
+    return pick;
+  endfunction
+
+  slot_mask_t                        list_valid_q;
+  logic       [SLOTS-1:0][ROW_W-1:0] list_row_q;
+  logic       [SLOTS-1:0][BIT_W-1:0] list_io_q;
+
+  // ==========================================================================
+  // Match stage
+  // ==========================================================================
+
+  logic       [ BITS-1:0]            in_bit_en;
+  logic       [ BITS-1:0][BIT_W-1:0] in_bit;
+
+  logic                              upd_valid_q;
+  logic       [ROW_W-1:0]            upd_row_q;
+  logic       [ BITS-1:0]            upd_bit_en_q;
+  logic       [ BITS-1:0][BIT_W-1:0] upd_bit_q;
+  logic                              upd_wide_q;
+  slot_mask_t                        upd_list_row_q;
+  slot_mask_t [ BITS-1:0]            upd_list_io_q;
+  logic       [   NR-1:0]            upd_spare_row_q;
+  logic       [ BITS-1:0][   NC-1:0] upd_spare_col_q;
+  logic                              upd_prev_row_q;
+  logic       [ BITS-1:0][ BITS-1:0] upd_prev_io_q;
+
+  assign in_bit[0]    = first_bit_i;
+  assign in_bit[1]    = last_bit_i;
+  assign in_bit_en[0] = bit_count_i != '0;
+  assign in_bit_en[1] = bit_count_i >= BIT_W'(2) && last_bit_i != first_bit_i;
+
+  // The fail now in the update stage changes the list and the spares at the
+  // end of this cycle, so it is compared here for forwarding.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      upd_valid_q     <= 1'b0;
+      upd_row_q       <= '0;
+      upd_bit_en_q    <= '0;
+      upd_bit_q       <= '0;
+      upd_wide_q      <= 1'b0;
+      upd_list_row_q  <= '0;
+      upd_list_io_q   <= '0;
+      upd_spare_row_q <= '0;
+      upd_spare_col_q <= '0;
+      upd_prev_row_q  <= 1'b0;
+      upd_prev_io_q   <= '0;
+    end else begin
+      upd_valid_q <= accept_i && !start_i;
+      if (accept_i) begin
+        upd_row_q    <= fail_row_i;
+        upd_bit_en_q <= in_bit_en;
+        upd_bit_q    <= in_bit;
+        upd_wide_q   <= bit_count_i > BIT_W'(BITS);
+        for (int i = 0; i < int'(SLOTS); i++) begin
+          upd_list_row_q[i] <= list_row_q[i] == fail_row_i;
+          for (int b = 0; b < int'(BITS); b++) upd_list_io_q[b][i] <= list_io_q[i] == in_bit[b];
+        end
+        for (int k = 0; k < int'(NR); k++) upd_spare_row_q[k] <= row_addr_i[k] == fail_row_i;
+        for (int b = 0; b < int'(BITS); b++) begin
+          for (int k = 0; k < int'(NC); k++) upd_spare_col_q[b][k] <= col_io_i[k] == in_bit[b];
+          for (int a = 0; a < int'(BITS); a++) upd_prev_io_q[b][a] <= upd_bit_q[a] == in_bit[b];
+        end
+        upd_prev_row_q <= upd_row_q == fail_row_i;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Update stage
+  // ==========================================================================
+
+  // Writes of the previous update, for the forwarding
+  slot_mask_t [BITS-1:0] fwd_slot_q;
+  logic       [  NR-1:0] fwd_row_q;
+  logic       [  NC-1:0] fwd_col_q;
+  logic       [  NC-1:0] fwd_col_bit_q;
+
+  slot_mask_t            row_hit;
+  slot_mask_t [BITS-1:0] io_hit;
+  logic                  row_covered;
+  logic       [BITS-1:0] bit_covered;
+  logic       [BITS-1:0] bit_live;
+  logic       [BITS-1:0] bit_listed;
+  logic       [BITS-1:0] bit_fresh;
+  tally_t                row_count;
+  tally_t     [BITS-1:0] col_count;
+  logic                  upd_active;
+  logic                  upd_row_must;
+  logic       [BITS-1:0] upd_col_must;
+  logic       [BITS-1:0] upd_append;
+  slot_mask_t            upd_drop;
+
+  assign upd_active = upd_valid_q && !unrepairable_i;
+
+  always_comb begin
+    for (int i = 0; i < int'(SLOTS); i++) begin
+      row_hit[i] = list_valid_q[i] &&
+                   ((fwd_slot_q[0][i] || fwd_slot_q[1][i]) ? upd_prev_row_q : upd_list_row_q[i]);
+      for (int b = 0; b < int'(BITS); b++) begin
+        io_hit[b][i] = list_valid_q[i] &&
+                       (fwd_slot_q[0][i] ? upd_prev_io_q[b][0] :
+                        fwd_slot_q[1][i] ? upd_prev_io_q[b][1] : upd_list_io_q[b][i]);
+      end
+    end
+
+    row_covered = 1'b0;
+    for (int k = 0; k < int'(NR); k++) begin
+      if (row_cover_i[k] && (fwd_row_q[k] ? upd_prev_row_q : upd_spare_row_q[k]))
+        row_covered = 1'b1;
+    end
+
+    for (int b = 0; b < int'(BITS); b++) begin
+      bit_covered[b] = 1'b0;
+      for (int k = 0; k < int'(NC); k++) begin
+        if (col_cover_i[k] &&
+            (fwd_col_q[k] ? upd_prev_io_q[b][fwd_col_bit_q[k]] : upd_spare_col_q[b][k])) begin
+          bit_covered[b] = 1'b1;
+        end
+      end
+      bit_live[b]   = upd_bit_en_q[b] && !bit_covered[b];
+      bit_listed[b] = |(row_hit & io_hit[b]);
+      bit_fresh[b]  = bit_live[b] && !bit_listed[b];
+    end
+
+    row_count = tally(row_hit) + tally_t'(bit_fresh[0]) + tally_t'(bit_fresh[1]);
+    upd_row_must = upd_active && !row_covered && (upd_wide_q || row_count > tally_t'(cols_free0_i));
+
+    for (int b = 0; b < int'(BITS); b++) begin
+      col_count[b] = tally(io_hit[b]) + tally_t'(bit_fresh[b]);
+      upd_col_must[b] = upd_active && !row_covered && !upd_row_must && bit_live[b] &&
+                        col_count[b] > tally_t'(rows_free0_i);
+      upd_append[b]   = upd_active && !row_covered && !upd_row_must && bit_fresh[b] &&
+                        !upd_col_must[b];
+    end
+
+    upd_drop = upd_row_must ? row_hit : '0;
+    for (int b = 0; b < int'(BITS); b++) begin
+      if (upd_col_must[b]) upd_drop = upd_drop | io_hit[b];
+    end
+  end
+
+  // ==========================================================================
+  // Fail list write
+  // ==========================================================================
+
+  slot_mask_t            open_slots;
+  slot_mask_t            slot_first;
+  slot_mask_t            slot_second;
+  slot_mask_t [BITS-1:0] write_slot;
+  tally_t                list_after;
+  logic                  over_bound;
+  logic                  over_list;
+
+  always_comb begin
+    open_slots = (LIST_SIZE > 0) ? (~list_valid_q | invalidate_i) : '0;
+    slot_first = lowest(open_slots);
+    slot_second = lowest(open_slots & ~slot_first);
+    list_after = tally(list_valid_q & ~invalidate_i) + tally_t'(upd_append[0]) +
+        tally_t'(upd_append[1]);
+    over_bound = |upd_append && list_after > bound_i;
+    over_list = |upd_append && !over_bound && list_after > tally_t'(LIST_SIZE);
+    write_slot = '0;
+    if (!over_bound && !over_list) begin
+      if (upd_append[0]) begin
+        write_slot[0] = slot_first;
+        if (upd_append[1]) write_slot[1] = slot_second;
+      end else if (upd_append[1]) begin
+        write_slot[1] = slot_first;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      list_valid_q  <= '0;
+      list_row_q    <= '0;
+      list_io_q     <= '0;
+      fwd_slot_q    <= '0;
+      fwd_row_q     <= '0;
+      fwd_col_q     <= '0;
+      fwd_col_bit_q <= '0;
+    end else if (start_i) begin
+      list_valid_q  <= '0;
+      fwd_slot_q    <= '0;
+      fwd_row_q     <= '0;
+      fwd_col_q     <= '0;
+      fwd_col_bit_q <= '0;
+    end else begin
+      fwd_row_q     <= row_write_i;
+      fwd_col_q     <= col_write_i;
+      fwd_col_bit_q <= col_write_bit_i;
+
+      list_valid_q  <= (list_valid_q & ~invalidate_i) | write_slot[0] | write_slot[1];
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        for (int b = 0; b < int'(BITS); b++) begin
+          if (write_slot[b][i]) begin
+            list_row_q[i] <= upd_row_q;
+            list_io_q[i]  <= upd_bit_q[b];
+          end
+        end
+      end
+      fwd_slot_q <= write_slot;
+    end
+  end
+
+  assign upd_valid_o    = upd_valid_q;
+  assign upd_row_o      = upd_row_q;
+  assign upd_bit_o      = upd_bit_q;
+  assign upd_row_must_o = upd_row_must;
+  assign upd_col_must_o = upd_col_must;
+  assign upd_drop_o     = upd_drop;
+  assign list_valid_o   = list_valid_q;
+  assign list_row_o     = list_row_q;
+  assign list_io_o      = list_io_q;
+  assign over_bound_o   = over_bound;
+  assign over_list_o    = over_list;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  list_within_size :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) 32'($countones(
+      list_valid_q
+  )) <= LIST_SIZE);
+
+  always @(posedge clk_i) begin
+    if (rst_n_i) begin
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        for (int j = i + 1; j < int'(SLOTS); j++) begin
+          assert (!(list_valid_q[i] && list_valid_q[j] && list_row_q[i] == list_row_q[j] &&
+                    list_io_q[i] == list_io_q[j]))
+          else $error("sno_bira: fail list holds (%0d, IO %0d) twice", list_row_q[i], list_io_q[i]);
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
