@@ -46,7 +46,7 @@ function automatic sno_alg_e sweep_alg();
     pairs = '{make_pair(algs[a]), make_pair(ALG_BWE)};
     if (sweep_ops(deepest, pairs) <= SWEEP_OPS_LIMIT) fitting.push_back(algs[a]);
   end
-  if (fitting.size() == 0) fitting = algs;
+  if (fitting.size() == 0) foreach (algs[a]) fitting.push_back(algs[a]);
   return fitting[$urandom_range(fitting.size() - 1)];
 endfunction
 
