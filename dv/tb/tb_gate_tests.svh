@@ -235,7 +235,7 @@ task automatic test_gate_session();
   // MATS+ over JTAG
   for (int k = 0; k < PER_CTRL; k++) begin
     rows = sb.collars[k].geo.rows;
-    sb.collars[k].mem.add_fault(fault_at(k % 2 ? FAULT_SA1 : FAULT_SA0, rows / 3 + k, 5 + 7 * k));
+    sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA1 : FAULT_SA0, rows / 3 + k, 5 + 7 * k));
   end
   jtag_regs.lock(8'h01);
   session       = new(0);
@@ -251,7 +251,7 @@ task automatic test_gate_session();
   // March C- over APB
   for (int k = 0; k < PER_CTRL; k++) begin
     rows = sb.collars[k].geo.rows;
-    sb.collars[k].mem.add_fault(fault_at(k % 2 ? FAULT_SA0 : FAULT_SA1, 2 * rows / 3 + k,
+    sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA0 : FAULT_SA1, 2 * rows / 3 + k,
                                          40 + 3 * k));
   end
   jtag_regs.lock(8'h00, 8'h01);
