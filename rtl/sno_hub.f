@@ -9,6 +9,7 @@ rtl/sno_apb_slave.sv
 rtl/sno_access_arb.sv
 rtl/sno_access.sv
 rtl/sno_net_crc.sv
+rtl/sno_net_rx.sv
 rtl/sno_net_master.sv
 rtl/sno_sched_admit.sv
 rtl/sno_sched_quiesce.sv

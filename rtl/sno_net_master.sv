@@ -33,7 +33,6 @@ module sno_net_master #(
   localparam int unsigned TIMER_W = $clog2(RING_TIMEOUT + 1);
   localparam int unsigned ATTEMPT_W = $clog2(RING_RETRY_LIMIT + 1);
   localparam int unsigned INDEX_W = 3;
-  localparam logic [INDEX_W-1:0] INDEX_MAX = '1;
   localparam logic [TIMER_W-1:0] TIMER_LAST = TIMER_W'(RING_TIMEOUT - 1);
   localparam int unsigned STATUS_W = $bits(sno_status_e);
   localparam int unsigned HALF_W = REG_DATA_W / 2;
@@ -46,19 +45,6 @@ module sno_net_master #(
     MASTER_WAIT,
     MASTER_DOWN
   } master_state_e;
-
-  function automatic logic [LEN_W-1:0] payload_len(logic [2:0] ptype);
-    case (ptype)
-      PKT_READ:  return LEN_READ;
-      PKT_WRITE: return LEN_WRITE;
-      PKT_RESP:  return LEN_RESP;
-      default:   return '0;
-    endcase
-  endfunction
-
-  function automatic logic known_type(logic [2:0] ptype);
-    return ptype == PKT_READ || ptype == PKT_WRITE || ptype == PKT_RESP;
-  endfunction
 
   // ==========================================================================
   // State
@@ -150,95 +136,50 @@ module sno_net_master #(
   // Receive parser
   // ==========================================================================
 
-  sno_pkt_hdr_t                rx_in_header;
-  sno_pkt_hdr_t                rx_header_q;
-  logic                        rx_open_q;
-  logic         [ INDEX_W-1:0] rx_index_q;
-  logic         [ INDEX_W-1:0] rx_index;
-  logic         [STATUS_W-1:0] rx_status_q;
-  logic         [  HALF_W-1:0] rx_low_q;
-  logic         [  HALF_W-1:0] rx_high_q;
-  logic         [  FLIT_W-1:0] rx_crc;
+  logic [           2:0] rx_ptype;
+  logic [    CTRL_W-1:0] rx_node;
+  logic [     SEQ_W-1:0] rx_seq;
+  logic [  STATUS_W-1:0] rx_status;
+  logic [REG_DATA_W-1:0] rx_data;
+  logic                  rx_match;
+  logic                  rx_good;
+  logic                  rx_bad_crc;
+  logic [           1:0] rx_drops;
 
-  assign rx_in_header = sno_pkt_hdr_t'(ring_i.data);
-  assign rx_index     = (rx_index_q == INDEX_MAX) ? INDEX_MAX : rx_index_q + INDEX_W'(1);
+  // Responses carry no retry flag, and the master claims every packet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  rx_retry;
+  logic                  rx_forward;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  sno_net_crc u_rx_crc (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .valid_i(ring_i.valid),
-      .first_i(ring_i.sop),
-      .data_i (ring_i.data),
-      .crc_o  (rx_crc)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      rx_open_q   <= 1'b0;
-      rx_index_q  <= '0;
-      rx_header_q <= '0;
-      rx_status_q <= '0;
-      rx_low_q    <= '0;
-      rx_high_q   <= '0;
-    end else if (!ring_i.valid) begin
-      rx_open_q <= 1'b0;
-    end else if (ring_i.sop) begin
-      rx_open_q   <= !ring_i.eop;
-      rx_index_q  <= '0;
-      rx_header_q <= rx_in_header;
-    end else if (rx_open_q) begin
-      rx_open_q  <= !ring_i.eop;
-      rx_index_q <= rx_index;
-      case (rx_index)
-        3'd1:    rx_status_q <= ring_i.data[STATUS_W-1:0];
-        3'd2:    rx_low_q <= ring_i.data;
-        3'd3:    rx_high_q <= ring_i.data;
-        default: ;
-      endcase
-    end
-  end
-
-  // Packet checks on its last flit
-  logic rx_unterminated;
-  logic rx_lone;
-  logic rx_single;
-  logic rx_end;
-  logic rx_well_formed;
-  logic rx_crc_good;
-  logic rx_match;
-  logic rx_good;
-  logic rx_bad_crc;
-  logic [1:0] rx_drops;
-
-  assign rx_unterminated = rx_open_q && (!ring_i.valid || ring_i.sop);
-  assign rx_lone = ring_i.valid && !ring_i.sop && !rx_open_q;
-  assign rx_single = ring_i.valid && ring_i.sop && ring_i.eop;
-  assign rx_end = ring_i.valid && !ring_i.sop && ring_i.eop && rx_open_q;
-
-  assign rx_well_formed = known_type(
-      rx_header_q.ptype
-  ) && rx_header_q.len == payload_len(
-      rx_header_q.ptype
-  ) && rx_header_q.reserved == '0 && rx_index == INDEX_W'(payload_len(
-      rx_header_q.ptype
-  )) + INDEX_W'(1);
-  assign rx_crc_good = rx_crc == ring_i.data;
   assign rx_match = state_q == MASTER_WAIT
-      && rx_header_q.ptype == PKT_RESP
-      && rx_header_q.node == out_req_q.node
-      && rx_header_q.seq == out_seq_q;
+      && rx_ptype == PKT_RESP
+      && rx_node == out_req_q.node
+      && rx_seq == out_seq_q;
 
-  assign rx_good = rx_end && rx_well_formed && rx_match && rx_crc_good;
-  assign rx_bad_crc = rx_end && rx_well_formed && rx_match && !rx_crc_good;
-
-  // Everything that is not the awaited good response is dropped, one count
-  // for each lone flit and one for each packet
-  always_comb begin
-    rx_drops = '0;
-    if (rx_unterminated) rx_drops = rx_drops + 2'd1;
-    if (rx_lone || rx_single) rx_drops = rx_drops + 2'd1;
-    if (rx_end && !rx_good) rx_drops = rx_drops + 2'd1;
-  end
+  sno_net_rx #(
+      .CFG   (CFG),
+      .NODE  (1'b0),
+      .WORD_W(STATUS_W)
+  ) u_rx (
+      .clk_i    (clk_i),
+      .rst_n_i  (rst_n_i),
+      .valid_i  (ring_i.valid),
+      .sop_i    (ring_i.sop),
+      .eop_i    (ring_i.eop),
+      .data_i   (ring_i.data),
+      .match_i  (rx_match),
+      .ptype_o  (rx_ptype),
+      .node_o   (rx_node),
+      .seq_o    (rx_seq),
+      .retry_o  (rx_retry),
+      .word_o   (rx_status),
+      .data_o   (rx_data),
+      .forward_o(rx_forward),
+      .good_o   (rx_good),
+      .bad_crc_o(rx_bad_crc),
+      .drops_o  (rx_drops)
+  );
 
   // ==========================================================================
   // Control
@@ -358,8 +299,8 @@ module sno_net_master #(
       link_error_q <= access_link;
 
       if (state_q == MASTER_WAIT && finish_ok) begin
-        rsp_q.status <= sno_status_e'(rx_status_q);
-        rsp_q.rdata  <= {rx_high_q, rx_low_q};
+        rsp_q.status <= sno_status_e'(rx_status);
+        rsp_q.rdata  <= rx_data;
       end else if (access_link) begin
         rsp_q.status <= ST_LINK;
         rsp_q.rdata  <= '0;

@@ -31,13 +31,11 @@ module sno_net_node #(
   localparam int unsigned NODES = int'(CFG.num_ctrl);
   localparam logic [CTRL_W-1:0] SELF = CTRL_W'(IDX);
   localparam int unsigned INDEX_W = 3;
-  localparam logic [INDEX_W-1:0] INDEX_MAX = '1;
   localparam logic [INDEX_W-1:0] RSP_LAST = INDEX_W'(LEN_RESP) + INDEX_W'(1);
   localparam int unsigned STATUS_W = $bits(sno_status_e);
   localparam int unsigned HALF_W = REG_DATA_W / 2;
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned WAIT_W = $clog2(REG_RSP_MAX + 1);
-  localparam logic [2:0] RETRY_MASK = 3'(1 << HDR_RETRY_BIT);
 
   typedef enum logic [1:0] {
     NODE_IDLE,
@@ -45,15 +43,6 @@ module sno_net_node #(
     NODE_PEND,
     NODE_SEND
   } node_state_e;
-
-  function automatic logic [LEN_W-1:0] payload_len(logic [2:0] ptype);
-    case (ptype)
-      PKT_READ:  return LEN_READ;
-      PKT_WRITE: return LEN_WRITE;
-      PKT_RESP:  return LEN_RESP;
-      default:   return '0;
-    endcase
-  endfunction
 
   // ==========================================================================
   // State
@@ -97,120 +86,58 @@ module sno_net_node #(
   // Receive parser
   // ==========================================================================
 
-  sno_pkt_hdr_t                rx_in_header;
-  logic         [         2:0] rx_ptype_q;
-  logic         [   SEQ_W-1:0] rx_seq_q;
-  logic         [   LEN_W-1:0] rx_len_q;
-  logic         [         2:0] rx_reserved_q;
-  logic                        rx_open_q;
-  logic                        rx_claim_q;
-  logic         [ INDEX_W-1:0] rx_index_q;
-  logic         [ INDEX_W-1:0] rx_index;
-  logic         [OFFSET_W-1:0] rx_offset_q;
-  logic         [  HALF_W-1:0] rx_low_q;
-  logic         [  HALF_W-1:0] rx_high_q;
-  logic         [  FLIT_W-1:0] rx_crc;
-  logic                        claim_new;
+  logic [           2:0] rx_ptype;
+  logic [     SEQ_W-1:0] rx_seq;
+  logic                  rx_retry;
+  logic [  OFFSET_W-1:0] rx_offset;
+  logic [REG_DATA_W-1:0] rx_data;
+  logic                  rx_good;
+  logic [           1:0] rx_drops;
+  logic                  forward;
 
-  assign rx_in_header = sno_pkt_hdr_t'(ring_i.data);
-  assign rx_index = (rx_index_q == INDEX_MAX) ? INDEX_MAX : rx_index_q + INDEX_W'(1);
+  // The claim has already checked the node field. A bad CRC is only a drop
+  // here, because the master resends on its timeout.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    CTRL_W-1:0] rx_node;
+  logic                  rx_bad_crc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Requests for a node that does not exist stop at the first node
-  assign claim_new = rx_in_header.node == SELF
-      || (int'(rx_in_header.node) >= int'(NODES) && rx_in_header.ptype != PKT_RESP);
-
-  sno_net_crc u_rx_crc (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .valid_i(parse_valid),
-      .first_i(ring_i.sop),
-      .data_i (ring_i.data),
-      .crc_o  (rx_crc)
+  sno_net_rx #(
+      .CFG   (CFG),
+      .NODE  (1'b1),
+      .IDX   (IDX),
+      .WORD_W(OFFSET_W)
+  ) u_rx (
+      .clk_i    (clk_i),
+      .rst_n_i  (rst_n_i),
+      .valid_i  (parse_valid),
+      .sop_i    (ring_i.sop),
+      .eop_i    (ring_i.eop),
+      .data_i   (ring_i.data),
+      .match_i  (1'b1),
+      .ptype_o  (rx_ptype),
+      .node_o   (rx_node),
+      .seq_o    (rx_seq),
+      .retry_o  (rx_retry),
+      .word_o   (rx_offset),
+      .data_o   (rx_data),
+      .forward_o(forward),
+      .good_o   (rx_good),
+      .bad_crc_o(rx_bad_crc),
+      .drops_o  (rx_drops)
   );
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      rx_open_q     <= 1'b0;
-      rx_claim_q    <= 1'b0;
-      rx_index_q    <= '0;
-      rx_ptype_q    <= '0;
-      rx_seq_q      <= '0;
-      rx_len_q      <= '0;
-      rx_reserved_q <= '0;
-      rx_offset_q   <= '0;
-      rx_low_q      <= '0;
-      rx_high_q     <= '0;
-    end else if (!parse_valid) begin
-      rx_open_q <= 1'b0;
-    end else if (ring_i.sop) begin
-      rx_open_q     <= !ring_i.eop;
-      rx_claim_q    <= claim_new;
-      rx_index_q    <= '0;
-      rx_ptype_q    <= rx_in_header.ptype;
-      rx_seq_q      <= rx_in_header.seq;
-      rx_len_q      <= rx_in_header.len;
-      rx_reserved_q <= rx_in_header.reserved;
-      rx_low_q      <= '0;
-      rx_high_q     <= '0;
-    end else if (rx_open_q) begin
-      rx_open_q  <= !ring_i.eop;
-      rx_index_q <= rx_index;
-      if (rx_claim_q) begin
-        case (rx_index)
-          3'd1:    rx_offset_q <= ring_i.data[OFFSET_W-1:0];
-          3'd2:    rx_low_q <= ring_i.data;
-          3'd3:    rx_high_q <= ring_i.data;
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // Packet checks on its last flit
-  logic             rx_unterminated;
-  logic             rx_lone;
-  logic             rx_single;
-  logic             rx_end;
-  logic             rx_request;
-  logic             rx_well_formed;
-  logic             rx_good;
-  logic             busy;
-  logic             replay;
-  logic             refuse;
-  logic             rx_retry;
-  logic [LEN_W-1:0] rx_len;
-  logic             execute;
-  logic             forward;
-  logic [      1:0] rx_drops;
-
-  assign rx_unterminated = rx_open_q && rx_claim_q && (!parse_valid || ring_i.sop);
-  assign rx_lone = parse_valid && !ring_i.sop && !rx_open_q;
-  assign rx_single = parse_valid && ring_i.sop && ring_i.eop && claim_new;
-  assign rx_end = parse_valid && !ring_i.sop && ring_i.eop && rx_open_q && rx_claim_q;
-
-  assign rx_request = rx_ptype_q == PKT_READ || rx_ptype_q == PKT_WRITE;
-  assign rx_len = payload_len(rx_ptype_q);
-  assign rx_retry = rx_reserved_q[HDR_RETRY_BIT];
-  assign rx_well_formed = rx_request && rx_len_q == rx_len
-      && (rx_reserved_q & ~RETRY_MASK) == '0
-      && rx_index == INDEX_W'(rx_len) + INDEX_W'(1);
-  assign rx_good = rx_end && rx_well_formed && rx_crc == ring_i.data;
+  logic busy;
+  logic replay;
+  logic refuse;
+  logic execute;
 
   // A resend that finds no cache is refused, because its first send may have
   // executed before a reset of this node
   assign busy = state_q != NODE_IDLE;
-  assign replay = rx_good && !busy && rx_retry && cache_valid_q && cache_seq_q == rx_seq_q;
+  assign replay = rx_good && !busy && rx_retry && cache_valid_q && cache_seq_q == rx_seq;
   assign refuse = rx_good && !busy && rx_retry && !cache_valid_q;
   assign execute = rx_good && !busy && !replay && !refuse;
-
-  assign forward = parse_valid && (ring_i.sop ? !claim_new : rx_open_q && !rx_claim_q);
-
-  always_comb begin
-    rx_drops = '0;
-    if (rx_unterminated) rx_drops = rx_drops + 2'd1;
-    if (rx_lone || rx_single) rx_drops = rx_drops + 2'd1;
-    if (rx_end && !rx_good) rx_drops = rx_drops + 2'd1;
-  end
 
   // ==========================================================================
   // Register request
@@ -225,10 +152,10 @@ module sno_net_node #(
     end else begin
       reg_req_valid_q <= execute;
       if (execute) begin
-        reg_req_q.offset <= rx_offset_q;
-        reg_req_q.write  <= rx_ptype_q == PKT_WRITE;
-        reg_req_q.wdata  <= {rx_high_q, rx_low_q};
-        exec_seq_q       <= rx_seq_q;
+        reg_req_q.offset <= rx_offset;
+        reg_req_q.write  <= rx_ptype == PKT_WRITE;
+        reg_req_q.wdata  <= rx_data;
+        exec_seq_q       <= rx_seq;
         exec_wait_q      <= '0;
       end else if (state_q == NODE_EXEC && exec_wait_q != '1) begin
         exec_wait_q <= exec_wait_q + WAIT_W'(1);
@@ -258,7 +185,7 @@ module sno_net_node #(
       cache_status_q <= reg_rsp_i.status;
       cache_data_q   <= reg_rsp_i.rdata;
     end else if (refuse) begin
-      cache_seq_q    <= rx_seq_q;
+      cache_seq_q    <= rx_seq;
       cache_status_q <= ST_NOT_READY;
       cache_data_q   <= '0;
     end

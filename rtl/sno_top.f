@@ -4,6 +4,7 @@ rtl/sno_rst_sync.sv
 rtl/sno_ram_1r1w.sv
 rtl/sno_bg.sv
 rtl/sno_net_crc.sv
+rtl/sno_net_rx.sv
 rtl/sno_net_link.sv
 rtl/sno_net_master.sv
 rtl/sno_net_node.sv
