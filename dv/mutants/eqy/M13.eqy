@@ -23,6 +23,8 @@ memory_map
 
 [match *]
 gold-nomatch u_rx.rx_high_q
+gold-nomatch u_rx.data_o
+gold-nomatch rx_data
 gold-nomatch u_rx.rx_claim_q
 gold-nomatch u_rx.rx_open_q
 gold-nomatch u_rx.rx_end
