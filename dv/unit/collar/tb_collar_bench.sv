@@ -308,6 +308,9 @@ module tb_collar_bench #(
       if (!test_due && (tbus_rsp.rvalid !== 1'b0 || tbus_rsp.rdata !== '0))
         fail($sformatf("test bus data %h valid %b with no read due", tbus_rsp.rdata, tbus_rsp.rvalid
              ));
+      // A collar that is not named and has nothing in flight answers all zero
+      if (!own_here && !own_gnt_model && !test_due && tbus_rsp !== '0)
+        fail($sformatf("test bus response %h while not named", tbus_rsp));
     end
 
     // Reads issued now, then writes
