@@ -842,8 +842,16 @@ they leave out are described in the protocol model document.
    is harmless.
 5. PAUSE stops issue as a stop-on-nth-fail does. RESUME continues from the
    resume point. ABORT_COLLAR ends the collar with verdict ABORTED and the
-   given reason, and the controller goes on with its next collar.
-6. The weight sum equals the total weight of the granted collars at every
+   given reason, and the controller goes on with its next collar. A PAUSE
+   taken after the last operation of a pass, while the controller analyses
+   the pass, holds back the verify pass if one follows. When none follows,
+   the RESULT is sent as usual and the PAUSE has no further effect.
+6. ABORT and ABORT_COLLAR are final for the grant. Once either is taken,
+   PAUSE, RESUME and ABORT_COLLAR for that collar have no effect, so issue
+   never starts again. The reason of the first one taken becomes the error
+   of the RESULT. An ABORT taken after ABORT_COLLAR still ends the session,
+   and a second ABORT keeps the reason of the first.
+7. The weight sum equals the total weight of the granted collars at every
    cycle and never exceeds BUDGET.
 
 Test bus and collar

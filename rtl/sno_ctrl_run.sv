@@ -146,6 +146,9 @@ module sno_ctrl_run
   logic msg_collar_abort;
   logic collar_live;
   logic names_collar;
+  logic stopping;
+
+  assign stopping = abort_q || collar_abort_q;
 
   // A collar is live from its grant until its result is decided, which is
   // when RESTORE or RESULT is entered. A verify pass may still follow the
@@ -158,9 +161,10 @@ module sno_ctrl_run
   assign msg_abort = down_q.valid && (down_q.kind == SB_ABORT);
   assign msg_grant = down_q.valid && (down_q.kind == SB_GRANT);
   assign msg_deny = down_q.valid && (down_q.kind == SB_DENY);
-  assign msg_pause = down_q.valid && (down_q.kind == SB_PAUSE) && names_collar;
-  assign msg_resume = down_q.valid && (down_q.kind == SB_RESUME) && names_collar;
-  assign msg_collar_abort = down_q.valid && (down_q.kind == SB_ABORT_COLLAR) && names_collar;
+  assign msg_pause = down_q.valid && (down_q.kind == SB_PAUSE) && names_collar && !stopping;
+  assign msg_resume = down_q.valid && (down_q.kind == SB_RESUME) && names_collar && !stopping;
+  assign msg_collar_abort = down_q.valid && (down_q.kind == SB_ABORT_COLLAR) && names_collar &&
+                            !stopping;
 
   // ==========================================================================
   // Next collar
@@ -184,11 +188,11 @@ module sno_ctrl_run
   // Collar verdict
   // ==========================================================================
 
-  logic         stopping;
   sno_err_e     stop_reason;
   sno_verdict_e verdict;
 
-  assign stopping = abort_q || collar_abort_q;
+  // ABORT_COLLAR is ignored once an ABORT is taken, so a set collar abort
+  // always came first and its reason wins.
   assign stop_reason = collar_abort_q ? collar_reason_q : abort_reason_q;
   assign verdict = stopping ? VERDICT_ABORTED :
                    ((fail_seen_i || any_fail_q) ? VERDICT_FAIL : VERDICT_PASS);
@@ -263,7 +267,7 @@ module sno_ctrl_run
       if (up_q.valid && sb_up_ready_i) up_q.valid <= 1'b0;
 
       // Message flags
-      if (msg_abort && state_q != RUN_IDLE && state_q != RUN_DONE) begin
+      if (msg_abort && !abort_q && state_q != RUN_IDLE && state_q != RUN_DONE) begin
         abort_q        <= 1'b1;
         abort_reason_q <= down_q.reason;
       end
@@ -544,6 +548,15 @@ module sno_ctrl_run
   // A result that used the collar reports held
   assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == RUN_RESTORE |-> held_q)
   else $error("sno_ctrl_run: collar released without its entry written");
+
+  // ABORT and ABORT_COLLAR are final for the grant
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   stopping && collar_live |=> stopping && $stable(
+      stop_reason
+  ) && $stable(
+      pause_q
+  ))
+  else $error("sno_ctrl_run: message after an abort changed the collar");
 
   // No test while another collar still answers
   assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> own_q)
