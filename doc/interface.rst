@@ -903,8 +903,10 @@ Each collar has a shift stage and an update stage, each CHAIN_W bits wide
 (the spare entries and the applied flag of ``sno_repair_t``). The update
 stage drives the redundancy pins: a spare is enabled when its state is
 USED. The update stage is written in two ways only. chain_update_i copies
-the shift stage, and a test bus ``repair_we`` pulse for the owned collar
-loads ``tbus_req.repair``. chain_capture_i copies the update stage into the
+the shift stage, and a test bus ``repair_we`` pulse loads
+``tbus_req.repair`` only while the collar is named by own and has raised
+own_gnt. A repair_we before own_gnt is ignored, so the redundancy pins never
+change under a functional read in flight. chain_capture_i copies the update stage into the
 shift stage and leaves the update stage as it is. The chain shifts one bit
 per cycle from chain_i through the shift stage, least significant bit
 first, to chain_o, while chain_shift_i is high. The hub never raises two of
@@ -1117,9 +1119,11 @@ below govern how an entry changes.
 1. After own_gnt and before the first operation of a grant, the controller
    writes the entry that came with the grant, with applied set, into the
    collar's update stage (test bus ``repair_we``), and sets held in the
-   result. Before an aborted or diagnostic collar is released, the
-   controller writes that entry into its update stage again. A GRANT that is answered at once
-   after ABORT touches no collar, and its result has held clear.
+   result. Before an aborted or diagnostic collar that was written is
+   released, the controller writes that entry into its update stage again.
+   The controller never writes before own_gnt. A collar aborted before
+   own_gnt is released without a write, and a GRANT that is answered at once
+   after ABORT touches no collar. Both results have held clear.
 2. An ABORTED result with held clear never changes the repair table. An
    ABORTED or DIAGNOSTIC result with held set changes only the applied
    flag of its table entry, which is set, because the collar holds the

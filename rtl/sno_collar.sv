@@ -273,16 +273,16 @@ module sno_collar #(
     end
   end
 
-  always_comb begin
-    tbus_rsp_o         = '0;
-    tbus_rsp_o.own_gnt = own_gnt_q;
-    tbus_rsp_o.rvalid  = rvalid_q;
-    tbus_rsp_o.rdata   = rdata_q;
-  end
-
   // ==========================================================================
   // Repair register
   // ==========================================================================
+
+  logic [CHAIN_W-1:0] update;
+  logic               repair_load;
+
+  // A repair write is taken only once functional reads have drained, so the
+  // redundancy pins never change under a read in flight.
+  assign repair_load = capture && tbus_req_i.repair_we;
 
   sno_collar_repair #(
       .CFG(CFG)
@@ -294,10 +294,22 @@ module sno_collar #(
       .chain_shift_i  (chain_shift_i),
       .chain_update_i (chain_update_i),
       .chain_capture_i(chain_capture_i),
-      .load_i         (own_here && tbus_req_i.repair_we),
+      .load_i         (repair_load),
       .repair_i       (tbus_req_i.repair[CHAIN_W-1:0]),
+      .update_o       (update),
       .red_o          (red)
   );
+
+  // ==========================================================================
+  // Test bus response
+  // ==========================================================================
+
+  always_comb begin
+    tbus_rsp_o         = '0;
+    tbus_rsp_o.own_gnt = own_gnt_q;
+    tbus_rsp_o.rvalid  = rvalid_q;
+    tbus_rsp_o.rdata   = rdata_q;
+  end
 
   // ==========================================================================
   // Assertions
@@ -364,6 +376,12 @@ module sno_collar #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     own_gnt_q |-> (mem_req_o.a.we || mem_req_o.a.bwe == '0) &&
                   (mem_req_o.b.we || mem_req_o.b.bwe == '0));
+
+  repair_write_needs_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !own_gnt_q && !chain_update_i |=> $stable(
+      update
+  ));
 
   quiet_when_not_named :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

@@ -14,6 +14,7 @@ module sno_collar_repair #(
     input  logic                                     chain_capture_i,
     input  logic                                     load_i,
     input  logic              [sno_pkg::CHAIN_W-1:0] repair_i,
+    output logic              [sno_pkg::CHAIN_W-1:0] update_o,
     output sno_pkg::sno_red_t                        red_o
 );
 
@@ -66,6 +67,8 @@ module sno_collar_repair #(
     end
   end
 
+  assign update_o = update_q;
+
   // ==========================================================================
   // Redundancy pins
   // ==========================================================================
@@ -104,6 +107,12 @@ module sno_collar_repair #(
       update_q
   )))
   else $error("capture did not copy the update stage");
+
+  a_update_only_on_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !load_i && !chain_update_i |=> $stable(
+      update_q
+  ))
+  else $error("update stage changed without a write or a chain update");
 `endif
 
 endmodule

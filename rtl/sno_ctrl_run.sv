@@ -113,6 +113,7 @@ module sno_ctrl_run
   logic                                   restart_q;
   logic                                   diagnostic_q;
   logic                                   held_q;
+  logic                                   written_q;
   sno_repair_t                            granted;
 
   // The collar holds the granted entry with applied set from own_gnt on.
@@ -244,6 +245,7 @@ module sno_ctrl_run
       restart_q       <= 1'b0;
       diagnostic_q    <= 1'b0;
       held_q          <= 1'b0;
+      written_q       <= 1'b0;
     end else begin
       repair_we_q    <= 1'b0;
       collar_start_q <= 1'b0;
@@ -252,6 +254,11 @@ module sno_ctrl_run
       result_we_q    <= 1'b0;
       bira_finish_q  <= 1'b0;
       restart_q      <= 1'b0;
+
+      if (repair_we_q) begin
+        written_q <= 1'b1;
+        held_q    <= 1'b1;
+      end
 
       // Stop and resume
       if (stop_hit_i && (state_q == RUN_TEST || state_q == RUN_DRAIN)) stop_q <= 1'b1;
@@ -334,7 +341,9 @@ module sno_ctrl_run
 
         RUN_WAIT_GRANT: begin
           if (grant_q) begin
-            grant_q <= 1'b0;
+            grant_q   <= 1'b0;
+            held_q    <= 1'b0;
+            written_q <= 1'b0;
             if (abort_q) begin
               // Grant overtaken by an abort, answered without the collar
               result_q            <= '0;
@@ -348,7 +357,6 @@ module sno_ctrl_run
               work_q     <= granted;
               any_fail_q <= 1'b0;
               passes_q   <= '0;
-              held_q     <= 1'b0;
               state_q    <= RUN_OWN;
             end
           end else if (deny_q) begin
@@ -371,7 +379,6 @@ module sno_ctrl_run
             // The entry write leaves with the collar start, so the redundancy
             // pins have settled before the first operation reaches the macro.
             repair_we_q    <= 1'b1;
-            held_q         <= 1'b1;
             collar_start_q <= 1'b1;
             state_q        <= RUN_TEST;
           end
@@ -403,12 +410,11 @@ module sno_ctrl_run
             result_q.pair_na     <= pair_na_i;
             result_q.interact_na <= interact_na_i;
             result_q.diagnostic  <= diagnostic_q;
-            result_q.held        <= held_q || (stopping && own_q);
+            result_q.held        <= held_q;
             result_q.repair      <= entry_q;
-            if (stopping) begin
+            if (stopping && written_q) begin
               // Aborted collars keep the repair they were granted with
-              repair_we_q <= own_q;
-              held_q      <= held_q || own_q;
+              repair_we_q <= 1'b1;
               state_q     <= RUN_RESTORE;
             end else begin
               own_q   <= 1'b0;
@@ -545,9 +551,18 @@ module sno_ctrl_run
                    up_q.result.verdict != VERDICT_DENIED)
   else $error("sno_ctrl_run: held set on a denied collar");
 
-  // A result that used the collar reports held
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == RUN_RESTORE |-> held_q)
-  else $error("sno_ctrl_run: collar released without its entry written");
+  // Write-back only to a collar written in this grant
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == RUN_RESTORE |-> written_q)
+  else $error("sno_ctrl_run: write-back to a collar never written in this grant");
+
+  // Repair writes only to a collar with granted ownership
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) repair_we_o |-> own_o && own_gnt_i)
+  else $error("sno_ctrl_run: repair write before own_gnt");
+
+  // Held only for a collar written in this grant
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   up_q.valid && up_q.kind == SB_RESULT && up_q.result.held |-> written_q)
+  else $error("sno_ctrl_run: held set on a collar never written");
 
   // ABORT and ABORT_COLLAR are final for the grant
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
