@@ -138,9 +138,9 @@ From the first restart to the end of the session every collar result has the
 diagnostic bit (RESULT bit 11) set. A diagnostic result never replaces the
 repair table entry. Before a diagnostic collar is released, the controller
 writes the entry that came with the grant, with applied set, into its update
-stage, as for an aborted collar, and the result has held (RESULT bit 12) set.
-The hub then sets only the applied flag of the table entry, so the collar
-and the table agree.
+stage, as for an aborted collar. When that write reads back equal, the
+result has held (RESULT bit 12) set, and the hub then sets only the applied
+flag of the table entry, so the collar and the table agree.
 
 A restarted collar that runs to its end reports in ALLOC the allocation of
 an uninterrupted run over the same faults. This holds for faults whose reads

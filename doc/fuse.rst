@@ -74,6 +74,8 @@ chain_first_o    out   7               FUSE_CHAIN first mismatching collar
 chain_mismatch_o out   logic           FUSE_CHAIN mismatch
 chain_broken_o   out   logic           FUSE_CHAIN broken
 held_set_i       in    N               Set held bits, from results with held
+held_clear_i     in    N               Clear held bits, from PASS or FAIL
+                                       results with held clear
 held_o           out   N               Held bits (REPAIR_HELD)
 ================ ===== =============== ==========================================
 
@@ -259,8 +261,11 @@ After a CHAIN error the steps below are taken.
    functional use.
 
 A test run also restores one collar. At each grant the controller writes the
-granted entry, with applied set, into the collar's update stage, and its
-RESULT then carries held, which sets that collar's held bit.
+granted entry, with applied set, into the collar's update stage and reads
+it back over the test bus. A RESULT with held set sets that collar's held
+bit (held_set_i). A PASS or FAIL RESULT with held clear means that the last
+repair write of the grant did not read back, and it clears the held bit
+(held_clear_i). Other RESULTs leave the bit as it is.
 
 Programming
 ===========
@@ -394,8 +399,9 @@ reload after failure    Collar 37 forced wrong through the power-up load
                         it, release, a reload with a changed entry
 readback rules          BUSY while a controller runs, ILLEGAL values, RUN_START
                         after a failed load
-held results            A held result sets its bit and raises repair_ready_o, an
-                        applied flag set alone
+held results            A held result sets its bit and raises repair_ready_o, a
+                        lost result clears one bit only, an applied flag set
+                        alone
 program                 Changed, new, unrepairable and spare-free entries, exact
                         OTP image, no rewrite on a second command, reload
 program verify          Stuck word programmed three times, PROGRAM_VERIFY, the

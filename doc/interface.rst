@@ -471,7 +471,7 @@ Offset Name              Access Reset       Fields
                                             at 0x070 + 4·j
 0x400  REPAIR[i]         R      0           Repair table entry i, four words at
                                             0x400 + 16·i, layout of section
-                                            11.3
+                                            12.1
 ====== ================= ====== =========== =====================================
 
 A write to RUN_START with a controller already running in the mask, before
@@ -517,7 +517,8 @@ A mismatch, a broken chain and a failed check set the FUSE_STATUS error
 CHAIN and INT_CHAIN. A reload whose check and readback both pass clears a
 CHAIN error of FUSE_STATUS to NONE. A readback changes no update stage and
 no redundancy pin. A RESULT with held set sets the REPAIR_HELD bit of its
-collar. repair_ready_o is high exactly while every REPAIR_HELD bit of the N
+collar, and a RESULT with verdict PASS or FAIL and held clear clears it.
+Other RESULTs leave the bit as it is. repair_ready_o is high exactly while every REPAIR_HELD bit of the N
 collars is set, and bits of collars at or above N read 0. The stream,
 timing and recovery steps are given in the fuse controller datasheet
 (doc/fuse.rst).
@@ -664,8 +665,8 @@ Bits   Field        Values
 9      pair_na      A pair was not applicable and was skipped
 10     interact_na  Port interaction was not applied on this collar
 11     diagnostic   The session used restart-from-address
-12     held         The controller wrote the granted entry into the collar's
-                    update stage for this grant
+12     held         The collar's update stage read back equal to the entry
+                    this result leaves in it (section 12.1)
 ====== ============ =========================================================
 
 Test network
@@ -906,7 +907,9 @@ USED. The update stage is written in two ways only. chain_update_i copies
 the shift stage, and a test bus ``repair_we`` pulse loads
 ``tbus_req.repair`` only while the collar is named by own and has raised
 own_gnt. A repair_we before own_gnt is ignored, so the redundancy pins never
-change under a functional read in flight. chain_capture_i copies the update stage into the
+change under a functional read in flight. While the collar is named and has
+granted, it drives its update stage on ``tbus_rsp.repair``, which is zero
+otherwise, so a write in cycle t reads back in cycle t + 1. chain_capture_i copies the update stage into the
 shift stage and leaves the update stage as it is. The chain shifts one bit
 per cycle from chain_i through the shift stage, least significant bit
 first, to chain_o, while chain_shift_i is high. The hub never raises two of
@@ -1118,20 +1121,28 @@ below govern how an entry changes.
 
 1. After own_gnt and before the first operation of a grant, the controller
    writes the entry that came with the grant, with applied set, into the
-   collar's update stage (test bus ``repair_we``), and sets held in the
-   result. Before an aborted or diagnostic collar that was written is
-   released, the controller writes that entry into its update stage again.
-   The controller never writes before own_gnt. A collar aborted before
-   own_gnt is released without a write, and a GRANT that is answered at once
-   after ABORT touches no collar. Both results have held clear.
-2. An ABORTED result with held clear never changes the repair table. An
+   collar's update stage (test bus ``repair_we``). Before an aborted or
+   diagnostic collar that was written is released, the controller writes
+   that entry into its update stage again. The controller never writes
+   before own_gnt. A collar aborted before own_gnt is released without a
+   write, and a GRANT that is answered at once after ABORT touches no
+   collar. Both results have held clear.
+2. After every repair write (at grant, after a new BIRA allocation and the
+   write-back before release) the controller compares ``tbus_rsp.repair``
+   in the next cycle with the word it wrote, and keeps the collar owned
+   until it has done so. held is set in the result only when the last write
+   of the grant read back equal, that is when the collar's update stage holds
+   the entry that the result leaves in it (the result's entry for PASS and
+   FAIL, the granted entry with applied set for ABORTED and DIAGNOSTIC). A
+   stuck bit of the update stage therefore gives a result with held clear.
+3. An ABORTED result with held clear never changes the repair table. An
    ABORTED or DIAGNOSTIC result with held set changes only the applied
    flag of its table entry, which is set, because the collar holds the
    granted entry with applied set.
-3. A fail in an applied spare is entered as an ordinary fail at its row and
+4. A fail in an applied spare is entered as an ordinary fail at its row and
    IO, so a crossing spare can cover it. The spare is marked BAD only when
    the analysis must replace that line.
-4. A result from a session that used restart-from-address is DIAGNOSTIC
+5. A result from a session that used restart-from-address is DIAGNOSTIC
    and never replaces the table entry.
 
 Redundancy analysis and verify pass

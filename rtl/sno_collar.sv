@@ -309,6 +309,7 @@ module sno_collar #(
     tbus_rsp_o.own_gnt = own_gnt_q;
     tbus_rsp_o.rvalid  = rvalid_q;
     tbus_rsp_o.rdata   = rdata_q;
+    tbus_rsp_o.repair  = capture ? update : '0;
   end
 
   // ==========================================================================

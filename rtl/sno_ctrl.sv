@@ -209,6 +209,7 @@ module sno_ctrl
       .own_gnt_i       (tbus_rsp_i.own_gnt),
       .repair_we_o     (repair_we),
       .repair_o        (repair),
+      .repair_back_i   (tbus_rsp_i.repair),
       .collar_start_o  (collar_start),
       .hold_o          (hold),
       .seq_abort_o     (seq_abort),

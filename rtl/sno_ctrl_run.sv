@@ -28,6 +28,7 @@ module sno_ctrl_run
     input  logic                                       own_gnt_i,
     output logic                                       repair_we_o,
     output sno_repair_t                                repair_o,
+    input  logic            [             CHAIN_W-1:0] repair_back_i,
     // Sequencer
     output logic                                       collar_start_o,
     output logic                                       hold_o,
@@ -114,6 +115,9 @@ module sno_ctrl_run
   logic                                   diagnostic_q;
   logic                                   held_q;
   logic                                   written_q;
+  logic                                   check_q;
+  logic        [             CHAIN_W-1:0] check_entry_q;
+  logic                                   check_equal;
   sno_repair_t                            granted;
 
   // The collar holds the granted entry with applied set from own_gnt on.
@@ -210,6 +214,24 @@ module sno_ctrl_run
   endfunction
 
   // ==========================================================================
+  // Repair write check
+  // ==========================================================================
+
+  // The collar shows its update stage on the test bus in the cycle after a
+  // write, while it is still owned.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      check_q       <= 1'b0;
+      check_entry_q <= '0;
+    end else begin
+      check_q <= repair_we_q;
+      if (repair_we_q) check_entry_q <= repair_o[CHAIN_W-1:0];
+    end
+  end
+
+  assign check_equal = repair_back_i == check_entry_q;
+
+  // ==========================================================================
   // Session state machine
   // ==========================================================================
 
@@ -255,10 +277,9 @@ module sno_ctrl_run
       bira_finish_q  <= 1'b0;
       restart_q      <= 1'b0;
 
-      if (repair_we_q) begin
-        written_q <= 1'b1;
-        held_q    <= 1'b1;
-      end
+      // Held follows the check of the latest repair write
+      if (repair_we_q) written_q <= 1'b1;
+      if (check_q) held_q <= check_equal;
 
       // Stop and resume
       if (stop_hit_i && (state_q == RUN_TEST || state_q == RUN_DRAIN)) stop_q <= 1'b1;
@@ -410,7 +431,6 @@ module sno_ctrl_run
             result_q.pair_na     <= pair_na_i;
             result_q.interact_na <= interact_na_i;
             result_q.diagnostic  <= diagnostic_q;
-            result_q.held        <= held_q;
             result_q.repair      <= entry_q;
             if (stopping && written_q) begin
               // Aborted collars keep the repair they were granted with
@@ -441,7 +461,6 @@ module sno_ctrl_run
               result_q.pair_na     <= pair_na_i;
               result_q.interact_na <= interact_na_i;
               result_q.diagnostic  <= diagnostic_q;
-              result_q.held        <= held_q;
               result_q.bira        <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
               result_q.repair      <= work_q;
               if (bira_status_i == BIRA_REPAIRABLE && !bira_new_alloc_i) begin
@@ -467,22 +486,27 @@ module sno_ctrl_run
         end
 
         RUN_RESTORE: begin
-          own_q   <= 1'b0;
-          state_q <= RUN_RESULT;
+          // Ownership is kept through the check of the write-back
+          if (!repair_we_q) begin
+            own_q   <= 1'b0;
+            state_q <= RUN_RESULT;
+          end
         end
 
         RUN_RESULT: begin
           if (!up_q.valid) begin
-            up_q.valid      <= 1'b1;
-            up_q.kind       <= SB_RESULT;
-            up_q.collar     <= collar_q;
-            up_q.result     <= result_q;
-            result_we_q     <= 1'b1;
-            session_error_q <= first_error(session_error_q, result_q.error);
-            collar_abort_q  <= 1'b0;
-            pause_q         <= 1'b0;
-            stop_q          <= 1'b0;
-            state_q         <= RUN_NEXT;
+            up_q.valid       <= 1'b1;
+            up_q.kind        <= SB_RESULT;
+            up_q.collar      <= collar_q;
+            up_q.result      <= result_q;
+            up_q.result.held <= held_q;
+            result_q.held    <= held_q;
+            result_we_q      <= 1'b1;
+            session_error_q  <= first_error(session_error_q, result_q.error);
+            collar_abort_q   <= 1'b0;
+            pause_q          <= 1'b0;
+            stop_q           <= 1'b0;
+            state_q          <= RUN_NEXT;
           end
         end
 
@@ -558,6 +582,16 @@ module sno_ctrl_run
   // Repair writes only to a collar with granted ownership
   assert property (@(posedge clk_i) disable iff (!rst_n_i) repair_we_o |-> own_o && own_gnt_i)
   else $error("sno_ctrl_run: repair write before own_gnt");
+
+  // Every repair write is checked before the collar is released
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   repair_we_o |=> own_o && own_gnt_i && check_q)
+  else $error("sno_ctrl_run: collar released before its repair write was read back");
+
+  // The result is sent after the last write was checked
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   state_q == RUN_RESULT |-> !repair_we_q && !check_q)
+  else $error("sno_ctrl_run: result decided before the last repair write was read back");
 
   // Held only for a collar written in this grant
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

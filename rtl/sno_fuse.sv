@@ -48,6 +48,7 @@ module sno_fuse #(
 
     // Collars holding their table entry
     input  logic [NUM_COLLARS-1:0] held_set_i,
+    input  logic [NUM_COLLARS-1:0] held_clear_i,
     output logic [NUM_COLLARS-1:0] held_o
 );
 
@@ -357,7 +358,7 @@ module sno_fuse #(
         mismatch_flag_q <= mismatch_any_q;
         broken_q        <= 1'b0;
       end else begin
-        held_q <= held_q | held_set_i;
+        held_q <= (held_q | held_set_i) & ~held_clear_i;
       end
     end
   end

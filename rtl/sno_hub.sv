@@ -361,23 +361,33 @@ module sno_hub #(
   // ==========================================================================
 
   // A RESULT with held set means the collar now holds its granted entry with
-  // applied set. The events are registered before they reach the held bits
-  // and the table flags, because the sideband arrives late in the cycle.
+  // applied set. A PASS or FAIL result with held clear comes from a collar
+  // whose repair write did not read back, so its held bit is cleared. The
+  // events are registered before they reach the held bits and the table
+  // flags, because the sideband arrives late in the cycle.
   logic [NUM_COLLARS-1:0] held_event;
+  logic [NUM_COLLARS-1:0] held_lost;
   logic [NUM_COLLARS-1:0] applied_event;
   logic [NUM_COLLARS-1:0] held_event_q;
+  logic [NUM_COLLARS-1:0] held_lost_q;
   logic [NUM_COLLARS-1:0] applied_event_q;
 
   always_comb begin
     held_event    = '0;
+    held_lost     = '0;
     applied_event = '0;
     for (int c = 0; c < int'(NUM_CTRL); c++) begin
       for (int k = 0; k < CPC; k++) begin
         if (sb_up_i[c].valid && sb_up_ready_o[c] && (sb_up_i[c].kind == SB_RESULT)
-            && sb_up_i[c].result.held && (sb_up_i[c].collar == COLLAR_W'(k))) begin
-          held_event[c*CPC+k] = 1'b1;
-          applied_event[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_ABORTED)
-                                   || sb_up_i[c].result.diagnostic;
+            && (sb_up_i[c].collar == COLLAR_W'(k))) begin
+          if (sb_up_i[c].result.held) begin
+            held_event[c*CPC+k] = 1'b1;
+            applied_event[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_ABORTED)
+                                     || sb_up_i[c].result.diagnostic;
+          end else begin
+            held_lost[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_PASS)
+                                 || (sb_up_i[c].result.verdict == VERDICT_FAIL);
+          end
         end
       end
     end
@@ -386,9 +396,11 @@ module sno_hub #(
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       held_event_q    <= '0;
+      held_lost_q     <= '0;
       applied_event_q <= '0;
     end else begin
       held_event_q    <= held_event;
+      held_lost_q     <= held_lost;
       applied_event_q <= applied_event;
     end
   end
@@ -473,6 +485,7 @@ module sno_hub #(
       .chain_mismatch_o(chain_mismatch),
       .chain_broken_o  (chain_broken),
       .held_set_i      (held_event_q),
+      .held_clear_i    (held_lost_q),
       .held_o          (repair_held)
   );
 

@@ -146,6 +146,11 @@ module sno_fv_collar #(
   logic [LATENCY+1:0] read_line_q;
   logic [LATENCY+1:0] read_b_line_q;
   logic [ DATA_W-1:0] return_data_q;
+  // Previous-cycle repair write and chain update
+  logic               repair_write_q;
+  logic               repair_update_q;
+  logic [CHAIN_W-1:0] repair_written_q;
+  sno_red_t           red_q;
 
   function automatic logic [DATA_W-1:0] mask_pattern(sno_wmask_e wmask);
     logic [DATA_W-1:0] pattern;
@@ -201,6 +206,10 @@ module sno_fv_collar #(
       read_line_q   <= '0;
       read_b_line_q <= '0;
       return_data_q <= '0;
+      repair_write_q   <= 1'b0;
+      repair_update_q  <= 1'b0;
+      repair_written_q <= '0;
+      red_q            <= '0;
     end else begin
       past_valid_q  <= 1'b1;
       read_age_q    <= fn_read ? AGE_W'(1) : (read_age_q == '1) ? read_age_q : read_age_q + 1'b1;
@@ -213,6 +222,10 @@ module sno_fv_collar #(
       read_line_q   <= {read_line_q[LATENCY:0], accepted_read};
       read_b_line_q <= {read_b_line_q[LATENCY:0], IS_DP && tbus_req_i.main_b};
       return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
+      repair_write_q   <= named && own_gnt && tbus_req_i.repair_we;
+      repair_update_q  <= chain_update_i;
+      repair_written_q <= tbus_req_i.repair[CHAIN_W-1:0];
+      red_q            <= mem_req.red;
     end
   end
 
@@ -290,6 +303,18 @@ module sno_fv_collar #(
   assert property (@(posedge clk_i) !rst_n_i ||
     ((!IS_SP || mem_req.b == '0) && (!IS_2P || (!mem_req.a.we && mem_req.b.we == mem_req.b.en))));
 
+  // Repair writes
+  repair_pins_need_grant :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || repair_write_q ||
+    repair_update_q || mem_req.red == red_q);
+
+  repair_quiet_unless_owned :
+  assert property (@(posedge clk_i) !rst_n_i || (named && own_gnt) || tbus_rsp.repair == '0);
+
+  repair_read_back :
+  assert property (@(posedge clk_i) !rst_n_i || !repair_write_q || repair_update_q ||
+    !(named && own_gnt) || tbus_rsp.repair == repair_written_q);
+
   // ==========================================================================
   // Reachability
   // ==========================================================================
@@ -302,6 +327,7 @@ module sno_fv_collar #(
       cover_masked_write : cover (test_write_q && past_valid_q && test_write_mask_q != MASK &&
                                   test_write_mask_q != '0);
       cover_read_back : cover (tbus_rsp.rvalid && tbus_rsp.rdata != '0);
+      cover_repair_write : cover (repair_write_q && named && own_gnt && tbus_rsp.repair != '0);
       cover_functional : cover ((fn_rsp.gnt_a || fn_rsp.gnt_b) && !own_gnt && past_valid_q);
     end
   end

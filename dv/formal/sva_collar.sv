@@ -19,7 +19,8 @@ module sno_sva_collar #(
     input mem_req_t  mem_req_o,
     input mem_rsp_t  mem_rsp_i,
     input tbus_req_t tbus_req_i,
-    input tbus_rsp_t tbus_rsp_o
+    input tbus_rsp_t tbus_rsp_o,
+    input logic      chain_update_i
 );
 
   import sno_pkg::*;
@@ -49,6 +50,10 @@ module sno_sva_collar #(
   logic               write_q;
   logic               write_b_q;
   logic [ DATA_W-1:0] write_mask_q;
+  logic               repair_write_q;
+  logic               repair_update_q;
+  logic [CHAIN_W-1:0] repair_written_q;
+  sno_red_t           red_q;
 
   function automatic logic [DATA_W-1:0] mask_pattern(sno_wmask_e wmask);
     logic [DATA_W-1:0] pattern;
@@ -77,6 +82,10 @@ module sno_sva_collar #(
       write_q       <= 1'b0;
       write_b_q     <= 1'b0;
       write_mask_q  <= '0;
+      repair_write_q   <= 1'b0;
+      repair_update_q  <= 1'b0;
+      repair_written_q <= '0;
+      red_q            <= '0;
     end else begin
       read_age_q    <= fn_read ? AGE_W'(1) : (read_age_q == '1) ? read_age_q : read_age_q + 1'b1;
       wait_q        <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
@@ -86,6 +95,10 @@ module sno_sva_collar #(
       write_q       <= named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we;
       write_b_q     <= IS_2P || (IS_DP && tbus_req_i.main_b);
       write_mask_q  <= mask_pattern(tbus_req_i.op.desc.wmask);
+      repair_write_q   <= named && own_gnt && tbus_req_i.repair_we;
+      repair_update_q  <= chain_update_i;
+      repair_written_q <= tbus_req_i.repair[CHAIN_W-1:0];
+      red_q            <= mem_req_o.red;
     end
   end
 
@@ -161,6 +174,22 @@ module sno_sva_collar #(
     write_q |-> (write_b_q ? (mem_req_o.b.en && mem_req_o.b.we && mem_req_o.b.bwe == write_mask_q)
                            : (mem_req_o.a.en && mem_req_o.a.we && mem_req_o.a.bwe == write_mask_q)));
 
+  // ==========================================================================
+  // Repair writes
+  // ==========================================================================
+
+  repair_pins_need_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !(named && own_gnt && tbus_req_i.repair_we) && !chain_update_i |=> mem_req_o.red == red_q);
+
+  repair_quiet_unless_owned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !(named && own_gnt) |-> tbus_rsp_o.repair == '0);
+
+  repair_read_back_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    repair_write_q && !repair_update_q && named && own_gnt |-> tbus_rsp_o.repair == repair_written_q);
+
 endmodule
 
 bind sno_collar sno_sva_collar #(
@@ -180,5 +209,6 @@ bind sno_collar sno_sva_collar #(
     .mem_req_o (mem_req_o),
     .mem_rsp_i (mem_rsp_i),
     .tbus_req_i(tbus_req_i),
-    .tbus_rsp_o(tbus_rsp_o)
+    .tbus_rsp_o    (tbus_rsp_o),
+    .chain_update_i(chain_update_i)
 );

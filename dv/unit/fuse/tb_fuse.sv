@@ -74,6 +74,7 @@ module tb_fuse;
   logic                        chain_mismatch;
   logic                        chain_broken;
   logic         [TB_COLLARS-1:0] held_set;
+  logic         [TB_COLLARS-1:0] held_clear;
   logic         [TB_COLLARS-1:0] held;
   logic         [TB_COLLARS-1:0] applied_set;
   logic         [TB_CFG.num_ctrl-1:0] running;
@@ -125,6 +126,7 @@ module tb_fuse;
       .chain_mismatch_o(chain_mismatch),
       .chain_broken_o(chain_broken),
       .held_set_i    (held_set),
+      .held_clear_i  (held_clear),
       .held_o        (held)
   );
 
@@ -528,6 +530,7 @@ module tb_fuse;
     reg_valid   = 1'b0;
     reg_req     = '0;
     held_set    = '0;
+    held_clear  = '0;
     applied_set = '0;
     running     = '0;
     broken_link = -1;

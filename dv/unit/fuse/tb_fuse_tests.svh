@@ -422,7 +422,8 @@ task automatic test_readback_rules();
   $display("test readback rules: done");
 endtask
 
-// A held result sets its bit, and an applied flag can be set alone
+// A held result sets its bit, a result that lost its repair clears it, and
+// an applied flag can be set alone
 task automatic test_held_results();
   sno_repair_t        entry;
   sno_repair_t        after;
@@ -437,6 +438,20 @@ task automatic test_held_results();
   @(negedge clk);
   held_set = '0;
   if (held !== '1 || repair_ready !== 1'b1) fail("held: result did not set the held bit");
+
+  // A PASS or FAIL result with held clear drops the bit
+  @(negedge clk);
+  held_clear[FLIP_B] = 1'b1;
+  @(negedge clk);
+  held_clear = '0;
+  @(negedge clk);
+  if (held[FLIP_B] !== 1'b0 || repair_ready !== 1'b0) fail("held: lost result kept the held bit");
+  if ((held | (TB_COLLARS'(1) << FLIP_B)) !== '1) fail("held: lost result cleared other bits");
+  held_set[FLIP_B] = 1'b1;
+  @(negedge clk);
+  held_set = '0;
+  @(negedge clk);
+  if (held !== '1) fail("held: held result did not restore the bit");
 
   entry = random_entry();
   entry.applied = 1'b0;
