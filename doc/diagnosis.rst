@@ -130,6 +130,14 @@ rules for the resume point hold for this bound too.
    reached its bound, the earlier bound is kept, because BIRA has seen
    nothing past it.
 
+The restart point should therefore be at or before the resume point of the
+stop. A restart point later than the resume point turns compare off past
+operations that were never compared, so the fails between the resume point
+and the restart point reach neither the FIFO nor BIRA. A restart point that
+names a pause element is never reached, so the replay compares nothing of
+the pair and every fail of the pair at or after the resume point is lost in
+the same way.
+
 The restart enable is sampled only on a resume. It has no effect on a START,
 and it stays set until it is written to zero, so every later resume with it
 set restarts again.
@@ -143,9 +151,12 @@ result has held (RESULT bit 12) set, and the hub then sets only the applied
 flag of the table entry, so the collar and the table agree.
 
 A restarted collar that runs to its end reports in ALLOC the allocation of
-an uninterrupted run over the same faults. This holds for faults whose reads
-do not depend on the timing of the run, such as stuck-at faults. An
-intermittent or retention fault can read differently in the replay.
+an uninterrupted run over the same faults when its restart point is at or
+before the resume point of the stop. With a later restart point, or one in
+a pause element, the fails that were skipped are missing from ALLOC. The
+rule holds for faults whose reads do not depend on the timing of the run,
+such as stuck-at faults. An intermittent or retention fault can read
+differently in the replay.
 
 Repeat-Read Filter
 ==================
