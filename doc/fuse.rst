@@ -58,6 +58,7 @@ table_rdata_i    in    sno_repair_t    Read data
 table_we_o       out   logic           Repair table write, only before loaded_o
 table_waddr_o    out   A               Entry to write
 table_wdata_o    out   sno_repair_t    Write data
+applied_set_o    out   N               Set the applied flags of table entries
 program_i        in    logic           Program command pulse, taken when idle
 readback_i       in    logic           Readback command pulse, taken when idle
 reload_i         in    logic           Reload command pulse, taken when idle
@@ -180,8 +181,8 @@ because the second copy of the data is L bits long. chain_update_o pulses once,
 two cycles after the last shift, only when every check passed.
 
 A failed check pulses chain_event_o, which sets INT_CHAIN, sets the error
-code to CHAIN, sets FUSE_CHAIN broken and clears every held bit. No readback
-follows. The update stages keep their contents, so every memory runs without
+code to CHAIN and sets FUSE_CHAIN broken. The held bits are left as they
+were, which after a core reset means all clear. No readback follows. The update stages keep their contents, so every memory runs without
 its fused repair, and the table entries show the fused spares with applied
 clear. A chain stuck at 0 or 1, a broken link, or a chain one bit longer or
 shorter than L always fails the check. Recovery is described in section
@@ -240,12 +241,16 @@ Reload and recovery
 A reload shifts the repair table into the collars with the stream and check
 of the power-up load (marker, data, CRC, data again), taking each collar's
 word from its table entry, status field excluded, instead of from the OTP
-records. chain_update_o pulses only when the check passes, and a readback
+records. The applied bit of every word is sent set, whatever the table
+holds. chain_update_o pulses only when the check passes, and in the same
+cycle applied_set_o sets the applied flag of every table entry, so REPAIR
+never shows applied clear over spares that drive the pins. A readback
 follows. The update writes each collar's own entry, so a collar that
 already holds it sees no change on its redundancy pins. A reload whose check
 and readback both pass clears a CHAIN error code to NONE, sets every held
-bit and so raises repair_ready_o. A failed check leaves the stages as they
-were, clears every held bit and sets FUSE_CHAIN broken.
+bit and so raises repair_ready_o. A failed check changes no update stage and
+no table entry, sets FUSE_CHAIN broken and leaves the held bits as they
+were, so collars that test runs had restored keep their held bits.
 
 After a CHAIN error the steps below are taken.
 
@@ -397,6 +402,12 @@ flipped bit             One flipped bit in collar 37, then flipped bits in colla
 reload after failure    Collar 37 forced wrong through the power-up load
                         (mismatch, RUN_START allowed), a reload that cannot fix
                         it, release, a reload with a changed entry
+failed reload keeps     A reload with a broken link after a good load keeps every
+held                    held bit, and after a mismatch keeps all but collar 37,
+                        then a good reload sets them all
+reload sets applied     An entry written with applied clear, a reload, every table
+                        flag set in the cycle after the update, stages and table
+                        equal with applied set
 readback rules          BUSY while a controller runs, ILLEGAL values, RUN_START
                         after a failed load
 held results            A held result sets its bit and raises repair_ready_o, a

@@ -510,8 +510,11 @@ Every collar matches            0                         Every bit set
 Collars k1 < k2 ... mismatch    k1, bit 8                 Bits k1, k2, ...
                                                           clear, others set
 Marker not returned (broken)    bit 9, other bits 0       Every bit clear
-Load or reload check fails      bit 9, other bits 0       Every bit clear
+Load or reload check fails      bit 9, other bits 0       Unchanged
 =============================== ========================= ====================
+
+A failed check updates no stage, so the held bits stay as they were. After
+a core reset they are all clear.
 
 A mismatch, a broken chain and a failed check set the FUSE_STATUS error
 CHAIN and INT_CHAIN. A reload whose check and readback both pass clears a

@@ -22,14 +22,15 @@ module sno_fuse #(
     output logic     chain_capture_o,
 
     // Repair table
-    output logic                                table_req_o,
-    output logic                 [TABLE_AW-1:0] table_raddr_o,
-    input  logic                                table_gnt_i,
-    input  logic                                table_rvalid_i,
-    input  sno_pkg::sno_repair_t                table_rdata_i,
-    output logic                                table_we_o,
-    output logic                 [TABLE_AW-1:0] table_waddr_o,
-    output sno_pkg::sno_repair_t                table_wdata_o,
+    output logic                                   table_req_o,
+    output logic                 [   TABLE_AW-1:0] table_raddr_o,
+    input  logic                                   table_gnt_i,
+    input  logic                                   table_rvalid_i,
+    input  sno_pkg::sno_repair_t                   table_rdata_i,
+    output logic                                   table_we_o,
+    output logic                 [   TABLE_AW-1:0] table_waddr_o,
+    output sno_pkg::sno_repair_t                   table_wdata_o,
+    output logic                 [NUM_COLLARS-1:0] applied_set_o,
 
     // Commands and status
     input  logic                                       program_i,
@@ -347,7 +348,14 @@ module sno_fuse #(
       mismatch_flag_q <= 1'b0;
       broken_q        <= 1'b0;
     end else begin
-      if (check_failed || (readback_done && chain_error)) begin
+      // A failed load or reload check updated no stage, so the held bits
+      // stay. Only a readback that finds the chain broken clears them.
+      if (check_failed) begin
+        held_q          <= (held_q | held_set_i) & ~held_clear_i;
+        first_q         <= '0;
+        mismatch_flag_q <= 1'b0;
+        broken_q        <= 1'b1;
+      end else if (readback_done && chain_error) begin
         held_q          <= held_set_i;
         first_q         <= '0;
         mismatch_flag_q <= 1'b0;
@@ -427,15 +435,28 @@ module sno_fuse #(
       .error_o        (chain_error)
   );
 
-  assign otp_req_o = (state_q == FUSE_PROGRAM) ? prog_otp_req : load_otp_req;
+  assign otp_req_o   = (state_q == FUSE_PROGRAM) ? prog_otp_req : load_otp_req;
 
   // The power-up load streams the fused records, a reload and a readback
   // stream the repair table without its status field.
-  assign from_table = (state_q == FUSE_RELOAD) || (state_q == FUSE_READBACK);
-  assign chain_gnt = from_table ? table_gnt_i : 1'b1;
+  assign from_table  = (state_q == FUSE_RELOAD) || (state_q == FUSE_READBACK);
+  assign chain_gnt   = from_table ? table_gnt_i : 1'b1;
   assign chain_valid = from_table ? table_rvalid_i : shadow_valid_q;
-  assign chain_entry = from_table ? table_rdata_i[CHAIN_W-1:0] :
-      fused_read_q ? {1'b1, shadow_rdata} : '0;
+  // A reload shifts every entry with applied set, and the table flags follow
+  // in the cycle the update lands, so REPAIR never shows applied clear over
+  // spares that drive the pins.
+  always_comb begin
+    chain_entry = '0;
+    if (state_q == FUSE_RELOAD) begin
+      chain_entry = {1'b1, table_rdata_i[CHAIN_W-2:0]};
+    end else if (from_table) begin
+      chain_entry = table_rdata_i[CHAIN_W-1:0];
+    end else if (fused_read_q) begin
+      chain_entry = {1'b1, shadow_rdata};
+    end
+  end
+
+  assign applied_set_o = {NUM_COLLARS{(state_q == FUSE_RELOAD) && chain_update_o}};
 
   // ==========================================================================
   // Fused records
@@ -564,10 +585,38 @@ module sno_fuse #(
       chain_update_o |-> (state_q == FUSE_CHAIN) || (state_q == FUSE_RELOAD))
   else $error("chain update outside a load or reload");
 
-  a_held_cleared_by_failed_check :
+  a_held_kept_by_failed_check :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) check_failed |=> (held_q == (($past(
+      held_q
+  ) | $past(
+      held_set_i
+  )) & ~$past(
+      held_clear_i
+  ))) && broken_q)
+  else $error("a failed chain check changed the held bits");
+
+  a_held_falls_only_by_readback :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !readback_done |=> ($past(
+      held_q
+  ) & ~held_q) == $past(
+      held_clear_i & held_q
+  ))
+  else $error("held bit cleared without a readback or a result that lost it");
+
+  a_broken_readback_clears_held :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      check_failed && (held_set_i == '0) |=> (held_q == '0) && broken_q)
-  else $error("held bits survive a failed chain check");
+      readback_done && chain_error && (held_set_i == '0) |=> (held_q == '0) && broken_q)
+  else $error("held bits survive a broken chain");
+
+  a_reload_shifts_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      (state_q == FUSE_RELOAD) && chain_valid |-> chain_entry[CHAIN_W-1])
+  else $error("reload shifted an entry with applied clear");
+
+  a_reload_update_sets_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      chain_update_o && (state_q == FUSE_RELOAD) |-> (&applied_set_o))
+  else $error("reload updated the stages without setting the applied flags");
 
   a_held_only_by_readback :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

@@ -409,14 +409,15 @@ module sno_hub #(
   // Repair table
   // ==========================================================================
 
-  logic                       fuse_table_req;
-  logic        [TABLE_AW-1:0] fuse_table_raddr;
-  logic                       fuse_table_gnt;
-  logic                       fuse_table_rvalid;
-  sno_repair_t                fuse_table_rdata;
-  logic                       fuse_table_we;
-  logic        [TABLE_AW-1:0] fuse_table_waddr;
-  sno_repair_t                fuse_table_wdata;
+  logic                          fuse_table_req;
+  logic        [   TABLE_AW-1:0] fuse_table_raddr;
+  logic                          fuse_table_gnt;
+  logic                          fuse_table_rvalid;
+  sno_repair_t                   fuse_table_rdata;
+  logic                          fuse_table_we;
+  logic        [   TABLE_AW-1:0] fuse_table_waddr;
+  sno_repair_t                   fuse_table_wdata;
+  logic        [NUM_COLLARS-1:0] fuse_applied_set;
 
   sno_repair_table #(
       .CFG(CFG)
@@ -442,7 +443,7 @@ module sno_hub #(
       .fuse_we_i    (fuse_table_we),
       .fuse_waddr_i (fuse_table_waddr),
       .fuse_wdata_i (fuse_table_wdata),
-      .applied_set_i(applied_event_q)
+      .applied_set_i(applied_event_q | fuse_applied_set)
   );
 
   // ==========================================================================
@@ -471,6 +472,7 @@ module sno_hub #(
       .table_we_o      (fuse_table_we),
       .table_waddr_o   (fuse_table_waddr),
       .table_wdata_o   (fuse_table_wdata),
+      .applied_set_o   (fuse_applied_set),
       .program_i       (fuse_program),
       .readback_i      (fuse_readback),
       .reload_i        (fuse_reload),

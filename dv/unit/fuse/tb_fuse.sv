@@ -77,6 +77,7 @@ module tb_fuse;
   logic         [TB_COLLARS-1:0] held_clear;
   logic         [TB_COLLARS-1:0] held;
   logic         [TB_COLLARS-1:0] applied_set;
+  logic         [TB_COLLARS-1:0] fuse_applied_set;
   logic         [TB_CFG.num_ctrl-1:0] running;
   logic         [ COUNT_W-1:0] fuse_warn;
   logic                        fuse_event;
@@ -112,6 +113,7 @@ module tb_fuse;
       .table_we_o    (fuse_table_we),
       .table_waddr_o (fuse_table_waddr),
       .table_wdata_o (fuse_table_wdata),
+      .applied_set_o (fuse_applied_set),
       .program_i     (program_cmd),
       .readback_i    (readback_cmd),
       .reload_i      (reload_cmd),
@@ -220,7 +222,7 @@ module tb_fuse;
       .fuse_we_i    (fuse_table_we),
       .fuse_waddr_i (fuse_table_waddr),
       .fuse_wdata_i (fuse_table_wdata),
-      .applied_set_i(applied_set)
+      .applied_set_i(applied_set | fuse_applied_set)
   );
 
   tb_fuse_otp u_otp (
@@ -253,6 +255,7 @@ module tb_fuse;
         .chain_capture_i(chain_capture),
         .load_i         (preset_load),
         .repair_i       (preset_value[g]),
+        .update_o       (),
         .red_o          (red)
     );
 
@@ -425,8 +428,8 @@ module tb_fuse;
   // ==========================================================================
 
   // A good chain ends the load with a readback that finds every collar
-  // holding its entry. A failed check leaves the stages and clears every
-  // held bit.
+  // holding its entry. A failed check leaves the stages, and the held bits
+  // stay clear as they were after reset.
   task automatic check_load(string name, fuse_expect expect_load, bit chain_ok);
     sno_repair_t entry;
     sno_err_e    code;
@@ -549,6 +552,8 @@ module tb_fuse;
     test_readback_broken_link();
     test_readback_flipped_bit();
     test_reload_after_failure();
+    test_failed_reload_keeps_held();
+    test_reload_sets_applied();
     test_readback_rules();
     test_held_results();
     test_program();

@@ -255,14 +255,17 @@ endtask
 
 // A reload whose check passes runs a readback of its own. Collars that
 // already hold their entry keep their pins, the skipped ones may change.
+// A reload whose check fails changes no stage and keeps the held bits.
 task automatic reload_and_check(string name, bit check_ok, sno_err_e code, bit all_held,
                                 int skip_a = -1, int skip_b = -1);
   logic [TB_COLLARS-1:0] expected;
+  logic [TB_COLLARS-1:0] held_before;
   logic [          31:0] chain_reg;
   int unsigned           reads;
   int unsigned           cycles;
   sno_repair_t           entry;
-  reads = u_otp.reads;
+  reads       = u_otp.reads;
+  held_before = held;
   snapshot_stages();
   for (int i = 0; i < int'(TB_COLLARS); i++) begin
     read_entry(i, entry);
@@ -275,6 +278,7 @@ task automatic reload_and_check(string name, bit check_ok, sno_err_e code, bit a
   if (u_otp.reads != reads) fail($sformatf("%s: reload read the OTP", name));
   if (!check_ok) check_stages_kept(name);
   readback_model(!check_ok, expected, chain_reg);
+  if (!check_ok) expected = held_before;
   if (all_held && expected != '1) fail($sformatf("%s: stages differ from the table", name));
   check_held(name, expected, chain_reg);
   if (update_pulses != (check_ok ? 1 : 0) || capture_pulses != (check_ok ? 1 : 0)) begin
@@ -397,9 +401,77 @@ task automatic test_reload_after_failure();
   entry = random_entry();
   write_entry(12, entry);
   reload_and_check("reload after release", 1, ERR_NONE, 1, 12, FLIP_B);
+  entry.applied = 1'b1;
   if (stage_update[12] !== entry[CHAIN_W-1:0]) fail("reload: collar 12 misses its new entry");
   if (repair_ready !== 1'b1) fail("reload: repair_ready low");
   $display("test reload after failure: done, load with readback %0d cycles", cycles);
+endtask
+
+// A reload whose check fails leaves the held bits of collars that were
+// restored, whole or partial, and repair_ready_o with them
+task automatic test_failed_reload_keeps_held();
+  int unsigned           cycles;
+  logic [TB_COLLARS-1:0] expected;
+  load_and_check("failed reload: load", record_image());
+  broken_link  = 33;
+  broken_value = 1'b1;
+  reload_and_check("failed reload, all held", 0, ERR_CHAIN, 0);
+  if (held !== '1 || repair_ready !== 1'b1) fail("failed reload, all held: held bits lost");
+  broken_link = -1;
+
+  force_value = stage_update[FLIP_B] ^ (CHAIN_W'(1) << ($urandom % CHAIN_W));
+  force g_stage[FLIP_B].u_repair.update_q = force_value;
+  release g_stage[FLIP_B].u_repair.update_q;
+  readback_and_check("failed reload: mismatch", 0, ERR_CHAIN, cycles);
+  expected = '1;
+  expected[FLIP_B] = 1'b0;
+  if (held !== expected) fail("failed reload: mismatch did not clear one bit");
+  broken_link  = 7;
+  broken_value = 1'b0;
+  reload_and_check("failed reload, one not held", 0, ERR_CHAIN, 0);
+  if (held !== expected || repair_ready !== 1'b0) fail("failed reload, one not held: held bits");
+  broken_link = -1;
+  reload_and_check("failed reload: reload", 1, ERR_NONE, 1, FLIP_B);
+  $display("test failed reload keeps held: done");
+endtask
+
+// Every entry is shifted with applied set and its table flag rises in the
+// cycle its update lands, so no active spare shows applied clear
+task automatic test_reload_sets_applied();
+  sno_repair_t           entry;
+  sno_repair_t           changed;
+  logic [TB_COLLARS-1:0] applied_at_update;
+  int unsigned           updates_seen;
+  load_and_check("applied: load", record_image());
+  changed = random_entry();
+  write_entry(FLIP_C, changed);
+  read_entry(FLIP_C, entry);
+  if (entry.applied !== 1'b0) fail("applied: table write did not clear the flag");
+  updates_seen = 0;
+  fork
+    reload_and_check("applied: reload", 1, ERR_NONE, 1, FLIP_C);
+    begin
+      @(posedge clk iff (rst_n && chain_update));
+      updates_seen++;
+      @(negedge clk);
+      applied_at_update = u_table.applied_q[TB_COLLARS-1:0];
+    end
+  join
+  if (updates_seen != 1) fail("applied: reload update not seen");
+  else if (applied_at_update !== '1) begin
+    fail($sformatf("applied: flags %h in the cycle after the update", applied_at_update));
+  end
+  for (int i = 0; i < int'(TB_COLLARS); i++) begin
+    read_entry(i, entry);
+    if (entry.applied !== 1'b1) fail($sformatf("applied: entry %0d applied clear", i));
+    if (stage_update[i] !== entry[CHAIN_W-1:0]) begin
+      fail($sformatf("applied: stage %0d is %h, table %h", i, stage_update[i], entry));
+    end
+    if (stage_update[i][CHAIN_W-1] !== 1'b1) fail($sformatf("applied: stage %0d applied clear", i));
+  end
+  changed.applied = 1'b1;
+  if (stage_update[FLIP_C] !== changed[CHAIN_W-1:0]) fail("applied: changed entry not in stage");
+  $display("test reload sets applied: done");
 endtask
 
 task automatic test_readback_rules();
