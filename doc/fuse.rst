@@ -329,7 +329,7 @@ The error code is NONE after reset, FUSE when the load ignored a record, and
 CHAIN when a chain check or a readback failed (CHAIN replaces FUSE). A
 program command clears it to NONE when it starts, and a passing reload
 clears CHAIN. Busy is set from reset until the load ends and during every
-command. Loaded rises when the load ends, with or without an error, and
+command, so FUSE_STATUS reads 0x10 from reset until the load ends. Loaded rises when the load ends, with or without an error, and
 stays set until the next core reset. RUN_START is BUSY until loaded is set
 and while a readback or reload runs, so no test writes an update stage while
 the chain moves. Readback and reload are BUSY while any controller runs for
@@ -368,9 +368,9 @@ reference model in testbench classes encodes records with a bit-serial CRC and
 derives the expected table, FUSE_WARN and FUSE errors of each load from the
 OTP image. Every load checks every table entry, every update stage, the error code,
 the warning count, the event pulses, the interrupt bits, the held bits,
-REPAIR_HELD and FUSE_CHAIN. During every load it checks that every FUSE_CTRL
-command and RUN_START are BUSY, FUSE_STATUS shows busy and repair_ready_o is
-low. The update stages are preset with random values through their test bus
+REPAIR_HELD and FUSE_CHAIN. During every load it checks that FUSE_STATUS reads 0x10 at the first
+access after reset, that every FUSE_CTRL command and RUN_START are BUSY and
+that repair_ready_o is low. The update stages are preset with random values through their test bus
 load after each reset, so a refused update shows. The expected readback
 result is worked out from the update stages and the table entries, and the
 testbench breaks the chain only on its own wiring (a stuck return, a broken

@@ -280,7 +280,9 @@ Reset             Effect
 ================= ==============================================================
 rst_n low         All core state is reset: locks FREE, ring idle, node caches
                   invalid, controllers IDLE, FIFOs and counters empty, repair
-                  table cleared, quiesce requests low. PREADY stays low and
+                  table cleared, quiesce requests low. Every collar's shift
+                  and update stage resets to all spares FREE with applied
+                  clear, so no redundancy pin is enabled. PREADY stays low and
                   Capture-DR reports NOT_READY until the core has left reset.
                   The TAP keeps its state. A TAP request that is already high
                   when the core leaves reset is answered NOT_READY and never
@@ -462,7 +464,7 @@ Offset Name              Access Reset       Fields
 0x058  NET_DROP          R      0           Flits or packets dropped by the
                                             master
 0x060  FUSE_CTRL         W      0           0 program, 1 readback, 2 reload
-0x064  FUSE_STATUS       R      0           3:0 error code, 4 busy, 5 loaded
+0x064  FUSE_STATUS       R      0x10        3:0 error code, 4 busy, 5 loaded
 0x068  FUSE_WARN         R      0           Bad fuse copies seen
 0x06C  FUSE_CHAIN        R      0           6:0 first mismatching collar,
                                             8 mismatch, 9 broken

@@ -376,7 +376,9 @@ module tb_fuse;
     @(negedge clk);
     preset_load = 1'b0;
 
-    // Register rules while the load runs
+    // Register rules while the load runs, FUSE_STATUS first to see the
+    // value it has from reset
+    reg_check("during load", 1'b0, HUB_FUSE_STATUS, '0, ST_OK, 32'h10);
     reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h1, ST_BUSY);
     reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h2, ST_BUSY);
     reg_check("during load", 1'b1, HUB_FUSE_CTRL, 32'h4, ST_BUSY);
