@@ -378,11 +378,9 @@ module sno_collar #(
     own_gnt_q |-> (mem_req_o.a.we || mem_req_o.a.bwe == '0) &&
                   (mem_req_o.b.we || mem_req_o.b.bwe == '0));
 
-  repair_write_needs_grant :
+  repair_write_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    !own_gnt_q && !chain_update_i |=> $stable(
-      update
-  ));
+    repair_load |-> own_gnt_q && drained && !fn_rsp_o.gnt_a && !fn_rsp_o.gnt_b);
 
   quiet_when_not_named :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

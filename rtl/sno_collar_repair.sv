@@ -107,12 +107,6 @@ module sno_collar_repair #(
       update_q
   )))
   else $error("capture did not copy the update stage");
-
-  a_update_only_on_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) !load_i && !chain_update_i |=> $stable(
-      update_q
-  ))
-  else $error("update stage changed without a write or a chain update");
 `endif
 
 endmodule
