@@ -839,10 +839,11 @@ they leave out are described in the protocol model document.
 4. PAUSE, RESUME and ABORT_COLLAR name a collar. The controller takes a
    message in the cycle after the hub sends it, and acts on these three
    only while that collar is granted to it and its RESULT is not yet
-   decided. The RESULT is decided when the controller releases the collar,
-   at most three cycles before the RESULT appears on the channel, so a
-   message sent in those cycles is ignored and the RESULT stands. Up to that
-   point the messages act, also between the last operation of a pass and a
+   decided. The RESULT is decided when the controller has analysed the
+   last pass of the collar or has drained it after an abort, before any
+   write-back, and at most three cycles before the RESULT appears on the
+   channel. A message sent in those cycles is ignored and the RESULT
+   stands. Up to that point the messages act, also between the last operation of a pass and a
    verify pass that follows it. The hub sends them only for a granted collar
    whose RESULT it has not received, so a message that crosses the RESULT
    is harmless.

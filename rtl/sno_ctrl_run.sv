@@ -118,6 +118,7 @@ module sno_ctrl_run
   logic                                   check_q;
   logic        [             CHAIN_W-1:0] check_entry_q;
   logic                                   check_equal;
+  logic                                   held_now;
   sno_repair_t                            granted;
 
   // The collar holds the granted entry with applied set from own_gnt on.
@@ -230,6 +231,7 @@ module sno_ctrl_run
   end
 
   assign check_equal = repair_back_i == check_entry_q;
+  assign held_now    = check_q ? check_equal : held_q;
 
   // ==========================================================================
   // Session state machine
@@ -486,21 +488,20 @@ module sno_ctrl_run
         end
 
         RUN_RESTORE: begin
-          // Ownership is kept through the check of the write-back
-          if (!repair_we_q) begin
-            own_q   <= 1'b0;
-            state_q <= RUN_RESULT;
-          end
+          state_q <= RUN_RESULT;
         end
 
+        // The write-back is read back in the first cycle here, so ownership
+        // ends only after it and the RESULT keeps its timing.
         RUN_RESULT: begin
+          if (!repair_we_q) own_q <= 1'b0;
           if (!up_q.valid) begin
             up_q.valid       <= 1'b1;
             up_q.kind        <= SB_RESULT;
             up_q.collar      <= collar_q;
             up_q.result      <= result_q;
-            up_q.result.held <= held_q;
-            result_q.held    <= held_q;
+            up_q.result.held <= held_now;
+            result_q.held    <= held_now;
             result_we_q      <= 1'b1;
             session_error_q  <= first_error(session_error_q, result_q.error);
             collar_abort_q   <= 1'b0;
@@ -590,8 +591,8 @@ module sno_ctrl_run
 
   // The result is sent after the last write was checked
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   state_q == RUN_RESULT |-> !repair_we_q && !check_q)
-  else $error("sno_ctrl_run: result decided before the last repair write was read back");
+                   up_q.valid && up_q.kind == SB_RESULT |-> !repair_we_q && !check_q)
+  else $error("sno_ctrl_run: result sent before the last repair write was read back");
 
   // Held only for a collar written in this grant
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
