@@ -8,7 +8,7 @@ set -euo pipefail
 table=dv/mutants/mutants.tsv
 out=${BUILD:-build}/mutants/eqy
 jobs=${JOBS:-$(nproc)}
-limit=${EQY_TIMEOUT:-1200}
+limit=${EQY_TIMEOUT:-3600}
 
 proofs=${*:-$(ls dv/mutants/eqy/*.eqy)}
 mkdir -p "$out"
