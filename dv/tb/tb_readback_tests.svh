@@ -138,11 +138,13 @@ task automatic read_held(reg_layer regs, output logic [N-1:0] held);
 endtask
 
 // Status, chain result, held bits, table and pins after a load, readback or
-// reload. A broken chain holds no collar. Otherwise every collar outside
-// the mismatch set holds its entry. Only a reload clears an earlier CHAIN
-// error, so a passing readback may still show one.
+// reload. Every collar outside the mismatch set holds its entry. A broken
+// chain leaves only the kept collars held, which are those a failed check
+// found held. Only a reload clears an earlier CHAIN error, so a passing
+// readback may still show one.
 task automatic check_chain_state(reg_layer regs, fuse_model model, bit broken,
-                                 collar_set_t mismatch, string what, bit chain_error = 1'b0);
+                                 collar_set_t mismatch, string what, bit chain_error = 1'b0,
+                                 collar_set_t kept = '0);
   logic [31:0]  data;
   logic [N-1:0] held;
   table_words_t words;
@@ -178,12 +180,12 @@ task automatic check_chain_state(reg_layer regs, fuse_model model, bit broken,
   read_held(regs, held);
   wrong = 0;
   for (int g = 0; g < N; g++) begin
-    if (held[g] !== (!broken && !mismatch[g])) begin
+    if (held[g] !== (broken ? kept[g] : !mismatch[g])) begin
       wrong++;
       tb_fail($sformatf("%s: REPAIR_HELD bit %0d is %b", what, g, held[g]));
     end
   end
-  tb_check(repair_ready === !failed, $sformatf("%s: repair_ready_o %b with REPAIR_HELD %h", what,
+  tb_check(repair_ready === (held === '1), $sformatf("%s: repair_ready_o %b with REPAIR_HELD %h", what,
                                                repair_ready, held));
 
   // Table entries, and pins of the held collars
@@ -427,8 +429,9 @@ task automatic reload_and_check(fuse_model model, string what);
     apb_regs.read(hub(HUB_REPAIR_BASE + 12'(16 * g + 12)), data);
     applied += data[0];
   end
-  $display("INFO: %s: %0d collars held their entry before it, %0d entries applied after it", what,
-           holders, applied);
+  tb_check(applied == N, $sformatf("%s: %0d table entries applied after a passing reload", what,
+                                   applied));
+  $display("INFO: %s: %0d collars held their entry before it", what, holders);
 endtask
 
 task automatic test_readback_reload();
@@ -565,6 +568,16 @@ task automatic test_readback_test_run();
   only_recovered[aborted]      = 1'b1;
   tb_check(held == only_recovered, $sformatf("REPAIR_HELD %h after the test runs", held));
   tb_check(repair_ready === 1'b0, "repair_ready_o high with two collars held");
+
+  // A reload over the stuck chain fails and keeps both held bits
+  watch_pins();
+  fuse_command(FUSE_CMD_RELOAD, "reload over a stuck output after the test runs");
+  stop_watch();
+  foreach (pin_moved[g]) begin
+    tb_check(!pin_moved[g], $sformatf("collar %0d pins moved in a failed reload", g));
+  end
+  check_chain_state(apb_regs, model, 1'b1, no_collars(), "reload over a stuck output after the test runs",
+                    1'b0, only_recovered);
   tb_check(pins_match(mem_req[RECOVER_GIDX].red, entry_pins(model.table_entries[RECOVER_GIDX], CFG)),
            $sformatf("collar 0.%0d pins %h after the test run, record gives %h", RECOVER_GIDX,
                      mem_req[RECOVER_GIDX].red, entry_pins(model.table_entries[RECOVER_GIDX], CFG)));
@@ -579,7 +592,10 @@ task automatic test_readback_test_run();
   client_access(RECOVER_GIDX, 1'b0, addr, '0, seen);
   tb_check(seen == pattern, $sformatf("row %0d on its spare read %h after writing %h", RECOVER_ROW, seen,
                                       pattern));
+
+  // With the chain repaired a reload brings the rest
   chain_fault(CHAIN_INTACT);
+  reload_and_check(model, "reload after the test runs");
   sb.collars[RECOVER_GIDX].mem.clear_faults();
 endtask
 
