@@ -367,6 +367,7 @@ class collar_track;
   // Repair entry of the grant and the table entry the hub should hold
   sno_repair_t   granted_entry;
   bit            grant_write;
+  bit            stage_stuck;
   int unsigned   repair_writes;
   sno_repair_t   table_entry;
   bit            table_known;
@@ -541,9 +542,9 @@ class scoreboard;
     track.result       = result;
     track.result_cycle = cycle;
 
-    // held tells whether the grant loaded the collar, and a result that ran
-    // must have loaded it
-    if (result.held !== track.grant_write) begin
+    // held tells whether the grant loaded the collar and the stage read back,
+    // and a result that ran must have loaded it
+    if (result.held !== (track.grant_write && !track.stage_stuck)) begin
       tb_fail($sformatf("collar %0d.%0d: result held %b, the grant %s the entry", ctrl, local_index,
                         result.held, track.grant_write ? "wrote" : "did not write"));
     end
