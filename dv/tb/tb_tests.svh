@@ -999,6 +999,7 @@ endtask
 `include "tb_sweep_tests.svh"
 `ifndef SNO_TB_PORTS_ONLY
 `include "tb_readback_tests.svh"
+`include "tb_review2_tests.svh"
 `endif
 `include "tb_mask_tests.svh"
 
@@ -1100,6 +1101,10 @@ end
 `TB_TEST(watchdog_quiesce)
 `TB_TEST(watchdog_ring)
 `TB_TEST(run_lock_race)
+`TB_TEST(held_readback)
+`TB_TEST(abort_before_own)
+`TB_TEST(abort_final)
+`TB_TEST(reload_keeps_held)
 `endif
 
 task automatic finish_test();
