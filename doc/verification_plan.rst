@@ -210,9 +210,15 @@ tb_model_check             1    X              Physical backgrounds, sweeps, and
 tb_top
 ------
 
-tb_top drives sno_top in the default build. Every session that a test runs
-has its results, counters and fail records compared with the scoreboard, and
-the FIFO is read until empty.
+tb_top drives sno_top in the default build unless its file list names
+another configuration through SNO_TOP_CFG (the sweep builds of rtl/builds
+and the reduced build SNO_CFG_SMALL). Every session that a test runs has its
+results, counters and fail records compared with the scoreboard, and the
+FIFO is read until empty. With SNO_TB_PORTS_ONLY defined the testbench reads
+no net inside the design. It then takes grants and results from the quiesce
+handshake, the macro ports and the registers, and refuses every test that
+needs an inner net. make gate runs top_gate_session_ports on the synthesized
+netlist of the reduced build.
 
 ========================== ==== ============== ======================================================================
 Test                       Seed Start          Checks
@@ -265,6 +271,48 @@ top_abort_after_repair     1    X              A verify pass aborted by a lost a
                                                the redundancy pins at the granted entry, then a clean rerun repairs
 top_scramble_both_ways     1    X              A row repaired with scrambling on needs no second spare with
                                                scrambling off, and the reverse
+top_diag_restart_bira      1    X              Stop on the fifth fail, restart before it, run to the end: records,
+                                               ALLOC against the BIRA model and an uninterrupted run, DIAGNOSTIC
+                                               result
+top_sweep_default          1    X              The sweep session of every build: extreme and random collars with
+                                               random faults, BWE in the pair list, a repair on every collar with
+                                               spares
+top_sweep_edge             1    X              top_sweep_default on the edge build (4 spare rows, 2 spare columns)
+top_sweep_min              1    X              top_sweep_default on the min build (1 spare row, no spare column)
+top_sweep_max              1    X              top_sweep_default on the max build (8 controllers of 16 collars)
+top_sweep_ring             1    X              top_sweep_default on the ring build (8 controllers of one collar)
+top_readback_clean         1    X              Readback after a clean load: FUSE_CHAIN clean, every REPAIR_HELD bit,
+                                               pins equal to the table
+top_readback_chain_faults  1    X              Load with the chain stuck at 0 and at 1, a broken link and a flipped
+                                               update bit: CHAIN, FUSE_CHAIN and the held bits
+top_readback_reload        1    X              Reload after a chain failure: held bits, repair_ready_o, no pin change
+                                               on a collar that held its entry
+top_readback_test_run      1    X              A test run after a failed load applies a fused spare, its client then
+                                               reads and writes the repaired row
+top_readback_fuse_ctrl     1    X              FUSE_CTRL command rules, ILLEGAL and BUSY
+top_readback_power_on_run  1    X              Recovery by the power-on run after a failed load
+top_readback_reload_rand   5    sno_top        top_readback_reload from random state
+top_sideband_cross         1    X              PAUSE, RESUME and ABORT_COLLAR swept across the RESULT of a collar,
+                                               crossings counted and classed
+top_watchdog_quiesce       1    X              Run watchdog with a client that never acknowledges, then a clean rerun
+top_watchdog_ring          1    X              Run watchdog while a ring node gets no requests, LINK below the node-
+                                               down limit, then clean reruns
+top_run_lock_race          1    X              RUN_START from APB against a JTAG lock change, swept across the same
+                                               arbiter cycle in both orders
+top_mask_faults            1    X              Write-mask stuck-at-0 and stuck-at-1 on SP, 2P and DP collars caught
+                                               by BWE, missed by March C-
+top_held_readback          1    X              A stuck update-stage bit: RESULT held clear, REPAIR_HELD clear,
+                                               repair_ready_o low
+top_abort_before_own       1    X              RUN_ABORT between GRANT and own_gnt: no repair write, held clear
+top_abort_final            1    X              RESUME after ABORT_COLLAR restarts no issue, the first of ABORT and
+                                               ABORT_COLLAR gives the error
+top_reload_keeps_held      1    X              A failed reload keeps the held bits of collars restored by test runs,
+                                               a passing reload sets every applied flag
+top_apb_mats_ports         1    X              top_apb_mats with checks at the ports only
+top_gate_session           1    X              The gate-level session on the reduced build (SNO_CFG_SMALL): JTAG
+                                               MATS+ and APB March C- with a stuck-at cell per collar
+top_gate_session_ports     1    X              top_gate_session with checks at the ports only, the run that make gate
+                                               repeats on the netlist
 ========================== ==== ============== ======================================================================
 
 tb_fault
