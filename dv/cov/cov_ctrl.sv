@@ -183,6 +183,11 @@ module cov_ctrl
                          sb_up_o.result.diagnostic);
     end
     if (rst_n_i && up_fire && sb_up_o.kind == SB_DONE) ctrl_done.sample(sb_up_o.result.error);
+
+    // A denied collar sends no RESULT, so its result is taken from the DENY
+    if (rst_n_i && down_fire && sb_down_i.kind == SB_DENY) begin
+      ctrl_result.sample(OUTCOME_DENIED, sb_down_i.reason, 1'b0, 1'b0, 1'b0);
+    end
   end
 
   // A covergroup whose sample() calls were optimized away is freed by Verilator,
