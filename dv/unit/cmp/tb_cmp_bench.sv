@@ -488,6 +488,7 @@ module tb_cmp_bench #(
     // Clear with records and counts standing
     start_collar(0);
     random_traffic(80, 5);
+    repeat (3) step(1'b1, 1'b0, 1'b1, 1'b0);
     drain();
     if (fifo_count == 0 || fail_count == 0) fail("nothing stood before the clear");
     step(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
