@@ -310,7 +310,9 @@ module sno_ctrl_run
         deny_reason_q <= down_q.reason;
       end
       if (msg_pause) pause_q <= 1'b1;
-      if (msg_resume || msg_collar_abort) pause_q <= 1'b0;
+      // An ABORT_COLLAR keeps a pause, so issue stays held until the
+      // sequencer has taken the abort.
+      if (msg_resume) pause_q <= 1'b0;
       if (msg_collar_abort) begin
         collar_abort_q  <= 1'b1;
         collar_reason_q <= down_q.reason;
