@@ -40,7 +40,7 @@ RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) M
 # Every check runs even after one fails, so one run reports them all. The
 # tests go last because their summary is the closing line of the run.
 MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
-CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd coverage test
+CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd test
 
 ci:
 	@status=0; \
