@@ -522,9 +522,10 @@ A mismatch, a broken chain and a failed check set the FUSE_STATUS error
 CHAIN and INT_CHAIN. A reload whose check and readback both pass clears a
 CHAIN error of FUSE_STATUS to NONE. A readback changes no update stage and
 no redundancy pin. A RESULT with held set sets the REPAIR_HELD bit of its
-collar, and a RESULT with verdict PASS or FAIL and held clear clears it.
-Other RESULTs leave the bit as it is. repair_ready_o is high exactly while every REPAIR_HELD bit of the N
-collars is set, and bits of collars at or above N read 0. The stream,
+collar, and a RESULT with held clear clears it, because its collar either
+failed the read-back of a repair write or was never written. repair_ready_o
+is high exactly while every REPAIR_HELD bit of the N collars is set, and
+bits of collars at or above N read 0. The stream,
 timing and recovery steps are given in the fuse controller datasheet
 (doc/fuse.rst).
 

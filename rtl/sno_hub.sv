@@ -361,8 +361,9 @@ module sno_hub #(
   // ==========================================================================
 
   // A RESULT with held set means the collar now holds its granted entry with
-  // applied set. A PASS or FAIL result with held clear comes from a collar
-  // whose repair write did not read back, so its held bit is cleared. The
+  // applied set. A RESULT with held clear comes from a collar whose repair
+  // write did not read back or that was never written. Its held bit is
+  // cleared in both cases, because the hub cannot tell them apart. The
   // events are registered before they reach the held bits and the table
   // flags, because the sideband arrives late in the cycle.
   logic [NUM_COLLARS-1:0] held_event;
@@ -385,8 +386,7 @@ module sno_hub #(
             applied_event[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_ABORTED)
                                      || sb_up_i[c].result.diagnostic;
           end else begin
-            held_lost[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_PASS)
-                                 || (sb_up_i[c].result.verdict == VERDICT_FAIL);
+            held_lost[c*CPC+k] = 1'b1;
           end
         end
       end
