@@ -79,8 +79,12 @@ sched_unit_2               2    sno_sched      The same scenarios with 40 random
 tb_bira
 -------
 
-tb_bira runs six builds of the redundancy analysis against an exhaustive
-allocator, with sva_bira.sv bound. Five of them make up the measured set.
+tb_bira runs 17 builds of the redundancy analysis against an exhaustive
+allocator, with sva_bira.sv bound: every spare count from 0 rows and 0
+columns to 4 rows and 2 columns with its fail list at the 2RC bound, the
+directed build of the default spares, and a 4/2 build with a short list of
+6 entries that must report OVERFLOWED. All but the short-list build make up
+the measured set.
 
 ========================== ==== ============== ======================================================================
 Test                       Seed Start          Checks
@@ -145,7 +149,9 @@ Test                       Seed Start          Checks
 ========================== ==== ============== ======================================================================
 fuse_unit_1                1    X              Power-up load (empty, records, superseded, one bad copy, both bad,
                                                copies differ, blank copy A, chain faults), program and verify, OTP
-                                               full, random damage and load time
+                                               full, random damage and load time, readback (pass, stuck at 0 and 1,
+                                               broken link, flipped update bits), reload, held bits and FUSE_STATUS
+                                               after reset
 fuse_unit_2                2    sno_fuse       The same tests from random state
 fuse_unit_3                3    sno_fuse       The same tests from random state at another seed
 ========================== ==== ============== ======================================================================
@@ -153,8 +159,11 @@ fuse_unit_3                3    sno_fuse       The same tests from random state 
 tb_collar
 ---------
 
-tb_collar runs SP, 2P and DP collars of the default build at RL 1 to 3,
-widths up to 144, mirrored and plain, with sva_collar.sv bound.
+tb_collar runs ten collars of the default build and 36 collars that cover
+every port type at RL 1, 2 and 3 and widths 8, 9, 72 and 144, mirrored and
+plain, with sva_collar.sv bound. It checks test write enables against the
+write-mask pattern, the repair capture and an all-zero response from a
+collar that is not named.
 
 ========================== ==== ============== ======================================================================
 Test                       Seed Start          Checks
@@ -181,8 +190,11 @@ ram_unit                   1    X              Writes, reads of the word being w
 tb_cmp
 ------
 
-tb_cmp runs the comparator of two controllers against a reference of the
-FIFO and counters, with sva_cmp_fifo.sv bound.
+tb_cmp runs the comparator of two controllers of the default build and
+three more of 12 collars each, which cover RL 1, 2 and 3 at widths 8, 9, 72
+and 144, against a reference of the FIFO and counters, with
+sva_cmp_fifo.sv bound. Reads of a masked operation expect the inversion on
+the mask bits only.
 
 ========================== ==== ============== ======================================================================
 Test                       Seed Start          Checks
@@ -362,8 +374,9 @@ The configuration and port features are listed below.
 ====================================== ================================== ======================== ======================================
 Feature                                Tests                              Proofs and models        Cover points
 ====================================== ================================== ======================== ======================================
-Configuration rules (cfg_check)        None (make lint and make elab take None                     None
-                                       legal builds only)
+Configuration rules (cfg_check)        make lint (one rejected case per   None                     None
+                                       rule in dv/tests/cases, one legal
+                                       limit case)
 sno_top ports and observed nets        top                                None                     None
 Unit boundary rules                    net (register answers within       formal net_node, formal  None
                                        REG_RSP_MAX), access               access_arb
@@ -455,7 +468,11 @@ Admission order and budget denial      sched, top_budget                  formal
 Quiesce handshake and timeout          sched, top_quiesce_timeout_rerun   formal sched, sideband   cg_sched_down.deny_timeout
                                                                           model
 PAUSE, RESUME and ABORT_COLLAR         sched, top_quiesce_timeout_rerun   sideband model           cg_sched_down, cg_ctrl_down
-                                       (ABORT_COLLAR)
+                                       (ABORT_COLLAR),
+                                       top_sideband_cross,
+                                       top_abort_final
+Run watchdog with real controllers     top_watchdog_quiesce,              None                     cg_sched_down.abort_watchdog
+                                       top_watchdog_ring
 RUN_ABORT in every admission state     sched, top_abort_cross             formal sched, sideband   cg_sched_down.deny_aborted
                                                                           model
 Run watchdog                           sched                              None                     cg_sched_down.abort_watchdog
@@ -502,6 +519,9 @@ Backgrounds                            seq_bg, seq_pairs, tb_model_check, None  
                                        top_march_geometries
 Port interaction                       seq_user, top_port_interaction     None                     cg_collar_op, cg_collar_dual_port,
                                                                                                    cg_ctrl_result.cp_interact_na
+Bit-write-enable test (BWE) and write  seq_builtin, collar, cmp,          formal collar            None
+masks                                  tb_model_check, top_mask_faults,   (test_write_enables)
+                                       top_sweep_*
 ====================================== ================================== ======================== ======================================
 
 Comparator, fail records and diagnosis
@@ -521,6 +541,8 @@ Stop on the nth fail and resume        seq_diag, seq_diag_rand,           None  
                                        seq_all_rand, top_diag_stop,
                                        top_diag_stop_rand
 Restart from an address                seq_diag, top_diag_restart         None                     cg_ctrl_result.cp_diagnostic
+BIRA input bound of a restart replay   seq_diag, seq_diag_rand,           None                     None
+                                       top_diag_restart_bira
 Repeat-read filter                     cmp, seq_diag, top_diag_repeat     None                     None
 Diagnosis register rules               top_diag_stop, top_locks           None                     None
 ====================================== ================================== ======================== ======================================
@@ -545,7 +567,17 @@ Fuse load and repair_ready_o           fuse, top_fuse_load,               None  
                                        top_power_on_run
 Fuse programming and verify            fuse, top_fuse_load                None                     cg_fuse_run.programming,
                                                                                                    cg_fuse_event.cp_otp_write
-Repair chain check                     fuse                               None                     cg_fuse_event.cp_chain_error
+Repair chain check                     fuse, top_readback_chain_faults    None                     cg_fuse_event.cp_chain_error
+Readback, FUSE_CHAIN and REPAIR_HELD   fuse, top_readback_clean,          None                     None
+                                       top_readback_chain_faults,
+                                       top_readback_fuse_ctrl
+Reload and recovery after CHAIN        fuse, top_readback_reload,         None                     None
+                                       top_readback_test_run,
+                                       top_readback_power_on_run,
+                                       top_reload_keeps_held
+Repair write at grant and RESULT held  top (scoreboard at every grant),   formal collar            None
+                                       top_held_readback,
+                                       top_abort_before_own
 ====================================== ================================== ======================== ======================================
 
 Errors
@@ -757,7 +789,8 @@ run by ``make ci``.
 Make target          CI  What it checks
 ==================== === ==========================================================================================
 make lint            yes Lint of the default build, of each unit build that has its own file list and of the four
-                         sweep builds (edge, max, min, ring)
+                         sweep builds (edge, max, min, ring), and elaboration of the configuration cases of
+                         dv/tests/cases, each of which must be rejected by its own cfg_check rule
 make elab            yes Synthesis elaboration of the same builds for latches, loops and undriven or multiply
                          driven nets
 make formal          yes Every task of the seven proofs of dv/formal, with covers that reach every property trigger
@@ -765,13 +798,15 @@ make formal          yes Every task of the seven proofs of dv/formal, with cover
 make mutants         yes Each row of dv/mutants/mutants.tsv planted in a copy of rtl/ must make its named test fail
 make access-openocd  yes IDCODE and ACCESS scans through OpenOCD against the access unit
 make model           no  The ring and sideband Murphi models, exhaustively at their sizes (doc/models.rst)
-make gate            no  The synthesized reduced build (1 controller of 2 collars) run from X by its own gate-level
-                         testbench
+make gate            no  top_gate_session_ports on the RTL of the reduced build and then on its synthesized
+                         netlist from X: every control output known after reset, then a JTAG and an APB session
+make coverage        no  Every test of the list under Verilator with line, branch and cover point counting
 ==================== === ==========================================================================================
 
-The committed mutant table holds 30 rows over the units of
-dv/mutants/units.list, each naming the test that must kill it. Every row
-is still at status drawn, so no kill rate is recorded yet. A row that
+The mutant table holds 30 rows over the units of dv/mutants/units.list,
+each naming the test that must kill it. Two rows whose lines were rewritten
+left the table and two rows were drawn in their place. The status of each
+row is that of the last make mutants run, recorded in the table. A row that
 survives fails the run unless it is waived (at most two) or shown
 equivalent.
 
@@ -784,26 +819,12 @@ only in part.
 ==================================== ==============================================================================
 Item                                 State
 ==================================== ==============================================================================
-Illegal configurations               No test elaborates a configuration that breaks a rule of cfg_check. Only legal
-                                     builds are linted and elaborated.
-RUN_START racing a lock change       No test sends both at once. The proof of sno_access_arb shows that a run
-                                     command is forwarded only for its owner, at two controllers.
-Controller side of a crossing        No test makes PAUSE, RESUME or ABORT_COLLAR cross a RESULT at the controller.
-                                     The sched tests check the hub side and the sideband model checks the rule.
-GRANT after ABORT                    The hub never sends it (formal sched, no_grant_after_abort_sent), so the bin
-                                     cg_ctrl_down.grant_after_abort is not expected to be hit. It is not yet in the
-                                     exclusions.
-Watchdog at the top level            Only the sched tests, with stub controllers, expire the watchdog.
-Abort after a BIRA allocation        No test aborts a collar after BIRA has allocated new spares, so the write-back
-                                     of the granted entry is not checked in that case.
-One row repaired both ways           No test repairs one wordline with scrambling on and then off.
-Recovery after CHAIN                 fuse raises the CHAIN error, but the recovery is not built
-                                     (doc/known_issues.rst).
-Repair readback                      Not built. Only the ILLEGAL answer to FUSE_CTRL bit 1 is checked.
 Comparator syndrome in proof         The comparator proof covers the fail accounting only, so the first invariant
                                      rests on simulation.
 Proof sizes                          The proofs hold at the small configurations of doc/formal.rst. The BIRA proof
-                                     is bounded at 18 cycles and the scheduler progress bound at 28.
+                                     is bounded at 18 cycles and the scheduler progress bound at 28. The GRANT-
+                                     after-ABORT exclusion rests on the bounded scheduler order proof and on the
+                                     sva_sched.sv assertion.
 Murphi model scope                   The models leave out flits, the CRC, time, the repair entry, the watchdog and
                                      the functional clients (doc/models.rst).
 sva_access_arb.sv                    No file list of the test list contains it, so its properties are checked by
@@ -811,10 +832,15 @@ sva_access_arb.sv                    No file list of the test list contains it, 
 Bind modules in tb_top               The top-level file list binds no sva_*.sv module. The RTL assertions still
                                      run.
 Fault detection limits               Spare cells, port-interaction faults of 2P and DP macros and retention faults
-                                     are outside the measurement. The intermittent cell is not credited to any
-                                     algorithm.
-Gate-level top-level test            The netlist runs its own gate-level test only, on the reduced build.
-Coverage                             make coverage has not completed over the whole list, so the 90 % targets and
-                                     the cover points are not measured.
-Mutants                              No mutant result has been recorded in the committed table.
+                                     are outside the measurement. The intermittent cell and the write-mask faults
+                                     are not credited to any algorithm (top_mask_faults checks the latter).
+RESUME after an abort                The hub never sends RESUME after ABORT_COLLAR, so the controller rule that
+                                     ignores it is checked by its assertion only. The watchdog form of ABORT
+                                     meeting ABORT_COLLAR is not tested.
+BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
+                                     because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
+                                     check the input flag directly.
+Coverage                             make coverage is outside make ci (doc/known_issues.rst). Its figures are those
+                                     of the last run, given in the Targets section.
+Gate-level test                      The netlist is simulated without timing, on the reduced build only.
 ==================================== ==============================================================================
