@@ -571,7 +571,8 @@ module tb_fault;
         gidx = 0;
         for (int g = 1; g < N; g++) if (load[g] < load[gidx]) gidx = g;
         batch = new(gidx, bridges);
-        placers[gidx].batch(bridges ? bridge_pool : pool, batch_size(gidx), batch.faults);
+        if (bridges) placers[gidx].batch(bridge_pool, batch_size(gidx), batch.faults);
+        else placers[gidx].batch(pool, batch_size(gidx), batch.faults);
         while (placed + batch.faults.size() > target && batch.faults.size() > 1) begin
           void'(batch.faults.pop_back());
         end
