@@ -59,21 +59,21 @@ unit by unit.
 ================================  ==========
 Figure                            Value
 ================================  ==========
-Cells                             238,055
-Registers                         45,411
-Cell area, macros included        35,328 um2
-Register file macros              4 (917 um2)
-Worst setup slack, clk            +486 ps
+Cells                             263,372
+Registers                         50,270
+Cell area, macros included        39,165 um2
+Register file macros              4 (936 um2)
+Worst setup slack, clk            +592 ps
 Worst setup slack, tck            +3,902 ps
-Layout estimate, clk              +366 ps
+Layout estimate, clk              +407 ps
 Latch, loop or undriven warnings  none
 Unconstrained ports or flops      none
 ================================  ==========
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The layout estimate also counts a clock tree, port buffers and wire
-loads by area. Its worst path runs from the collar select register of a
-controller (``g_ctrl[1].u_ctrl.u_run.collar_q``) to a macro request port
+loads by area. Its worst path runs from the paired-write register of a
+collar (``g_collar[48].u_collar.pair_q``) to a macro request port
 (``mem_req_o``), which has an output delay of 900 ps.
 
 Memory Arrays
@@ -111,26 +111,26 @@ Worst Core Clock Paths
 ----------------------
 
 The ten endpoints with the least setup slack on ``clk`` are listed below.
-They start at the row counter of the address generator of controller 3 or 1
-(``g_ctrl[3].u_ctrl.u_seq.u_addr.row_q[0]``) and end at the retention pause
-counter of its sequencer (``g_ctrl[3].u_ctrl.u_seq.pause_q``). The path runs
-through 36 cells: the last-row compare of ``sno_addr``, the element advance of
-``sno_seq`` and the load of the pause count from the next program word
-(``rtl/sno_seq.sv``, ``pause_q <= PAUSE_W'(enter_word)``). It meets the clock.
+They start at the geometry register of the address generator of controller 3
+or 2 (``g_ctrl[3].u_ctrl.u_seq.u_addr.geometry_q``) and end at the retention
+pause counter of its sequencer (``g_ctrl[3].u_ctrl.u_seq.pause_q``). The
+path runs through the last-row compare of ``sno_addr``, the element advance
+of ``sno_seq`` and the load of the pause count from the next program word
+(``rtl/sno_seq.sv``). It meets the clock.
 
 =====  =============================  ===========
 Rank   Endpoint                       Slack (ps)
 =====  =============================  ===========
-1      ``g_ctrl[3]`` ``pause_q[1]``   +486.5
-2      ``g_ctrl[3]`` ``pause_q[4]``   +486.5
-3      ``g_ctrl[3]`` ``pause_q[2]``   +524.7
-4      ``g_ctrl[3]`` ``pause_q[7]``   +524.7
-5      ``g_ctrl[3]`` ``pause_q[0]``   +528.0
-6      ``g_ctrl[1]`` ``pause_q[9]``   +534.4
-7      ``g_ctrl[1]`` ``pause_q[0]``   +575.9
-8      ``g_ctrl[1]`` ``pause_q[5]``   +575.9
-9      ``g_ctrl[1]`` ``pause_q[7]``   +575.9
-10     ``g_ctrl[1]`` ``pause_q[20]``  +575.9
+1      ``g_ctrl[3]`` ``pause_q[1]``   +592.1
+2      ``g_ctrl[3]`` ``pause_q[9]``   +592.1
+3      ``g_ctrl[2]`` ``pause_q[12]``  +600.9
+4      ``g_ctrl[2]`` ``pause_q[4]``   +617.3
+5      ``g_ctrl[2]`` ``pause_q[5]``   +617.3
+6      ``g_ctrl[2]`` ``pause_q[6]``   +617.3
+7      ``g_ctrl[2]`` ``pause_q[7]``   +617.3
+8      ``g_ctrl[2]`` ``pause_q[8]``   +617.3
+9      ``g_ctrl[2]`` ``pause_q[10]``  +617.3
+10     ``g_ctrl[2]`` ``pause_q[11]``  +617.3
 =====  =============================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
@@ -171,6 +171,9 @@ Parameter               Value
 Other fields            as ``SNO_CFG_DEFAULT``
 ======================  ==============================================
 
+The configuration is ``SNO_CFG_SMALL`` of ``rtl/sno_pkg.sv``, so the
+gate-level test and the tests of the reduced build use the same one.
+
 Each part is synthesized as ``make synth`` does. Placement, clock tree
 synthesis, routing and the final reports of the stock OpenROAD flow follow.
 The macros are placed by the flow's macro placer with a halo of 2 um, their
@@ -184,15 +187,15 @@ The results of the last ``make pnr`` run are given below.
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +918 ps             +1,190 ps
-Worst hold slack, WC            +57.2 ps            +26.2 ps
-Worst setup slack, BC           +1,049 ps           +1,677 ps
-Worst hold slack, BC            +23.8 ps            +18.8 ps
-Cells after synthesis           34,379              14,586
-Standard cells after layout     41,675              19,131
+Worst setup slack, WC           +897 ps             +1,093 ps
+Worst hold slack, WC            +57.2 ps            +26.5 ps
+Worst setup slack, BC           +1,044 ps           +1,626 ps
+Worst hold slack, BC            +23.4 ps            +16.3 ps
+Cells after synthesis           38,033              16,736
+Standard cells after layout     45,550              21,541
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  6,119 um2           3,601 um2
-Core utilization                44%                 43%
+Area after layout, with macros  6,613 um2           3,978 um2
+Core utilization                43%                 43%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
 Antenna violations              0                   0
@@ -215,38 +218,34 @@ wrappers and their assertions.
 Gate-Level Simulation
 =====================
 
-``make gate`` synthesizes the reduced build as ``make pnr`` does and runs the
-testbench ``dv/gate/tb_gate.sv`` first on the RTL and then on the netlist.
-The netlist runs with the ASAP7 cell models and without timing, and every
-register starts at X. The testbench drives every input to a known value from
-time zero and holds both resets for 20 core cycles. Eight core cycles after
-the resets are released it samples every output port of ``sno_top_small``
-and fails on any unknown bit. It then waits for ``repair_ready_o``, reads
-IDCODE over JTAG and ``HUB_ID`` over JTAG and APB, and samples every output
-again.
-
-The top-level testbench (``dv/tb/tb_top.sv``) does not run on the netlist,
-because its sideband monitor reads and its ring tests force signals inside
-``sno_top``, which synthesis flattens. The gate-level test is therefore a
-testbench of its own on the same drivers and OTP model.
+``make gate`` runs the top-level test ``gate_session`` of the top-level
+testbench with ``SNO_TB_PORTS_ONLY`` defined, so the testbench reads no net
+inside the design, first on the RTL of the reduced build and then on its
+synthesized netlist (synthesized as ``make pnr`` does). The netlist runs
+with the ASAP7 cell models and without timing, and every register starts at
+X. The testbench holds both resets for 20 core cycles and, eight core cycles
+after their release, fails on any unknown bit of an output port. The
+session then reads IDCODE, ``HUB_ID`` and ``CONFIG``, starts MATS+ over JTAG
+and March C- over APB on both collars, each with an injected stuck-at cell,
+and checks the results, BIRA allocations, table entries, REPAIR_HELD, fail
+records and counters against the reference model. The same test runs in
+``make test`` on the RTL as ``top_gate_session_ports``.
 
 The results of the last ``make gate`` run are given below.
 
-=================================  ============  ============
-Check                              RTL           Netlist
-=================================  ============  ============
-Every output known after reset     pass          pass
-``repair_ready_o`` raised          327 cycles    327 cycles
-IDCODE over JTAG                   pass          pass
-``HUB_ID`` over JTAG and APB       pass          pass
-=================================  ============  ============
+====================================  ============  ============
+Check                                 RTL           Netlist
+====================================  ============  ============
+Every output known after reset        pass          pass
+JTAG MATS+ and APB March C- session   pass          pass
+Wall time of the run                  13 s          52 s
+====================================  ============  ============
 
 Open Items
 ==========
 
 The following were not run at the time of writing:
 
-- A top-level March test (``jtag_mats`` of the top-level testbench) on the
-  netlist.
 - The layout of the full build, and the equivalence proof of its netlist.
 - A layout of a build with more than one ring node.
+- A gate-level simulation with timing.
