@@ -102,8 +102,12 @@ Results
 =======
 
 The result of every property in the last run is listed below. A task holds
-several properties, so the run time is that of the whole task. For a
-bounded proof the depth is the number of cycles checked from reset.
+several properties, so the run time is that of the whole task. The collar
+properties run in four tasks, one per collar type, and their time is the sum
+of the four. For a bounded proof the depth is the number of cycles checked
+from reset. The times of the rows other than the collar rows are those of
+the run before the collar's write-mask and repair properties were added.
+Every task passed again in the last make formal run, in 1 to 58 s each.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
@@ -118,18 +122,24 @@ empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-   
 count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
 tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
 pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
-test_op_needs_grant          sno_collar     4 collars   k-induction pass   \-        13
-owned_op_was_accepted        sno_collar     4 collars   k-induction pass   \-        13
-no_functional_while_owned    sno_collar     4 collars   k-induction pass   \-        13
-functional_passes_through    sno_collar     4 collars   k-induction pass   \-        13
-functional_granted_when_free sno_collar     4 collars   k-induction pass   \-        13
-grant_after_drain            sno_collar     4 collars   k-induction pass   \-        13
-grant_only_when_named        sno_collar     4 collars   k-induction pass   \-        13
-grant_within_latency         sno_collar     4 collars   k-induction pass   \-        13
-test_read_at_macro           sno_collar     4 collars   k-induction pass   \-        13
-read_returns_on_time         sno_collar     4 collars   k-induction pass   \-        13
-read_data_returned           sno_collar     4 collars   k-induction pass   \-        13
-port_use_by_type             sno_collar     4 collars   k-induction pass   \-        13
+test_op_needs_grant          sno_collar     4 collars   k-induction pass   \-        22
+owned_op_was_accepted        sno_collar     4 collars   k-induction pass   \-        22
+no_functional_while_owned    sno_collar     4 collars   k-induction pass   \-        22
+functional_passes_through    sno_collar     4 collars   k-induction pass   \-        22
+functional_granted_when_free sno_collar     4 collars   k-induction pass   \-        22
+grant_after_drain            sno_collar     4 collars   k-induction pass   \-        22
+grant_only_when_named        sno_collar     4 collars   k-induction pass   \-        22
+grant_within_latency         sno_collar     4 collars   k-induction pass   \-        22
+test_read_at_macro           sno_collar     4 collars   k-induction pass   \-        22
+read_returns_on_time         sno_collar     4 collars   k-induction pass   \-        22
+read_data_returned           sno_collar     4 collars   k-induction pass   \-        22
+port_use_by_type             sno_collar     4 collars   k-induction pass   \-        22
+test_write_enables           sno_collar     4 collars   k-induction pass   \-        22
+pair_write_enables           sno_collar     4 collars   k-induction pass   \-        22
+test_enables_only_on_writes  sno_collar     4 collars   k-induction pass   \-        22
+repair_pins_need_grant       sno_collar     4 collars   k-induction pass   \-        22
+repair_quiet_unless_owned    sno_collar     4 collars   k-induction pass   \-        22
+repair_read_back             sno_collar     4 collars   k-induction pass   \-        22
 single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        11
 one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        11
 response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        11
