@@ -484,8 +484,11 @@ task automatic test_sweep();
            tested, N, tested_depth[0], tested_depth[1], tested_width[0], tested_width[1],
            latency_tested[3:1], latency_built[3:1], SWEEP_OPS_LIMIT);
   tb_check(latency_tested == latency_built, "a read latency of the build was never tested");
-  tb_check(tested_depth[0] == depth_range[0] && tested_depth[1] == depth_range[1] &&
-           tested_width[0] == width_range[0] && tested_width[1] == width_range[1],
+  // The repair session has its own pair list and may test a collar that the
+  // random session's limit left out, so the tested range must cover the
+  // fitting range, not equal it.
+  tb_check(tested_depth[0] <= depth_range[0] && tested_depth[1] >= depth_range[1] &&
+           tested_width[0] <= width_range[0] && tested_width[1] >= width_range[1],
            $sformatf("the sessions tested depths %0d to %0d and widths %0d to %0d of %0d to %0d and %0d to %0d",
                      tested_depth[0], tested_depth[1], tested_width[0], tested_width[1],
                      depth_range[0], depth_range[1], width_range[0], width_range[1]));
