@@ -694,19 +694,20 @@ Target                         Requirement                      Make target     
 ============================== ================================ ============================ ==================================
 March C- on 16,384 words       Grant to result within 10n + 32  make test (top_cycles_16k)   10n + 24, no idle cycle
 March SS on 16,384 words       Grant to result within 22n + 32  make test (top_cycles_16k)   22n + 24, no idle cycle
-Fault detection                At least 99 % of 4,000 credited  make test (fault_detection)  8,562 of 8,562 credited faults
+Fault detection                At least 99 % of 4,000 credited  make test (fault_detection)  8,595 of 8,595 credited faults
                                faults                                                        (100.00 %)
-Repair analysis                At least 98 % of the repairable  make test (bira_unit)        1,123 of 1,123 repairable maps, no
-                               maps among 2,000, no                                          false repair
+Repair analysis                At least 98 % of the repairable  make test (bira_unit)        1,995 of 1,995 repairable maps
+                               maps among 2,000, no                                          among 3,450, no false repair
                                unrepairable map called
                                repairable
 Robustness                     Correct result or reported error make test (top_robustness_1  Every session correct or reported,
-                               within 2 ms                      and 2)                       worst 10,247 cycles
-Power-up fuse load             Within 2 ms (666,000 cycles)     make test (fuse_unit_1 to 3) 9,999 to 15,206 cycles
-Line and branch coverage       90 % of rtl/ each                make coverage                Lines 92.8 %, branches 94.0 % over
-                                                                                             51 of 58 tests
-Cover points                   Every bin hit or excluded        make coverage                152 of 189 hit, 1 excluded, 36
-                                                                                             missed (see known issues)
+                               within 2 ms                      and 2)                       worst 15,197 cycles
+Power-up fuse load             Within 2 ms (666,000 cycles),    make test (fuse_unit_1 to 3) 14,950 to 20,157 cycles
+                               readback included
+Line and branch coverage       90 % of rtl/ each                make coverage                Not measured on this test list
+                                                                                             (see below)
+Cover points                   Every bin hit or excluded        make coverage                Not measured on this test list
+                                                                                             (see below)
 ============================== ================================ ============================ ==================================
 
 Cover points and coverage
@@ -774,10 +775,15 @@ macro is excluded because it stands in for a hard macro. The cross bin of a
 single-port collar with a paired read is excluded because a single-port
 collar never issues paired writes.
 
-The only recorded run of ``make coverage`` was stopped after the first 16
-tests of the list (net, sched, bira and seven seq tests). From the 15 of them that passed and the catalog it reported 52.9 % of lines,
-46.2 % of branches and 63 of 189 bins hit, with 1 excluded. These figures
-say nothing about the current list.
+``make coverage`` is outside ``make ci`` (doc/known_issues.rst). Its
+flow was rebuilt for the current list: every testbench is one build shared
+by its tests, the builds run as parallel make targets, each top-level test
+runs in a process of its own, and the cover modules sample through
+``sample()`` arguments. The last run on the final list was stopped after 43
+minutes on a loaded host, with 10 of its 18 builds done and no test run, so
+the 90 % targets and the cover points are not measured on this list. The
+last complete figures, 92.8 % of lines and 94.0 % of branches over 51 of 58
+tests with 36 of 189 bins missed, are of an earlier test list and RTL.
 
 Other checks
 ============

@@ -1,4 +1,4 @@
-# Sinoite-MBIST
+# Sinoite-MBIST 1.0
 
 Sinoite-MBIST is a memory built-in self-test and repair subsystem for the
 SRAMs of a chip. A hub takes register accesses from a JTAG TAP or an APB4
@@ -33,25 +33,23 @@ fail capture into a FIFO.
 
 ## Features
 
-The features listed below are in this release. The interface specification
-(doc/interface.rst) gives every port, register and rule, and
-doc/known_issues.rst lists what is specified but not yet built.
+Release 1.0 contains every feature of the interface specification
+(doc/interface.rst), which gives every port, register and rule. The known
+weaknesses and the checks that stay outside CI are listed in
+doc/known_issues.rst.
 
 | Feature | Where |
 |---|---|
 | IEEE 1149.1 TAP with IDCODE, BYPASS and a tagged ACCESS register, APB4 slave, tagged four-phase clock crossing, per-controller locks with JTAG force-release | sno_access |
-| Packet ring of up to 8 nodes: sequence numbers, retry bit, CRC-16, resend on timeout or CRC error, node response cache, malformed-packet drop counters | sno_net |
-| Microcoded March sequencer: MATS+, March C-, March SS and user programs of 16 elements, repeat counts, pauses, port interaction, one operation per cycle | sno_seq |
+| Packet ring of up to 8 nodes: sequence numbers, retry bit, CRC-16, resend on timeout or CRC error, node response cache, malformed-packet drop counters, one receiver shared by master and nodes | sno_net |
+| Microcoded March sequencer: MATS+, March C-, March SS, the bit-write-enable test (BWE) and user programs of 16 elements, repeat counts, pauses, port interaction, one operation per cycle | sno_seq |
 | Address generator: up, down, row-fast, column-fast, any row count, per-collar row permutation, mux 4 to 16, mirrored halves | sno_addr |
-| Backgrounds from physical row and column: solid, checkerboard, inverse, row and column stripes, intra-word patterns | sno_bg |
-| Collars for single-port, 1R1W and dual-port macros, request/grant bypass, repair register | sno_collar |
-| Comparator aligned to read latency, 32-entry fail FIFO with exact overflow count, stop-on-nth-fail, restart-from-address, repeat-read filter | sno_cmp, sno_ctrl |
-| On-the-fly redundancy analysis with verify passes | sno_bira |
-| Fuse controller: duplicated CRC-checked OTP records, append programming with verify, repair chain load with marker and CRC | sno_fuse |
+| Backgrounds from physical row and column: solid, checkerboard, inverse, row and column stripes, intra-word patterns, write masks | sno_bg |
+| Collars for single-port, 1R1W and dual-port macros, request/grant bypass, masked test writes, repair register with capture and read-back | sno_collar |
+| Comparator aligned to read latency, 32-entry fail FIFO with exact overflow count, stop-on-nth-fail, restart-from-address with BIRA input bounded to each fail once, repeat-read filter | sno_cmp, sno_ctrl |
+| On-the-fly redundancy analysis with verify passes, and the repair entry written and read back at every grant | sno_bira, sno_ctrl |
+| Fuse controller: duplicated CRC-checked OTP records, append programming with verify, repair chain load with marker and CRC, readback, reload, per-collar REPAIR_HELD and repair_ready_o | sno_fuse |
 | Scheduler: power budget, oldest-first admission, quiesce handshake with timeout, pause and resume, abort, watchdog, power-on run | sno_sched |
-
-What is specified but not built, the targets not met and the known
-weaknesses are listed in doc/known_issues.rst.
 
 ## Measured results
 
@@ -62,33 +60,40 @@ targets are the customer's.
 |---|---|---|---|
 | March C-, 16,384 words, RL 2, grant to result | 10n + 32 | 10n + 24, no idle cycle | make test (top_cycles_16k) |
 | March SS, 16,384 words, RL 2, grant to result | 22n + 32 | 22n + 24, no idle cycle | make test (top_cycles_16k) |
-| Fault detection, 4,000 faults, credited classes, sessions of algorithm and background pairs | at least 99% | 100.00% (8,562 of 8,562 trials); 97.73% with one background per trial | make test (fault_detection) |
-| Neighbor bridges, March C- solid and checkerboard, scramble on / off | report | 100% / 99.25%; plain checkerboard test 100% / 72.25% | make test (fault_detection) |
-| BIRA against an exhaustive allocator, 2,000 random maps | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,123 of 1,123), none | make test (bira_unit) |
-| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 10,247 cycles | make test (top_robustness_1, top_robustness_2) |
-| Power-up fuse load, default build | within 2 ms | 9,999 to 15,206 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build | 3.0 ns | +486 ps slack | make synth |
-| Line and branch coverage | 90% | lines 92.8%, branches 94.0% over 51 of 58 tests; 36 of 189 cover points missed (see known issues) | make coverage |
+| Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
+| Neighbor bridges, March C- solid and checkerboard, scramble on / off | report | 100% / 99.50%; plain checkerboard test 100% / 70.75% | make test (fault_detection) |
+| BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
+| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles | make test (top_robustness_1, top_robustness_2) |
+| Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
+| Core clock, slow corner, full build | 3.0 ns | +592 ps slack | make synth |
+| Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +897 ps, worst hold +16.3 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Line and branch coverage | 90% each | not measured on this test list (run stopped, see doc/verification_plan.rst); 92.8% lines and 94.0% branches on an earlier list | make coverage (outside CI) |
 
 ## Use
 
 `make ci` is the test command. It runs `make lint` (Verilator and slang on
-every shipped build), `make elab` (synthesis lint for latches, loops and
-undriven or multiply driven nets), `make formal` (SymbiYosys proofs,
-doc/formal.rst), `make mutants` (the planted faults of
-dv/mutants/mutants.tsv), the OpenOCD test of the TAP (`make
-access-openocd`) and `make test` (unit and top-level tests in the
-simulator, dv/tests.list). The verification plan is doc/verification_plan.rst. `make
-model` runs the Murphi models of the ring and sideband protocols
-(doc/models.rst) and is not part of CI. The tools that run each step, and
-their versions, are listed in tools/README.rst.
+every shipped build, and the configuration cases that cfg_check must
+reject), `make elab` (synthesis lint for latches, loops and undriven or
+multiply driven nets), `make formal` (SymbiYosys proofs, doc/formal.rst),
+`make mutants` (the planted faults of dv/mutants/mutants.tsv), the OpenOCD
+test of the TAP (`make access-openocd`) and `make test` (unit and top-level
+tests in the simulator, dv/tests.list, on the default build, the four sweep
+builds of rtl/builds and the reduced build). The last `make ci` took 23
+minutes on 8 cores, with 148 CPU-minutes of work. The verification plan is
+doc/verification_plan.rst. `make coverage` runs every test of the list under
+Verilator and reports line, branch and cover-point coverage. It stays
+outside CI because its Verilator builds take about three CPU-hours
+(doc/known_issues.rst). `make model` runs the Murphi models of the ring and
+sideband protocols (doc/models.rst) and is not part of CI either. The tools
+that run each step, and their versions, are listed in tools/README.rst.
 
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
 the full default build. `make pnr` lays out two parts of it, the reduced
-build of syn/sno_top_small.sv (1 controller of 2 collars) and the hub alone,
-which holds the register file macros, and proves each routed netlist equal to
-its RTL. `make gate` runs the synthesized reduced build from X in the
-simulator. doc/timing.rst gives the results.
+build of syn/sno_top_small.sv (1 controller of 2 collars, configuration
+SNO_CFG_SMALL) and the hub alone, which holds the register file macros, and
+proves each routed netlist equal to its RTL. `make gate` runs a top-level
+session with checks at the ports only on the RTL of the reduced build and
+then on its synthesized netlist from X. doc/timing.rst gives the results.
 
 ## Layout
 
