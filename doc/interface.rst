@@ -7,7 +7,8 @@ Sinoite-MBIST Interface Specification
 Design
 ======
 
-Sinoite-MBIST tests and repairs the SRAMs of a chip. One hub takes register
+This document specifies release 1.0 of Sinoite-MBIST, which tests and
+repairs the SRAMs of a chip. One hub takes register
 accesses from a JTAG TAP or an APB4 slave, runs the scheduler and holds the
 repair table. It reaches up to 8 controllers over a packet ring and a
 point-to-point sideband per controller. Each controller runs March

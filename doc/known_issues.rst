@@ -7,7 +7,7 @@ Known Issues
 Features not built
 ==================
 
-Every feature of the interface specification is built in this release.
+Every feature of the interface specification is built in release 1.0.
 
 Failing tests and missed targets
 ================================
