@@ -5,12 +5,6 @@
 module cfg_00_legal;
   import sno_pkg::*;
 
-  function automatic sno_row_perm_t identity();
-    sno_row_perm_t perm;
-    for (int i = 0; i < ROW_W; i++) perm[i] = PERM_W'(i);
-    return perm;
-  endfunction
-
   function automatic sno_cfg_t case_cfg();
     sno_cfg_t cfg;
     cfg = SNO_CFG_DEFAULT;
@@ -24,7 +18,7 @@ module cfg_00_legal;
     cfg.collar[0].width           = 8'd144;
     cfg.collar[0].latency         = 2'd3;
     cfg.collar[0].mux             = 5'd16;
-    cfg.collar[0].row_perm        = identity();
+    cfg.collar[0].row_perm        = perm_identity();
     cfg.collar[0].row_perm[0]     = 4'd9;
     cfg.collar[0].row_perm[9]     = 4'd0;
 
@@ -34,14 +28,14 @@ module cfg_00_legal;
     cfg.collar[1].width           = 8'd8;
     cfg.collar[1].latency         = 2'd1;
     cfg.collar[1].mux             = 5'd16;
-    cfg.collar[1].row_perm        = identity();
+    cfg.collar[1].row_perm        = perm_identity();
     cfg.collar[1].row_perm[0]     = 4'd1;
     cfg.collar[1].row_perm[1]     = 4'd0;
 
     // 384 rows leave bits 0 to 6 free, here reversed
     cfg.collar[2].depth           = 15'd1536;
     cfg.collar[2].mux             = 5'd4;
-    cfg.collar[2].row_perm        = identity();
+    cfg.collar[2].row_perm        = perm_identity();
     for (int i = 0; i < 7; i++) cfg.collar[2].row_perm[i] = PERM_W'(6 - i);
     return cfg;
   endfunction

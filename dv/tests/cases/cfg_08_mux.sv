@@ -5,18 +5,12 @@
 module cfg_08_mux;
   import sno_pkg::*;
 
-  function automatic sno_row_perm_t identity();
-    sno_row_perm_t perm;
-    for (int i = 0; i < ROW_W; i++) perm[i] = PERM_W'(i);
-    return perm;
-  endfunction
-
   function automatic sno_cfg_t case_cfg();
     sno_cfg_t cfg;
     cfg = SNO_CFG_DEFAULT;
     cfg.collar[0].depth           = 15'd1536;
     cfg.collar[0].mux             = 5'd12;
-    cfg.collar[0].row_perm        = identity();
+    cfg.collar[0].row_perm        = perm_identity();
     return cfg;
   endfunction
 
