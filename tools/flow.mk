@@ -15,7 +15,13 @@ SIM_BUILD    = poppy sim --lint-only -f $(1) --top $(2)
 
 # $(call SIM_RUN,list,top,seed,random-init module,plusargs)
 # The random start state covers every instance of the module and all below it.
-SIM_RUN      = poppy sim -f $(1) --top $(2) --seed $(3) \
+# Each run takes one thread, because tests run side by side and a run on
+# several threads spent about five times the CPU time of one thread on a
+# top-level test. Runs of one file list and top share a compile cache under
+# SIM_CACHE, which safely takes several runs at once.
+SIM_CACHE   ?=
+SIM_RUN      = poppy sim -f $(1) --top $(2) --seed $(3) --threads 1 --build-threads 1 \
+               $(if $(SIM_CACHE),--cache $(SIM_CACHE)/$(basename $(notdir $(1)))_$(2)) \
                $(if $(4),--two-state=random:$(3) --two-state-module $(4)) $(5)
 
 # $(call GATE_SIM_RUN,netlist,sources,top,seed)
