@@ -10,6 +10,7 @@ BUILD         := build
 JOBS          ?= $(shell nproc)
 TEST_LIST     := dv/tests.list
 TEST_TIMEOUT  ?= 1500
+SIM_CACHE     ?= $(BUILD)/simcache
 TEST_SIM      ?= default
 WAIVERS       := rtl/lint_waivers.vlt
 MUTANT_TABLE  := dv/mutants/mutants.tsv
@@ -40,13 +41,14 @@ RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) M
 # Every check runs even after one fails, so one run reports them all. The
 # tests go last because their summary is the closing line of the run.
 MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
-CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd test
+CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd coverage test
 
 ci:
 	@status=0; \
 	for target in $(CI_TARGETS); do \
-	  echo "==== make $$target"; \
+	  echo "==== make $$target"; start=$$(date +%s); \
 	  $(MAKE) -k --no-print-directory $$target || status=1; \
+	  echo "==== make $$target: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
 
@@ -137,7 +139,7 @@ $(BUILD)/elab/%.ok: rtl/%.f $(RTL_INPUTS)
 # ============================================================================
 
 # The list is turned into make variables: <name>.list, .top, .seed, .init and
-# .args for each test, TESTS in list order, and XFAIL.
+# .args for each test, TESTS in list order, XFAIL and NOCOV.
 define TESTS_AWK
 /^[ \t]*(#|$$)/ { next }
 NF < 5 {
@@ -158,6 +160,7 @@ NF < 5 {
   print $$1 ".init := " ($$5 == "x" ? "" : $$5)
   for (i = 6; i <= NF; i++)
     if ($$i == "xfail") print "XFAIL += " $$1
+    else if ($$i == "nocov") print "NOCOV += " $$1
     else args = args " " $$i
   print $$1 ".args :=" args
 }
@@ -235,48 +238,39 @@ test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 # Coverage
 # ============================================================================
 
-# Every test of the list runs under Verilator with the cover point modules
-# bound in. Tests of one testbench and file list share one build, and the
-# builds and runs share the JOBS slots. The catalog is sno_top built the same
-# way and run for no cycles, so that code and cover points that no test
-# reaches still count as missed. Only tests that pass are merged.
+# Every test of the list that is not marked nocov runs under Verilator with
+# the cover point modules bound in. Tests of one testbench and file list share
+# one build, and the builds and runs share the JOBS slots. Each test's data
+# holds every point of its build, also those at count zero, so code and cover
+# points that no test reaches count as missed. Only tests that pass are
+# merged, and a test that is neither merged nor xfail fails the run.
 COV_BUILD     ?= $(BUILD)/coverage
 COV_SOURCES   := -f dv/cov/cov.f dv/cov/cov.vlt
-COV_CATALOG   := $(COV_BUILD)/catalog
 COV_LENGTHS   := dv/cov/lengths.txt
+COV_TESTS      = $(filter-out $(NOCOV),$(TESTS))
 
-# The model code is compiled at -O1 and the constructors at -O0. Line and
+# The model code is compiled at -O1 and the constructors at -O0. At -O0 a
+# top-level test ran eight times slower for half the build time. Line and
 # branch counters are kept out of the testbenches (dv/cov/cov.vlt).
 COV_FLAGS     := --coverage-line --coverage-user \
                  $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
-# The catalog runs for no cycles, so its C++ is not optimized
-COV_CATALOG_FLAGS := --coverage-line --coverage-user \
-                     $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
-
 # The Verilator wrapper also reads VERILATOR_TEST_FLAGS from the environment,
 # where make places command-line variables, so they are kept out of it.
-unexport VERILATOR_TEST_FLAGS VERILATOR_TEST_SOURCES
+unexport VERILATOR_TEST_FLAGS VERILATOR_TEST_SOURCES TESTS
 
 coverage: $(BUILD)/tests.mk
 	@rm -f $(COV_BUILD)/vtest/*.dat $(COV_BUILD)/test/*.result
 	@status=0; start=$$(date +%s); \
-	echo "coverage: $(words $(TESTS)) tests, $(JOBS) jobs, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
+	echo "coverage: $(words $(COV_TESTS)) of $(words $(TESTS)) tests, $(JOBS) jobs, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
+	$(if $(NOCOV),echo "coverage: left out (nocov in $(TEST_LIST)): $(NOCOV)";) \
 	$(MAKE) -k -j$(JOBS) --no-print-directory BUILD=$(COV_BUILD) COV_BUILD=$(COV_BUILD) TEST_SIM=verilator \
-	  VERILATOR_TEST_FLAGS="$(COV_FLAGS)" VERILATOR_TEST_SOURCES="$(COV_SOURCES)" \
-	  cov-benches $(COV_CATALOG)/coverage.dat test || status=1; \
-	python3 dv/cov/report.py --build $(COV_BUILD) --catalog $(COV_CATALOG)/coverage.dat \
-	  --exclusions dv/cov/exclusions.txt --xfail "$(XFAIL)" $(TESTS) || status=1; \
+	  VERILATOR_TEST_FLAGS="$(COV_FLAGS)" VERILATOR_TEST_SOURCES="$(COV_SOURCES)" TESTS="$(COV_TESTS)" \
+	  cov-benches test || status=1; \
+	python3 dv/cov/report.py --build $(COV_BUILD) --exclusions dv/cov/exclusions.txt \
+	  --xfail "$(XFAIL)" $(COV_TESTS) || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	exit $$status
-
-$(COV_CATALOG)/coverage.dat: rtl/sno_top.f $(RTL_INPUTS) $(wildcard dv/cov/*.sv dv/cov/*.f dv/cov/*.vlt)
-	@mkdir -p $(@D)
-	+@verilator --binary --timing --assert -Wno-fatal $(COV_CATALOG_FLAGS) --top-module sno_top \
-	  -f rtl/sno_top.f -f $(MACRO_MODELS) $(COV_SOURCES) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
-	  || { tail -n 20 $(@D)/build.log; echo "coverage: catalog build FAILED ($(@D)/build.log)"; exit 1; }
-	@$(@D)/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 \
-	  || { rm -f $@; cat $(@D)/run.log; echo "coverage: catalog run FAILED"; exit 1; }
 
 ifeq ($(TEST_SIM),verilator)
 # One build per testbench directory, made by the first test that uses it.

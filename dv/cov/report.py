@@ -130,27 +130,16 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--catalog", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--xfail", default="", help="tests whose failure is known")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     status = 0
 
-    # The catalog adds every point of sno_top at count zero. Its own counts
-    # come from evaluation at time zero and are dropped.
-    if not os.path.isfile(args.catalog):
-        print(f"coverage: catalog {args.catalog} missing")
-        return 1
-    catalog = os.path.join(args.build, "catalog_zero.dat")
-    with open(args.catalog, errors="replace") as source, open(catalog, "w") as target:
-        for text in source:
-            target.write(re.sub(r"' \d+$", "' 0", text))
-
     # Tests to merge. A test without a result did not run, for example
     # because its testbench failed to build.
     known = set(args.xfail.split())
-    merged_inputs = [catalog]
+    merged_inputs = []
     for name in args.tests:
         result = os.path.join(args.build, "test", name + ".result")
         data = os.path.join(args.build, "vtest", name + ".dat")
@@ -164,7 +153,10 @@ def main():
         else:
             print(f"  not merged  {name:36s} {reason}")
             status = 1
-    print(f"coverage: {len(merged_inputs) - 1} of {len(args.tests)} tests merged")
+    print(f"coverage: {len(merged_inputs)} of {len(args.tests)} tests merged")
+    if not merged_inputs:
+        print("coverage: no coverage data")
+        return 1
 
     merged = os.path.join(args.build, "merged.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + merged_inputs, check=True)
