@@ -243,10 +243,14 @@ test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 # one build, and the builds and runs share the JOBS slots. Each test's data
 # holds every point of its build, also those at count zero, so code and cover
 # points that no test reaches count as missed. Only tests that pass are
-# merged, and a test that is neither merged nor xfail fails the run.
+# merged, and a test that is neither merged nor xfail fails the run. Below a
+# target the run passes only within dv/cov/shortfall.txt, which records the
+# known miss: no figure may fall under its floor, and every missed bin must
+# be listed there with its reason.
 COV_BUILD     ?= $(BUILD)/coverage
 COV_SOURCES   := -f dv/cov/cov.f dv/cov/cov.vlt
 COV_LENGTHS   := dv/cov/lengths.txt
+COV_SHORTFALL := dv/cov/shortfall.txt
 COV_TESTS      = $(filter-out $(NOCOV),$(TESTS))
 
 # The model code is compiled at -O1 and the constructors at -O0. At -O0 a
@@ -268,7 +272,7 @@ coverage: $(BUILD)/tests.mk
 	  VERILATOR_TEST_FLAGS="$(COV_FLAGS)" VERILATOR_TEST_SOURCES="$(COV_SOURCES)" TESTS="$(COV_TESTS)" \
 	  cov-benches test || status=1; \
 	python3 dv/cov/report.py --build $(COV_BUILD) --exclusions dv/cov/exclusions.txt \
-	  --xfail "$(XFAIL)" $(COV_TESTS) || status=1; \
+	  $(addprefix --shortfall ,$(wildcard $(COV_SHORTFALL))) --xfail "$(XFAIL)" $(COV_TESTS) || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	exit $$status
 

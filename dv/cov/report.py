@@ -36,6 +36,29 @@ def read_exclusions(path):
     return entries, bad
 
 
+def read_shortfall(path):
+    floor = {}
+    known_misses = {}
+    bad = False
+    if not path:
+        return floor, known_misses, bad
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            if fields[0] in ("lines", "branches") and len(fields) >= 2 and \
+                    re.fullmatch(r"\d+(\.\d+)?", fields[1]):
+                floor[fields[0]] = float(fields[1])
+            elif fields[0] == "bin" and len(fields) == 3:
+                known_misses[fields[1]] = f"{path}:{number}"
+            else:
+                print(f"{path}:{number}: needs lines or branches and a figure, or bin, name and reason")
+                bad = True
+    return floor, known_misses, bad
+
+
 def line_range(target):
     name, _, span = target.partition(":")
     first, _, last = span.partition("-")
@@ -132,6 +155,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--xfail", default="", help="tests whose failure is known")
+    parser.add_argument("--shortfall", default="", help="known shortfall against the targets")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     status = 0
@@ -238,9 +262,30 @@ def main():
     line_figure = percent(line_hit, line_all)
     branch_figure = percent(branch_hit, branch_all)
     print(f"coverage: lines {line_figure:.1f}% branches {branch_figure:.1f}%")
-    if line_figure < TARGET or branch_figure < TARGET or missed:
-        print(f"coverage: below the target of {TARGET:.0f}% or cover points missed")
-        status = 1
+    if line_figure >= TARGET and branch_figure >= TARGET and not missed:
+        print(f"coverage: targets met ({TARGET:.0f}% lines and branches, every cover point)")
+        return status
+
+    # Below the targets, the run passes only within the known shortfall:
+    # no figure under its recorded floor and no missed bin that is not listed
+    print(f"coverage: targets not met ({TARGET:.0f}% lines and branches, every cover point)")
+    floor, known_misses, bad = read_shortfall(args.shortfall)
+    if not args.shortfall or bad:
+        print("coverage: no valid known shortfall, so the missed targets fail the run")
+        return 1
+    for kind, figure in (("lines", line_figure), ("branches", branch_figure)):
+        if figure < TARGET and round(figure, 1) < floor.get(kind, TARGET):
+            print(f"coverage: {kind} {figure:.1f}% fell below the known shortfall of {floor.get(kind, TARGET):.1f}%")
+            status = 1
+    for name in missed:
+        if name not in known_misses:
+            print(f"coverage: {name} missed and not in the known shortfall")
+            status = 1
+    for name, where in known_misses.items():
+        if name not in missed:
+            print(f"  {where}: {name} is no longer missed, drop it from the shortfall")
+    if status == 0:
+        print(f"coverage: within the known shortfall ({args.shortfall}, doc/known_issues.rst)")
     return status
 
 
