@@ -142,12 +142,10 @@ module tb_access;
           entry.finished = $realtime;
           executed.push_back(entry);
           answer = '0;
-          if (access_model::core_busy(held.addr)) begin
-            answer.status = ST_BUSY;
-          end else if (held.write) begin
-            model.write_word(held.addr, held.wdata);
-          end else begin
-            answer.rdata = model.read_word(held.addr);
+          answer.status = model.core_status(held.addr);
+          if (answer.status == ST_OK) begin
+            if (held.write) model.write_word(held.addr, held.wdata);
+            else answer.rdata = model.read_word(held.addr);
           end
           core_rsp_valid <= 1'b1;
           core_rsp       <= answer;
@@ -204,6 +202,19 @@ module tb_access;
       end
     end else begin
       last_grant_apb = 0;
+    end
+  end
+
+  // Arbiter answers to APB. PSLVERR alone does not tell the error statuses
+  // apart, so the status is taken here.
+  int unsigned apb_answers = 0;
+  sno_status_e apb_answer_status;
+  bit [31:0]   apb_answer_rdata;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_arb.apb_rsp_valid_o) begin
+      apb_answers++;
+      apb_answer_status = dut.u_arb.rsp_o.status;
+      apb_answer_rdata  = dut.u_arb.rsp_o.rdata;
     end
   end
 
@@ -405,11 +416,8 @@ module tb_access;
         exec_t entry = executed[$];
         check(entry.source == SRC_JTAG && entry.write == write && entry.addr == addr &&
               (!write || entry.wdata == wdata), $sformatf("core executed wrong TAP access %h", addr));
-        if (access_model::core_busy(addr)) begin
-          expect_status = ST_BUSY;
-        end else if (!write) begin
-          expect_rdata = model.read_word(addr);
-        end
+        expect_status = model.core_status(addr);
+        if (expect_status == ST_OK && !write) expect_rdata = model.read_word(addr);
       end
     end else begin
       check(executed.size() == base_count, $sformatf("TAP access %h forwarded", addr));
@@ -491,7 +499,9 @@ module tb_access;
     int unsigned waits;
     sno_status_e expect_status;
     bit [31:0] expect_rdata;
+    int unsigned answers;
     base_count = executed.size();
+    answers    = apb_answers;
     apb_xfer(write, addr, wdata, strb, seen, slverr, started, waits);
     check(waits >= 1, "APB access without a wait state");
     if (write && strb != 4'hF) begin
@@ -507,8 +517,8 @@ module tb_access;
         exec_t entry = executed[$];
         check(entry.source == SRC_APB && entry.write == write && entry.addr == addr &&
               (!write || entry.wdata == wdata), $sformatf("core executed wrong APB access %h", addr));
-        if (access_model::core_busy(addr)) expect_status = ST_BUSY;
-        else if (!write) expect_rdata = model.read_word(addr);
+        expect_status = model.core_status(addr);
+        if (expect_status == ST_OK && !write) expect_rdata = model.read_word(addr);
       end
     end else begin
       check(executed.size() == base_count, $sformatf("APB access %h forwarded", addr));
@@ -517,8 +527,17 @@ module tb_access;
                                                          addr, slverr, expect_status.name()));
     check(seen == expect_rdata, $sformatf("APB read %h data %h, expected %h", addr, seen,
                                           expect_rdata));
-    status = slverr ? expect_status : ST_OK;
-    rdata  = seen;
+    if (forward)
+      check(apb_answers == answers + 1, $sformatf("APB %h answered %0d times by the arbiter", addr,
+                                                  apb_answers - answers));
+    if (apb_answers != answers) begin
+      check(apb_answer_status == expect_status && apb_answer_rdata == expect_rdata,
+            $sformatf("APB %h arbiter status %s data %h, expected %s", addr,
+                      apb_answer_status.name(), apb_answer_rdata, expect_status.name()));
+    end
+    if (apb_answers != answers) status = apb_answer_status;
+    else status = slverr ? expect_status : ST_OK;
+    rdata = seen;
   endtask
 
   // ==========================================================================

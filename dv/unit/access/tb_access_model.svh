@@ -9,6 +9,7 @@ class access_model;
   bit [7:0] lock_event;
   bit [7:0] last_forced;
   bit [31:0] mem[bit [15:0]];
+  sno_pkg::sno_status_e ring_fault[bit [15:0]];
 
   function new(int unsigned num_ctrl);
     this.num_ctrl = num_ctrl;
@@ -48,6 +49,17 @@ class access_model;
   // from the core can be traced to the port.
   static function bit core_busy(bit [15:0] addr);
     return addr[11:2] == 10'h3FF;
+  endfunction
+
+  // Ring failures set by a test per controller word. LINK stands for a
+  // request lost on every send and NOT_READY for a resend that met an
+  // invalid node cache, so neither executes and both return zero data.
+  function sno_pkg::sno_status_e core_status(bit [15:0] addr);
+    bit [15:0] word_addr;
+    word_addr = {addr[15:2], 2'b00};
+    if (core_busy(addr)) return sno_pkg::ST_BUSY;
+    if (addr[15:12] != 0 && ring_fault.exists(word_addr)) return ring_fault[word_addr];
+    return sno_pkg::ST_OK;
   endfunction
 
   // ==========================================================================

@@ -77,6 +77,76 @@
   endtask
 
   // ==========================================================================
+  // Ring failures
+  // ==========================================================================
+
+  task automatic ring_apb(bit write, bit [15:0] addr, bit [31:0] wdata, sno_status_e expect_status);
+    int unsigned pulses[MAX_CTRL];
+    foreach (pulses[n]) pulses[n] = forced_pulses[n];
+    apb_access(write, addr, wdata, 4'hF, status, rdata);
+    check(status == expect_status, $sformatf("APB %s %h gave %s, expected %s",
+          write ? "write" : "read", addr, status.name(), expect_status.name()));
+    check(rdata == 0, $sformatf("APB %h failed with data %h", addr, rdata));
+    foreach (pulses[n]) check(forced_pulses[n] == pulses[n], "ring failure pulsed lock_forced_o");
+  endtask
+
+  task automatic ring_tap(bit write, bit [15:0] addr, bit [31:0] wdata, sno_status_e expect_status);
+    tap_access(write, addr, wdata, status, rdata);
+    check(status == expect_status, $sformatf("TAP %s %h gave %s, expected %s",
+          write ? "write" : "read", addr, status.name(), expect_status.name()));
+    check(rdata == 0, $sformatf("TAP %h failed with data %h", addr, rdata));
+    tap_poll(cap);
+    check(cap.status == expect_status && cap.tag == tap_tag && !cap.overrun,
+          $sformatf("TAP %h result not kept: %s tag %0d", addr, cap.status.name(), cap.tag));
+  endtask
+
+  // The core ends a controller access with LINK after the retry limit, and
+  // with NOT_READY when a resend finds the node cache invalid. Both must
+  // reach the source unchanged and leave the locks and later accesses alone.
+  task automatic test_ring_fail();
+    bit [15:0] apb_word = 16'h1100;
+    bit [15:0] tap_word = 16'h2100;
+    select_ir(IR_ACCESS);
+    lock_apb(32'h0000_0001, ST_OK);
+    lock_tap(32'h0000_0002, ST_OK);
+    apb_access(1, apb_word, 32'h1357_9BDF, 4'hF, status, rdata);
+    tap_access(1, tap_word, 32'h2468_ACE0, status, rdata);
+
+    // LINK
+    model.ring_fault[apb_word] = ST_LINK;
+    model.ring_fault[tap_word] = ST_LINK;
+    ring_apb(0, apb_word, 32'h0, ST_LINK);
+    ring_apb(1, apb_word, 32'hFFFF_0001, ST_LINK);
+    ring_apb(0, tap_word, 32'h0, ST_LINK);
+    ring_tap(0, tap_word, 32'h0, ST_LINK);
+    ring_tap(1, tap_word, 32'hFFFF_0002, ST_LINK);
+    ring_tap(0, apb_word, 32'h0, ST_LINK);
+
+    // NOT_READY
+    model.ring_fault[apb_word] = ST_NOT_READY;
+    model.ring_fault[tap_word] = ST_NOT_READY;
+    ring_apb(1, apb_word, 32'hFFFF_0003, ST_NOT_READY);
+    ring_apb(0, apb_word, 32'h0, ST_NOT_READY);
+    ring_apb(0, tap_word, 32'h0, ST_NOT_READY);
+    ring_tap(1, tap_word, 32'hFFFF_0004, ST_NOT_READY);
+    ring_tap(0, tap_word, 32'h0, ST_NOT_READY);
+    ring_tap(0, apb_word, 32'h0, ST_NOT_READY);
+
+    // Recovery after the failures
+    model.ring_fault.delete();
+    apb_access(0, apb_word, 32'h0, 4'hF, status, rdata);
+    check(status == ST_OK && rdata == 32'h1357_9BDF, "APB word after ring failures");
+    tap_access(0, tap_word, 32'h0, status, rdata);
+    check(status == ST_OK && rdata == 32'h2468_ACE0, "TAP word after ring failures");
+    check_owners();
+    check(rdata == 32'h0000_0006, $sformatf("LOCK_STATUS after ring failures %h", rdata));
+    lock_apb(32'h0000_0100, ST_OK);
+    lock_tap(32'h0000_0200, ST_OK);
+    check_owners();
+    check(rdata == 0, "locks not free after ring failures");
+  endtask
+
+  // ==========================================================================
   // PENDING and OVERRUN
   // ==========================================================================
 
@@ -661,6 +731,7 @@
       "tap_rw":         test_tap_rw();
       "apb_rw":         test_apb_rw();
       "pstrb":          test_pstrb();
+      "ring_fail":      test_ring_fail();
       "pending":        test_pending();
       "finish_in_shift": test_finish_in_shift();
       "locks":          test_locks();
@@ -690,6 +761,7 @@
     run("tap_rw");
     run("apb_rw");
     run("pstrb");
+    run("ring_fail");
     run("pending");
     run("finish_in_shift");
     run("locks");
