@@ -36,6 +36,10 @@ module cov_ctrl
 
   logic                down_fire;
   logic                up_fire;
+  logic                result_up;
+  logic                done_up;
+  logic                done_sent;
+  logic                grant_open;
   logic                done_sent_q;
   logic                abort_seen_q;
   logic                granted_q;
@@ -46,6 +50,14 @@ module cov_ctrl
 
   assign down_fire = sb_down_i.valid && sb_down_ready_o;
   assign up_fire   = sb_up_o.valid && sb_up_ready_i;
+
+  // A RESULT or DONE counts as sent from its first valid cycle. Crossing
+  // messages move on both channels in the same cycle, and the hub sends no
+  // PAUSE, RESUME or ABORT_COLLAR once it has taken the RESULT.
+  assign result_up  = sb_up_o.valid && sb_up_o.kind == SB_RESULT;
+  assign done_up    = sb_up_o.valid && sb_up_o.kind == SB_DONE;
+  assign done_sent  = done_sent_q || done_up;
+  assign grant_open = granted_q && !result_up;
 
   // Channel history as the controller sees it
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -63,7 +75,7 @@ module cov_ctrl
             abort_seen_q  <= 1'b0;
             result_last_q <= 1'b0;
           end
-          SB_ABORT: abort_seen_q <= !done_sent_q;
+          SB_ABORT: abort_seen_q <= !done_sent;
           SB_GRANT: begin
             granted_q        <= 1'b1;
             granted_collar_q <= sb_down_i.collar;
@@ -83,15 +95,15 @@ module cov_ctrl
     crossing = CROSS_NONE;
     unique case (sb_down_i.kind)
       SB_ABORT: begin
-        if (done_sent_q) crossing = CROSS_ABORT_AFTER_DONE;
-        else if (granted_q) crossing = CROSS_ABORT_IN_GRANT;
-        else if (result_last_q) crossing = CROSS_ABORT_AFTER_RESULT;
+        if (done_sent) crossing = CROSS_ABORT_AFTER_DONE;
+        else if (grant_open) crossing = CROSS_ABORT_IN_GRANT;
+        else if (result_last_q || result_up) crossing = CROSS_ABORT_AFTER_RESULT;
       end
       SB_GRANT: if (abort_seen_q) crossing = CROSS_GRANT_AFTER_ABORT;
-      SB_PAUSE: if (!(granted_q && granted_collar_q == sb_down_i.collar)) crossing = CROSS_PAUSE_AFTER_RESULT;
-      SB_RESUME: if (!(granted_q && granted_collar_q == sb_down_i.collar)) crossing = CROSS_RESUME_AFTER_RESULT;
+      SB_PAUSE: if (!(grant_open && granted_collar_q == sb_down_i.collar)) crossing = CROSS_PAUSE_AFTER_RESULT;
+      SB_RESUME: if (!(grant_open && granted_collar_q == sb_down_i.collar)) crossing = CROSS_RESUME_AFTER_RESULT;
       SB_ABORT_COLLAR: begin
-        if (!(granted_q && granted_collar_q == sb_down_i.collar)) crossing = CROSS_ABORT_COLLAR_AFTER_RESULT;
+        if (!(grant_open && granted_collar_q == sb_down_i.collar)) crossing = CROSS_ABORT_COLLAR_AFTER_RESULT;
       end
       default: ;
     endcase
