@@ -18,7 +18,9 @@ SIM_BUILD    = poppy sim --lint-only -f $(1) --top $(2)
 # Each run takes one thread, because tests run side by side and a run on
 # several threads spent about five times the CPU time of one thread on a
 # top-level test. Runs of one file list and top share a compile cache under
-# SIM_CACHE, which safely takes several runs at once.
+# SIM_CACHE, which took several runs at once without fault. The folder
+# SIM_CACHE must exist, because the simulator makes only the last part of the
+# cache path and otherwise runs without a cache and without a message.
 SIM_CACHE   ?=
 SIM_RUN      = poppy sim -f $(1) --top $(2) --seed $(3) --threads 1 --build-threads 1 \
                $(if $(SIM_CACHE),--cache $(SIM_CACHE)/$(basename $(notdir $(1)))_$(2)) \
