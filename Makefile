@@ -197,7 +197,7 @@ endif
 # line starting with PASS and none starting with FAIL. The result file holds
 # the verdict and the seconds taken.
 $(BUILD)/test/%.result: FORCE | $(BUILD)/tests.mk
-	@mkdir -p $(@D)
+	@mkdir -p $(@D) $(SIM_CACHE)
 	@log=$(@D)/$*.log; start=$$(date +%s); verdict=pass; rc=0; : > $$log; \
 	if [ -z "$($*.top)" ]; then verdict="not in $(TEST_LIST)"; \
 	elif [ -n "$($*.init)" ] && ! grep -rqE '^\s*module\s+$($*.init)\b' rtl dv; then \
