@@ -18,21 +18,24 @@ RTL_DIR = "rtl/"
 # ============================================================================
 
 
-def read_exclusions(path):
-    entries = []
-    bad = False
+def table_rows(path):
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            fields = text.split(None, 2)
-            if len(fields) < 3 or fields[0] not in ("file", "guard", "lines", "branch", "text", "bin"):
-                print(f"{path}:{number}: needs a kind, a target and a reason")
-                bad = True
-                continue
-            entries.append({"kind": fields[0], "target": fields[1], "reason": fields[2],
-                            "where": f"{path}:{number}", "used": 0})
+            if text and not text.startswith("#"):
+                yield number, text.split(None, 2)
+
+
+def read_exclusions(path):
+    entries = []
+    bad = False
+    for number, fields in table_rows(path):
+        if len(fields) < 3 or fields[0] not in ("file", "guard", "lines", "branch", "text", "bin"):
+            print(f"{path}:{number}: needs a kind, a target and a reason")
+            bad = True
+            continue
+        entries.append({"kind": fields[0], "target": fields[1], "reason": fields[2],
+                        "where": f"{path}:{number}", "used": 0})
     return entries, bad
 
 
@@ -40,22 +43,15 @@ def read_shortfall(path):
     floor = {}
     known_misses = {}
     bad = False
-    if not path:
-        return floor, known_misses, bad
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            fields = text.split(None, 2)
-            if fields[0] in ("lines", "branches") and len(fields) >= 2 and \
-                    re.fullmatch(r"\d+(\.\d+)?", fields[1]):
-                floor[fields[0]] = float(fields[1])
-            elif fields[0] == "bin" and len(fields) == 3:
-                known_misses[fields[1]] = f"{path}:{number}"
-            else:
-                print(f"{path}:{number}: needs lines or branches and a figure, or bin, name and reason")
-                bad = True
+    for number, fields in table_rows(path):
+        if fields[0] in ("lines", "branches") and len(fields) >= 2 and \
+                re.fullmatch(r"\d+(\.\d+)?", fields[1]):
+            floor[fields[0]] = float(fields[1])
+        elif fields[0] == "bin" and len(fields) == 3:
+            known_misses[fields[1]] = f"{path}:{number}"
+        else:
+            print(f"{path}:{number}: needs lines or branches and a figure, or bin, name and reason")
+            bad = True
     return floor, known_misses, bad
 
 
@@ -269,9 +265,12 @@ def main():
     # Below the targets, the run passes only within the known shortfall:
     # no figure under its recorded floor and no missed bin that is not listed
     print(f"coverage: targets not met ({TARGET:.0f}% lines and branches, every cover point)")
+    if not args.shortfall:
+        print("coverage: no known shortfall, so the missed targets fail the run")
+        return 1
     floor, known_misses, bad = read_shortfall(args.shortfall)
-    if not args.shortfall or bad:
-        print("coverage: no valid known shortfall, so the missed targets fail the run")
+    if bad:
+        print("coverage: the known shortfall does not parse, so the missed targets fail the run")
         return 1
     for kind, figure in (("lines", line_figure), ("branches", branch_figure)):
         if figure < TARGET and round(figure, 1) < floor.get(kind, TARGET):
