@@ -18,14 +18,31 @@ not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Coverage in CI                      make coverage is not part of make ci. Each Verilator build
-                                    of the top-level testbench takes about 30 CPU-minutes, and
-                                    the test list needs eight of them (the default build, four
-                                    sweep builds, the reduced build and two ports-only builds)
-                                    besides the fault testbench. That is about three CPU-hours
-                                    before any test runs, past the two-hour CI limit on a
-                                    machine of two cores. The figures of the last make
-                                    coverage run are given in the verification plan.
+Tests left out of coverage          make coverage runs 52 of the 85 tests of the list. The 33
+                                    marked nocov in dv/tests.list are left out so that make ci
+                                    stays well inside two hours on a machine of two cores.
+                                    Seven of them run on file lists of their own (the four
+                                    sweep builds, the reduced build and the two ports-only
+                                    builds), and three need testbenches of their own
+                                    (fault_detection, collar_unit, collar_unit_rinit). The
+                                    default top-level build took 28 CPU-minutes in Verilator,
+                                    and the seven other top-level builds are of its kind. The
+                                    collar testbench alone gives 635 MB of C++. The other 23
+                                    run on the default top-level build. Run once each on the
+                                    same build outside CI, 22 of them took about 65 minutes of
+                                    run time on a loaded host and reached one line and no bin
+                                    that the 52 do not reach (sno_ctrl_regs.sv line 208, by
+                                    top_ring_corrupt). top_robustness_1 did not end within 20
+                                    minutes under Verilator, and top_robustness_2 took 17.
+                                    Code that only the sweep, reduced and ports-only builds
+                                    reach is not counted.
+Cover point missed                  One bin is missed by the tests of make coverage and listed
+                                    with its reason in dv/cov/shortfall.txt. No top-level test
+                                    makes a functional request to a collar the test owns
+                                    (cg_collar_owner.cp_functional_blocked.blocked). The
+                                    collar unit tests do, but they are left out. Lines
+                                    (93.3 %) and branches (94.9 %) are above their 90 %
+                                    target.
 =================================== ==========================================================
 
 Weaknesses
@@ -77,8 +94,11 @@ Mutant proofs                       M26 is proved equivalent on the default and 
 Power-on run time                   A power-on run tests every collar with MATS+, one collar
                                     at a time per controller, so it lasts about 5 times the
                                     largest controller's total depth in clk cycles.
-Verilator build time                A Verilator build of the top-level testbench takes about
-                                    30 CPU-minutes at -O1, mostly in the C++ of the test
-                                    tasks, whose hierarchical references into the collar array
-                                    are expanded at every call site.
+Verilator build time                A Verilator build of the default top-level testbench
+                                    takes about 28 CPU-minutes at -O1 and gives 1.29 million
+                                    lines of C++. More than half of it is the test processes,
+                                    because Verilator inlines every module task at each call
+                                    and refuses a task kept whole that reads module variables.
+                                    The 64 collars, clients and macro models are each a module
+                                    of their own, because each has its own parameters.
 =================================== ==========================================================

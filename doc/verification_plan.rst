@@ -618,7 +618,7 @@ A FIFO_POP request resent on the ring  net, top_ring_corrupt              formal
 ABORT crossing a GRANT                 sched, top_abort_cross             formal sched, sideband   cg_ctrl_down.abort_in_grant
                                                                           model
 ABORT crossing a RESULT                sched, top_abort_cross             sideband model           cg_ctrl_down.abort_after_result
-PAUSE, RESUME, ABORT_COLLAR vs RESULT  sched (hub side only)              sideband model           cg_ctrl_down.pause_after_result,
+PAUSE, RESUME, ABORT_COLLAR vs RESULT  sched, top_sideband_cross         sideband model           cg_ctrl_down.pause_after_result,
                                                                                                    resume_after_result,
                                                                                                    abort_collar_after_result
 Functional and test request together   collar                             formal collar            cg_collar_owner.cp_functional_blocked
@@ -704,10 +704,10 @@ Robustness                     Correct result or reported error make test (top_r
                                within 2 ms                      and 2)                       worst 15,197 cycles
 Power-up fuse load             Within 2 ms (666,000 cycles),    make test (fuse_unit_1 to 3) 14,950 to 20,157 cycles
                                readback included
-Line and branch coverage       90 % of rtl/ each                make coverage                Not measured on this test list
-                                                                                             (see below)
-Cover points                   Every bin hit or excluded        make coverage                Not measured on this test list
-                                                                                             (see below)
+Line and branch coverage       90 % of rtl/ each                make coverage                93.3 % of lines, 94.9 % of
+                                                                                             branches over 52 of the 85 tests
+Cover points                   Every bin hit or excluded        make coverage                185 of 189 hit, 3 excluded, 1
+                                                                                             missed (dv/cov/shortfall.txt)
 ============================== ================================ ============================ ==================================
 
 Cover points and coverage
@@ -758,32 +758,45 @@ the message it crosses has been sent: ABORT after DONE or after a RESULT
 with no grant open, GRANT after ABORT, and PAUSE, RESUME or ABORT_COLLAR
 for a collar whose RESULT has been sent.
 
-``make coverage`` builds every test of the list with Verilator
-(``--coverage-line --coverage-user``, assertions on), runs it and merges
-the data of the passing tests. A catalog build of sno_top in the default
-configuration adds every line, branch and bin at count zero, so code that
-no test instantiates counts as missed. Line and branch coverage is reported
-for the files of ``rtl/`` only, merged over all instances. A branch is an
-arm of an ``if``, ``case`` or conditional operator. The run fails when a
-test fails or a coverage target of section 6 is missed. Annotated sources are
-written to ``build/coverage/annotate``.
+``make coverage`` runs every test of the list that is not marked ``nocov``
+under Verilator (``--coverage-line --coverage-user``, assertions on) and
+merges the data of the passing tests. The tests of one file list share one
+build, and the builds and runs are parallel make targets. The data of each
+test holds every line, branch and bin of its build, also those at count
+zero, so code that no test reaches counts as missed. Line and branch
+coverage is reported for the files of ``rtl/`` only, merged over all
+instances. A branch is an arm of an ``if``, ``case`` or conditional
+operator. Annotated sources are written to ``build/coverage/annotate``.
+
+The run fails when a test fails or leaves no data, and when a target of
+section 6 is missed beyond the known shortfall of ``dv/cov/shortfall.txt``.
+That file gives a floor for a figure below its target and names every missed
+bin with its reason, and each of its entries is also in
+doc/known_issues.rst. A listed bin that is hit again is reported, so that it
+can leave the list.
 
 Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its
 reason. Code between ```ifndef SYNTHESIS`` and ```endif`` is excluded
 because it holds assertions only. The simulation model of the register file
 macro is excluded because it stands in for a hard macro. The cross bin of a
 single-port collar with a paired read is excluded because a single-port
-collar never issues paired writes.
+collar never issues paired writes. The GRANT-after-ABORT crossing is
+excluded because the hub never sends it, which the scheduler proof holds.
+The overflowed outcome of a controller result is excluded because BIRA can
+overflow only on a build whose fail list is shorter than 2·R·C, and every
+top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
+its own build.
 
-``make coverage`` is outside ``make ci`` (doc/known_issues.rst). Its
-flow was rebuilt for the current list: every testbench is one build shared
-by its tests, the builds run as parallel make targets, each top-level test
-runs in a process of its own, and the cover modules sample through
-``sample()`` arguments. The last run on the final list was stopped after 43
-minutes on a loaded host, with 10 of its 18 builds done and no test run, so
-the 90 % targets and the cover points are not measured on this list. The
-last complete figures, 92.8 % of lines and 94.0 % of branches over 51 of 58
-tests with 36 of 189 bins missed, are of an earlier test list and RTL.
+``make coverage`` is part of ``make ci`` and runs 52 of the 85 tests. The
+33 tests marked ``nocov`` are left out so that CI stays well inside two
+hours on two cores, and doc/known_issues.rst gives what they were measured
+to add. Seven of them need top-level builds of their own and three
+need the fault and collar testbenches. The default top-level build took 28
+CPU-minutes in Verilator, the other top-level builds are of its kind, and
+the collar testbench gives 635 MB of C++. The other 23 run on the default
+top-level build, and their runs together take more than an hour of CPU
+time. The model code is compiled at -O1, because at -O0 a top-level test
+ran eight times slower for about half the build time.
 
 Other checks
 ============
@@ -806,7 +819,8 @@ make access-openocd  yes IDCODE and ACCESS scans through OpenOCD against the acc
 make model           no  The ring and sideband Murphi models, exhaustively at their sizes (doc/models.rst)
 make gate            no  top_gate_session_ports on the RTL of the reduced build and then on its synthesized
                          netlist from X: every control output known after reset, then a JTAG and an APB session
-make coverage        no  Every test of the list under Verilator with line, branch and cover point counting
+make coverage        yes The tests of the list not marked nocov under Verilator, with line, branch and cover point
+                         counting
 ==================== === ==========================================================================================
 
 The mutant table holds 30 rows over the units of dv/mutants/units.list,
@@ -846,7 +860,7 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage is outside make ci (doc/known_issues.rst). Its figures are those
-                                     of the last run, given in the Targets section.
+Coverage                             make coverage leaves out the 33 tests marked nocov (doc/known_issues.rst), so
+                                     code that only the sweep, reduced and ports-only builds reach is not counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
 ==================================== ==============================================================================
