@@ -254,7 +254,7 @@ COV_SHORTFALL := dv/cov/shortfall.txt
 COV_TESTS      = $(filter-out $(NOCOV),$(TESTS))
 
 # The model code is compiled at -O1 and the constructors at -O0. At -O0 a
-# top-level test ran eight times slower for half the build time. Line and
+# top-level test ran eight times slower for 60 % of the build time. Line and
 # branch counters are kept out of the testbenches (dv/cov/cov.vlt).
 COV_FLAGS     := --coverage-line --coverage-user \
                  $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)

@@ -796,7 +796,7 @@ CPU-minutes in Verilator, the other top-level builds are of its kind, and
 the collar testbench gives 635 MB of C++. The other 23 run on the default
 top-level build, and their runs together take more than an hour of CPU
 time. The model code is compiled at -O1, because at -O0 a top-level test
-ran eight times slower for about half the build time.
+ran eight times slower for 60 % of the build time.
 
 Other checks
 ============
