@@ -20,7 +20,8 @@ Item                                Reason
 =================================== ==========================================================
 Tests left out of coverage          make coverage runs 52 of the 85 tests of the list. The 33
                                     marked nocov in dv/tests.list are left out so that make ci
-                                    stays well inside two hours on a machine of two cores.
+                                    stays well inside two hours on a machine of two cores,
+                                    where it took 73 minutes with them left out.
                                     Seven of them run on file lists of their own (the four
                                     sweep builds, the reduced build and the two ports-only
                                     builds), and three need testbenches of their own

@@ -35,7 +35,7 @@ fail capture into a FIFO.
 
 Release 1.0 contains every feature of the interface specification
 (doc/interface.rst), which gives every port, register and rule. The known
-weaknesses and the checks that stay outside CI are listed in
+weaknesses and the tests that make coverage leaves out are listed in
 doc/known_issues.rst.
 
 | Feature | Where |
@@ -67,7 +67,8 @@ targets are the customer's.
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
 | Core clock, slow corner, full build | 3.0 ns | +592 ps slack | make synth |
 | Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +897 ps, worst hold +16.3 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
-| Line and branch coverage | 90% each | not measured on this test list (run stopped, see doc/verification_plan.rst); 92.8% lines and 94.0% branches on an earlier list | make coverage (outside CI) |
+| Line and branch coverage, 52 of the 85 tests | 90% each | 93.3% lines, 94.9% branches | make coverage |
+| Cover points of the verification plan | every bin hit or excluded | 185 of 189 hit, 3 excluded, 1 missed (doc/known_issues.rst) | make coverage |
 
 ## Use
 
@@ -76,15 +77,14 @@ every shipped build, and the configuration cases that cfg_check must
 reject), `make elab` (synthesis lint for latches, loops and undriven or
 multiply driven nets), `make formal` (SymbiYosys proofs, doc/formal.rst),
 `make mutants` (the planted faults of dv/mutants/mutants.tsv), the OpenOCD
-test of the TAP (`make access-openocd`) and `make test` (unit and top-level
-tests in the simulator, dv/tests.list, on the default build, the four sweep
-builds of rtl/builds and the reduced build). The last `make ci` took 23
-minutes on 8 cores, with 148 CPU-minutes of work. The verification plan is
-doc/verification_plan.rst. `make coverage` runs every test of the list under
-Verilator and reports line, branch and cover-point coverage. It stays
-outside CI because its Verilator builds take about three CPU-hours
-(doc/known_issues.rst). `make model` runs the Murphi models of the ring and
-sideband protocols (doc/models.rst) and is not part of CI either. The tools
+test of the TAP (`make access-openocd`), `make coverage` (the tests not
+marked nocov under Verilator, with line, branch and cover-point counting)
+and `make test` (unit and top-level tests in the simulator, dv/tests.list,
+on the default build, the four sweep builds of rtl/builds and the reduced
+build). The last `make ci`, run by .ci/run on a clean clone, took 31 minutes
+on 8 cores and 73 minutes on 2 cores. The verification plan is
+doc/verification_plan.rst. `make model` runs the Murphi models of the ring
+and sideband protocols (doc/models.rst) and is not part of CI. The tools
 that run each step, and their versions, are listed in tools/README.rst.
 
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
