@@ -534,9 +534,10 @@ module tb_access;
       check(apb_answer_status == expect_status && apb_answer_rdata == expect_rdata,
             $sformatf("APB %h arbiter status %s data %h, expected %s", addr,
                       apb_answer_status.name(), apb_answer_rdata, expect_status.name()));
+      status = apb_answer_status;
+    end else begin
+      status = slverr ? expect_status : ST_OK;
     end
-    if (apb_answers != answers) status = apb_answer_status;
-    else status = slverr ? expect_status : ST_OK;
     rdata = seen;
   endtask
 
