@@ -582,10 +582,17 @@ package sno_pkg;
   localparam logic [11:0] CTRL_NODE_DROP = 12'h060;
   localparam logic [11:0] CTRL_NODE_STALE = 12'h064;
   localparam logic [11:0] CTRL_NODE_REPLAY = 12'h068;
+  localparam logic [11:0] CTRL_SIG_INFO = 12'h06C;
+  localparam logic [11:0] CTRL_SIG_PRED_BASE = 12'h070;
+  localparam logic [11:0] CTRL_SIG_SEEN_BASE = 12'h090;
   localparam logic [11:0] CTRL_PAIR_BASE = 12'h100;
   localparam logic [11:0] CTRL_PROG_BASE = 12'h180;
   localparam logic [11:0] CTRL_RESULT_BASE = 12'h200;
   localparam logic [11:0] CTRL_ALLOC_BASE = 12'h300;
+
+  // SESSION bits
+  localparam int unsigned SESSION_SCRAMBLE = 0;
+  localparam int unsigned SESSION_TRANSPARENT = 1;
 
   // ==========================================================================
   // March program
@@ -669,6 +676,25 @@ package sno_pkg;
     REJECT_WORD       = 3'd4
   } sno_reject_e;
 
+  // First rule of the transparent form a committed program breaks
+  typedef enum logic [2:0] {
+    TRULE_NONE        = 3'd0,
+    TRULE_FIRST       = 3'd1,
+    TRULE_READ_FIRST  = 3'd2,
+    TRULE_INTERACT    = 3'd3,
+    TRULE_RESTORE     = 3'd4,
+    TRULE_READ_AFTER  = 3'd5,
+    TRULE_LAST_READS  = 3'd6
+  } sno_trule_e;
+
+  // Why a transparent session did not start
+  typedef enum logic [2:0] {
+    REFUSE_NONE       = 3'd0,
+    REFUSE_ALGORITHM  = 3'd1,
+    REFUSE_BACKGROUND = 3'd2,
+    REFUSE_DIAGNOSIS  = 3'd3
+  } sno_refusal_e;
+
   // ==========================================================================
   // Data descriptor
   // ==========================================================================
@@ -688,7 +714,44 @@ package sno_pkg;
     logic       invert;
     sno_wmask_e wmask;
     logic       mirror_en;
+    logic       transp;
+    logic       origin;
   } sno_desc_t;
+
+  // Transparent flip mask F of a pair on a collar of the given width: all
+  // ones for solid, intra-word pattern k for k = 1 to 8, zero otherwise
+  function automatic logic [DATA_W-1:0] flip_mask(sno_bg_e bg, logic [3:0] intra_k,
+                                                  logic [WIDTH_W-1:0] width);
+    logic [DATA_W-1:0] mask;
+    for (int unsigned b = 0; b < DATA_W; b++) begin
+      if (b >= int'(width)) mask[b] = 1'b0;
+      else if (bg == BG_SOLID) mask[b] = 1'b1;
+      else if (bg == BG_INTRA && intra_k >= 4'd1 && intra_k <= 4'(INTRA_MAX))
+        mask[b] = ((b >> (int'(intra_k) - 1)) & 1) != 0;
+      else mask[b] = 1'b0;
+    end
+    return mask;
+  endfunction
+
+  // ==========================================================================
+  // Transparent signature
+  // ==========================================================================
+
+  localparam int unsigned MISR_MIN_W = 32;
+  localparam int unsigned MISR_STEP = 16;
+  localparam int unsigned MISR_MAX_W = MAX_WIDTH;
+  localparam int unsigned SIG_WORDS = (MISR_MAX_W + 31) / 32;
+
+  // Widest collar of a build rounded up to the MISR table's step, at least
+  // MISR_MIN_W
+  function automatic int unsigned misr_width(sno_cfg_t cfg);
+    int unsigned widest;
+    widest = MISR_MIN_W;
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      if (int'(cfg.collar[i].width) > widest) widest = int'(cfg.collar[i].width);
+    end
+    return ((widest + MISR_STEP - 1) / MISR_STEP) * MISR_STEP;
+  endfunction
 
   // ==========================================================================
   // Results and errors
@@ -780,6 +843,8 @@ package sno_pkg;
     logic         interact_na;
     logic         diagnostic;
     logic         held;
+    logic         transparent;
+    logic         readback;
     sno_repair_t  repair;
   } sno_result_t;
 
@@ -788,6 +853,7 @@ package sno_pkg;
   // ==========================================================================
 
   typedef struct packed {
+    logic                signature;
     logic                intermittent;
     logic                port;
     sno_bg_e             bg;
@@ -976,6 +1042,14 @@ package sno_pkg;
   // Issued operation
   // ==========================================================================
 
+  // Pass of a transparent pair, or NORMAL outside a transparent session
+  typedef enum logic [1:0] {
+    PASS_NORMAL  = 2'd0,
+    PASS_PREDICT = 2'd1,
+    PASS_TEST    = 2'd2,
+    PASS_RESTORE = 2'd3
+  } sno_pass_e;
+
   typedef struct packed {
     logic               valid;
     logic               we;
@@ -992,6 +1066,9 @@ package sno_pkg;
     logic [PAIR_W-1:0]  pair;
     sno_bg_e            bg;
     logic               last;
+    sno_pass_e          pass;
+    logic               pass_first;
+    logic               pass_last;
   } sno_seq_op_t;
 
   // ==========================================================================
