@@ -561,10 +561,13 @@ Offset Name              Access Reset   Fields
                                         3 DONE), 7:4 collar under test, 11:8
                                         session error, 13:12 program state
                                         (0 EMPTY, 1 COMMITTED, 2 REJECTED),
-                                        16:14 reject reason
+                                        16:14 reject reason, 19:17 first
+                                        transparent rule broken, 20 program
+                                        has a transparent form, 23:21
+                                        transparent refusal
 0x004  MASK              RW C   all     15:0 collars to test, reset to every
                                         collar of the controller
-0x008  SESSION           RW C   1       0 scramble enable
+0x008  SESSION           RW C   1       0 scramble enable, 1 transparent
 0x00C  PAIR_COUNT        RW C   1       4:0 pairs, 1 to 16
 0x010  PROG_LEN          RW C   0       4:0 elements, 0 to 16
 0x014  PROG_COMMIT       W  C   0       Write any value to run the commit checks
@@ -585,6 +588,12 @@ Offset Name              Access Reset   Fields
 0x060  NODE_DROP         R      0       Malformed packets dropped
 0x064  NODE_STALE        R      0       Stale flits dropped during a response
 0x068  NODE_REPLAY       R      0       Requests answered from the cache
+0x06C  SIG_INFO          R      0       0 valid, 7:4 collar, 11:8 pair, 14:12
+                                        background, 23:16 MISR width M
+0x070  SIG_PRED[w]       R      0       Predicted signature bits 32w+31:32w,
+                                        0x070 + 4·w, w = 0 to 4
+0x090  SIG_SEEN[w]       R      0       Seen signature bits 32w+31:32w,
+                                        0x090 + 4·w, w = 0 to 4
 0x100  PAIR[p]           RW C   see     Pair entry p, 0x100 + 4·p
 0x180  PROG[e]           RW C   0       Element word e, 0x180 + 4·e
 0x200  RESULT[k]         R      0       Result of collar k, 0x200 + 4·k
@@ -657,6 +666,11 @@ Reason Name         Rule
 A program that passes is COMMITTED. A write to PROG, PROG_LEN or a
 rejected commit makes it EMPTY or REJECTED again.
 
+A committed program is also checked against the rules of the transparent
+form (section 16.2). STATUS bit 20 is set when it has one. Otherwise STATUS
+bits 19:17 give the first rule it breaks, 1 to 6 for T1 to T6. Both fields
+are zero while the program is EMPTY or REJECTED.
+
 Results
 -------
 
@@ -674,6 +688,9 @@ Bits   Field        Values
 11     diagnostic   The session used restart-from-address
 12     held         The collar's update stage read back equal to the entry
                     this result leaves in it (section 12.1)
+13     transparent  The result is from a transparent session
+14     readback     The controller read the collar's update stage back
+                    during this grant, so held is a measurement
 ====== ============ =========================================================
 
 Test network
@@ -889,7 +906,9 @@ S5+RL and records the fail in S7+RL.
 
 A test write enables exactly the bits of its mask pattern M (section
 10.5), so a write with mask ALL enables every bit below the collar's width.
-The operation's main port is given in section 10.6.
+The operation's main port is given in section 10.6. The descriptor bits
+``desc.transp`` and ``desc.origin`` are used by transparent sessions only
+and are zero otherwise (section 16.6).
 
 Functional path
 ---------------
@@ -1090,6 +1109,8 @@ Word   Bits   Field            Meaning
 1      25:23  bg               Background code
 1      26     port             1 when the read was on port b
 1      27     intermittent     Repeat reads disagreed
+1      28     signature        Signature fail of a transparent pair (section
+                               16.5)
 1      31     valid            1 when the pop removed a record
 ====== ====== ================ =============================================
 
@@ -1152,6 +1173,15 @@ below govern how an entry changes.
    the analysis must replace that line.
 5. A result from a session that used restart-from-address is DIAGNOSTIC
    and never replaces the table entry.
+6. A transparent result never replaces the table entry and writes no
+   update stage. Its held bit comes from the read-back at grant (section
+   16.8). With held set it sets the applied flag of the entry, as an
+   ABORTED result with held set does.
+7. readback is set in a result when the controller compared
+   ``tbus_rsp.repair`` with an entry during the grant, after a repair
+   write or, in a transparent session, at grant. A DENIED result, a GRANT
+   answered at once after ABORT and a collar aborted before own_gnt have
+   readback clear.
 
 Redundancy analysis and verify pass
 -----------------------------------
@@ -1229,7 +1259,8 @@ below.
 Code Name              Reported in
 ==== ================= ========================================================
 0    NONE
-1    ILLEGAL_PROGRAM   STATUS session error, RUN_STATUS error, INT_RUN_ERROR
+1    ILLEGAL_PROGRAM   STATUS session error, RUN_STATUS error, INT_RUN_ERROR,
+                       also for a transparent session refused (section 16.3)
 2    BUDGET            RESULT error with verdict DENIED
 3    QUIESCE_TIMEOUT   RESULT error with verdict DENIED or ABORTED
 4    WATCHDOG          RESULT error, RUN_STATUS error, INT_WATCHDOG
@@ -1272,4 +1303,277 @@ PAUSE, RESUME or ABORT_COLLAR crossing a RESULT Ignored by the controller
 Functional and test request on one collar       The owner decides, see section 9.3
 RUN_START and a lock change for one controller  Arbiter order decides, the lock
                                                 check uses the state at execution
+ABORT, ABORT_COLLAR or watchdog in a test pass  The interrupted address completes,
+                                                the restore sweep runs, then the
+                                                ABORTED RESULT (section 16.7)
+ABORT in a prediction pass or between pairs     As in a session that is not
+                                                transparent, no sweep
+PAUSE between an origin read and its write      Issue stops, the origin register
+                                                holds, RESUME issues the write
+PAUSE, RESUME or ABORT during the restore sweep Ignored
+Functional request to a collar in a             Not granted until own falls after
+transparent run                                 the RESULT is decided
+Signature fail while the FIFO is full           Counted in OVERFLOW_COUNT and
+                                                FAIL_COUNT
 =============================================== ===================================
+
+Transparent March
+=================
+
+A transparent session tests the collars of MASK without destroying the data
+their functional clients left in them. Each pair runs in a transparent form
+made from its algorithm, first as a prediction pass that only reads and then
+as a test pass that reads and writes relative to the content found. A MISR
+compacts both passes, and the pair fails when the two signatures differ.
+SESSION bit 1 selects it. With the bit clear a session behaves exactly as the
+rest of this document says.
+
+Transparent form
+----------------
+
+Let p0 be the value (0 or 1) that the last write of element 0 leaves in a
+cell. The transparent form drops element 0 and keeps every later element,
+pauses included, with its direction, repeat count and operations. Element
+indices keep their numbers, so the first element of the form is element 1.
+An operation with value v (r0 and w0 have value 0, r1 and w1 value 1) has
+the flip f = v XOR p0. Let a be the word an address holds when the collar
+is granted. A read with flip f expects ``a XOR (f ? F : 0)``, and a write
+with flip f stores ``a XOR (f ? F : 0)``.
+
+F is the flip mask of the pair, ``sno_pkg::flip_mask``. For bit b below the
+collar's width it is listed below, and bits at and above the width are zero.
+
+====================== ==========================================
+Background             Bit b of F
+====================== ==========================================
+solid                  1
+intra-word k, 1 to 8   bit k−1 of b
+====================== ==========================================
+
+A pair whose F is zero on a collar (an intra-word k with 2^(k−1) at or above
+the width) is not applicable on that collar. It is skipped and sets pair_na,
+as a pair with main port B does on a single-port collar.
+
+The algorithms of a transparent session are listed below. MATS+ runs as the
+reference document's listing with the trailing read, because the 5n form
+ends on a write that nothing reads.
+
+=========== ==================================================== =============
+Algorithm   Elements before the transform                        Form
+=========== ==================================================== =============
+MATS+       ⇕(w0); ⇑(r0,w1); ⇓(r1,w0); ⇕(r0)                     ⇑(r,w̄); ⇓(r̄,w); ⇕(r)
+March C-    as section 10.2                                      five elements
+March SS    as section 10.2                                      five elements
+user        PROG[0] to PROG[PROG_LEN−1], when it has a form      PROG[1] on
+BWE         none                                                 refused
+=========== ==================================================== =============
+
+Here r and w have flip 0 and r̄ and w̄ flip 1.
+
+Transparent rules
+-----------------
+
+A committed program has a transparent form when all of the rules below
+hold. STATUS gives the result (section 6.2).
+
+==== =====================================================================
+Rule Condition
+==== =====================================================================
+T1   Element 0 is a March element whose operations are all writes
+T2   Every later March element starts with a read
+T3   No element sets the interaction flag
+T4   The value left by the last write of the program equals p0
+T5   At least one read follows element 0
+T6   The last March element only reads
+==== =====================================================================
+
+The rules are checked in this order and the first that fails is reported.
+T4 is met when no write follows element 0. Pauses are ignored by T2, T5 and
+T6. The built-in MATS+ listing above, March C- and March SS meet every rule.
+
+Session checks
+--------------
+
+START of a transparent session checks the pair entries 0 to PAIR_COUNT−1 and
+the diagnosis registers before any collar is admitted. A session that fails a
+check admits no collar and sends DONE at once with session error
+ILLEGAL_PROGRAM. STATUS bits 23:21 give the first cause, in the order listed
+below, and START clears them.
+
+===== ============ ==========================================================
+Code  Cause        Condition
+===== ============ ==========================================================
+1     ALGORITHM    A pair names BWE, or a user program that is not
+                   COMMITTED or has no transparent form
+2     BACKGROUND   A pair's background is not solid or intra-word 1 to 8
+3     DIAGNOSIS    DIAG_STOP is not zero, the restart enable is set, or the
+                   repeat-read count R is 2 or more
+===== ============ ==========================================================
+
+Prediction and test passes
+--------------------------
+
+For each applicable pair, the controller runs a prediction pass and then a
+test pass while the collar stays owned. Pairs follow each other in order,
+and each pass follows the one before it with no idle cycle.
+
+The prediction pass issues every read of the transparent form in the order
+the test pass will issue it: for each March element, each sweep index, each
+repeat and each read of the operation list. It issues no write and no idle
+cycle and skips pauses, so the content is not changed. Its reads carry
+flip 0 on the test bus.
+
+The test pass issues the transparent form as a session that is not
+transparent issues a program (section 10.3), with one addition, the spacing
+rule. At each address of a March element, the first read of the first
+repeat is the origin read. When the first write of the operation list is
+operation k, it is issued no earlier than RL + 1 cycles after the origin
+read, so ``max(0, RL + 1 − k)`` idle cycles are inserted ahead of it in the
+first repeat. RL is the collar's read latency. No other idle cycle is added:
+element, direction, pass and pair changes cost none, and pauses issue as in
+section 10.3.
+
+The cost of a built-in pair on a collar of n words is listed below.
+
+=========== =========== =================== ==============
+Algorithm   Prediction  Test                Total at RL 2
+=========== =========== =================== ==============
+MATS+       3n          2(RL + 2)n + n      12n
+March C-    5n          4(RL + 2)n + n      22n
+March SS    13n         4(RL + 4)n + n      38n
+=========== =========== =================== ==============
+
+From grant to RESULT a collar of 16,384 words at RL 2 with one pair takes
+at most 12n + 32 cycles for MATS+, 22n + 32 for March C- and 38n + 32 for
+March SS.
+
+Signature
+---------
+
+Each controller has one MISR of M bits, where M is the width of the widest
+collar of the build rounded up to a multiple of 16, and at least 32
+(``sno_pkg::misr_width``). Its feedback polynomial is primitive and is
+listed below, with the x^M term and the constant term included.
+
+==== ======================================
+M    Polynomial
+==== ======================================
+32   x^32 + x^22 + x^2 + x + 1
+48   x^48 + x^28 + x^3 + x + 1
+64   x^64 + x^11 + x^2 + x + 1
+80   x^80 + x^54 + x^2 + x + 1
+96   x^96 + x^19 + x^2 + x + 1
+112  x^112 + x^63 + x^2 + x + 1
+128  x^128 + x^7 + x^2 + x + 1
+144  x^144 + x^11 + x^2 + x + 1
+==== ======================================
+
+Let P be the polynomial without its x^M term as an M-bit word (bit i is the
+coefficient of x^i). The MISR is zero before the first read of each pass.
+Each read of a prediction or test pass, in issue order, with data word D
+(the read data below the collar's width XOR the read's expected flip
+pattern, ``f ? F : 0``, zero-extended to M bits) takes the state S to
+
+``S' = ((S << 1) mod 2^M) XOR (S[M−1] ? P : 0) XOR D``
+
+For prediction reads the flip is 0, so D is the read data. After the last
+read of the prediction pass, S is the predicted signature. After the last
+read of the test pass, S is the seen signature. With a fault-free memory
+both streams are the words a in read order and the signatures are equal.
+
+In a transparent session no read raises a fail and BIRA takes no input.
+When the seen signature differs from the predicted one, the pair fails and
+exactly one fail record is made once the last read of the test pass has
+been compared. It has signature set, the local collar index, the pair index, the pair's
+background code and port 1 when the pair's reads were on port b. Every other
+field is zero. It counts in FAIL_COUNT and goes to the FIFO or
+OVERFLOW_COUNT as any fail does, so the FIFO rule of section 11 holds.
+
+SIG_INFO, SIG_PRED and SIG_SEEN hold the first mismatching pair since
+START, with SIG_INFO valid set, and later mismatches do not change them.
+START clears them. Word w of a signature holds bits 32w+31 to 32w, and bits
+at and above M read zero. SIG_INFO bits 23:16 give M at all times.
+
+Collar origin register
+----------------------
+
+Each collar has an origin register as wide as its macro, reset to zero. The
+test bus marks transparent operations with two descriptor bits, listed
+below.
+
+=========== ======== =======================================================
+Bit         Op       Meaning
+=========== ======== =======================================================
+desc.transp any      The data pattern is ``invert ? F : 0``, with F from
+                     bg and intra_k and the collar's width
+desc.origin read     Origin read: the register loads the macro's read data
+                     XOR the read's pattern
+desc.origin write    Origin-relative write: the macro stores the register
+                     XOR the write's pattern, with every bit below the
+                     width enabled
+=========== ======== =======================================================
+
+An origin read issued on the test bus in cycle t loads the register at the
+end of cycle t + 1 + RL, on the same edge as the collar's read-data
+register, so it holds the new value from cycle t + 2 + RL on. An
+origin-relative write issued in cycle t' reaches the macro in t' + 1 with
+data taken from the register in that cycle, so t' ≥ t + RL + 1 gives the
+value of its own address. No path leads from the macro's read data to its
+inputs within one cycle. The register holds its value until the next origin
+read, also while issue is stopped.
+
+Pauses, aborts and the restore sweep
+------------------------------------
+
+A PAUSE stops issue as in a session that is not transparent, also between
+an origin read and its write, and the collar stays owned. RESUME continues
+from the resume point, and the origin register still holds the value of the
+interrupted address. A later write of that address keeps its spacing
+measured from the origin read.
+
+An ABORT, an ABORT_COLLAR or a watchdog abort taken after the first
+operation of a test pass has been issued and before its last operation has
+been issued does not release the collar at once. Issue continues, also when
+a PAUSE is in force, with the remaining operations of the interrupted
+address, which is the address of the next operation not issued. When that
+operation is the first of its address, no operation of the address is
+issued. The restore sweep then starts in the next cycle. It runs over every
+address of the collar in the sweep order of the interrupted element, with
+the pair's address order, and up when that element is a pause or runs
+either way. At each address it issues an origin read with flip fs, then RL
+idle cycles, then an origin-relative write with flip 0, so each address
+takes RL + 2 cycles and gets back its word a. fs is the flip of the value
+the interrupted element leaves in a cell (the flip of its last write, or of
+the value it found when it has none) for the addresses up to and including
+the interrupted address in sweep order, when that address had an operation
+issued, and the flip of the value the element finds for the others. A pause
+element finds and leaves the value of the March element before it. Sweep
+reads carry pass RESTORE, are not compacted and raise no fail.
+
+The sweep ignores PAUSE, RESUME and a second ABORT or ABORT_COLLAR. Once
+its last write is issued, the controller drains the collar and sends the
+RESULT with verdict ABORTED and the reason of the first abort, within
+(RL + 2)n + 16 cycles of the sweep's first read on the test bus. An abort
+taken in a prediction pass, before the first operation of a test pass or
+after its last, needs no sweep and ends the collar as in section 8.
+
+A core reset during a transparent run ends it without a sweep, so the
+content of the collar under test is then undefined.
+
+Repair and results
+------------------
+
+A transparent session writes no repair register, runs no verify pass and
+never replaces a repair table entry. In the cycle own_gnt is seen, the
+controller compares ``tbus_rsp.repair`` with the entry of the grant with
+applied set, and sets held when they are equal and readback in every case.
+It then starts the first pair. The RESULT of a collar that was granted has
+transparent set, BIRA status NONE, error NONE, verdict FAIL when any of its
+pairs had a signature mismatch and PASS otherwise, pair_na when a pair was
+skipped, and the repair entry of the grant. An ABORTED or DENIED result also
+has transparent set.
+
+The hub treats a transparent RESULT as section 12.1 says. A transparent
+session with a fault-free memory leaves every word as it was at the grant,
+completed or aborted at any cycle, and no functional request to the collar
+is granted between own rising and own falling.
