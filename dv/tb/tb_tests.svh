@@ -989,24 +989,6 @@ task automatic test_ring_corrupt();
   sb.collars[2].mem.clear_faults();
 endtask
 
-`include "tb_program_tests.svh"
-`include "tb_repair_tests.svh"
-`include "tb_robust_tests.svh"
-`include "tb_diag_tests.svh"
-`ifndef SNO_TB_PORTS_ONLY
-`include "tb_sideband_tests.svh"
-`endif
-`include "tb_sweep_tests.svh"
-`ifndef SNO_TB_PORTS_ONLY
-`include "tb_readback_tests.svh"
-`include "tb_review2_tests.svh"
-`endif
-`include "tb_mask_tests.svh"
-
-// ============================================================================
-// Main
-// ============================================================================
-
 // Each test runs in its own process, so that the simulator compiles it as a
 // function of its own rather than one function holding every test.
 event tests_start;
@@ -1021,6 +1003,26 @@ bit   test_found;
       finish_test(); \
     end \
   end
+
+`include "tb_program_tests.svh"
+`include "tb_repair_tests.svh"
+`include "tb_robust_tests.svh"
+`include "tb_diag_tests.svh"
+`ifndef SNO_TB_PORTS_ONLY
+`include "tb_sideband_tests.svh"
+`endif
+`include "tb_sweep_tests.svh"
+`ifndef SNO_TB_PORTS_ONLY
+`include "tb_readback_tests.svh"
+`include "tb_review2_tests.svh"
+`endif
+`include "tb_mask_tests.svh"
+`include "tb_transparent_tests.svh"
+`include "tb_transparent_abort_tests.svh"
+
+// ============================================================================
+// Main
+// ============================================================================
 
 initial begin
   // Reset falls after time zero, so that a random start state sees an edge
