@@ -3,4 +3,5 @@ rtl/sno_bg.sv
 rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv
 rtl/sno_addr.sv
+rtl/sno_seq_transp.sv
 rtl/sno_seq.sv

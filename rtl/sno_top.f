@@ -29,8 +29,10 @@ rtl/sno_hub.sv
 rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv
 rtl/sno_addr.sv
+rtl/sno_seq_transp.sv
 rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
+rtl/sno_misr.sv
 rtl/sno_cmp.sv
 rtl/sno_bira_search.sv
 rtl/sno_bira_collect.sv
