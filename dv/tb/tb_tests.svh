@@ -1019,6 +1019,7 @@ bit   test_found;
 `include "tb_mask_tests.svh"
 `include "tb_transparent_tests.svh"
 `include "tb_transparent_abort_tests.svh"
+`include "tb_transparent_client_tests.svh"
 
 // ============================================================================
 // Main

@@ -1,3 +1,3 @@
 // ============================================================================
-// tb_transparent_abort_tests.svh : transparent March aborts, refusals and functional clients
+// tb_transparent_abort_tests.svh : transparent March faults and aborts
 // ============================================================================
