@@ -361,9 +361,10 @@ module sno_hub #(
   // ==========================================================================
 
   // A RESULT with held set means the collar now holds its granted entry with
-  // applied set. A RESULT with held clear comes from a collar whose repair
-  // write did not read back or that was never written. Its held bit is
-  // cleared in both cases, because the hub cannot tell them apart. The
+  // applied set. A transparent RESULT reports a read-back of the granted
+  // entry and never replaces it. A RESULT with held clear comes from a collar
+  // whose repair write did not read back or that was never written. Its held
+  // bit is cleared in both cases, because the hub cannot tell them apart. The
   // events are registered before they reach the held bits and the table
   // flags, because the sideband arrives late in the cycle.
   logic [NUM_COLLARS-1:0] held_event;
@@ -384,7 +385,8 @@ module sno_hub #(
           if (sb_up_i[c].result.held) begin
             held_event[c*CPC+k] = 1'b1;
             applied_event[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_ABORTED)
-                                     || sb_up_i[c].result.diagnostic;
+                                     || sb_up_i[c].result.diagnostic
+                                     || sb_up_i[c].result.transparent;
           end else begin
             held_lost[c*CPC+k] = 1'b1;
           end

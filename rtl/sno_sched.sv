@@ -169,6 +169,7 @@ module sno_sched #(
 
       release_collar[c] = result[c] && watch_granted[c] && (sb_up_i[c].collar == granted_collar[c]);
       record_repair[c] = release_collar[c] && !sb_up_i[c].result.diagnostic
+                         && !sb_up_i[c].result.transparent
                          && ((sb_up_i[c].result.verdict == VERDICT_PASS)
                              || (sb_up_i[c].result.verdict == VERDICT_FAIL));
 
