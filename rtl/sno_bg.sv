@@ -15,6 +15,11 @@ module sno_bg (
 
   localparam int unsigned BIT_INDEX_W = $clog2(DATA_W);
 
+  // The origin bit acts in the collar only.
+  logic unused_origin;
+
+  assign unused_origin = desc_i.origin;
+
   // Mirrored half and valid bits
   logic [WIDTH_W-1:0] half_width;
   logic [ DATA_W-1:0] in_width;
@@ -41,32 +46,52 @@ module sno_bg (
   // Write mask pattern
   always_comb begin
     for (int unsigned b = 0; b < DATA_W; b++) begin
-      case (desc_i.wmask)
-        WMASK_EVEN: mask_o[b] = in_width[b] && (b % 2 == 0);
-        WMASK_ODD:  mask_o[b] = in_width[b] && (b % 2 == 1);
-        default:    mask_o[b] = in_width[b];
-      endcase
+      if (desc_i.transp) begin
+        mask_o[b] = in_width[b];
+      end else begin
+        case (desc_i.wmask)
+          WMASK_EVEN: mask_o[b] = in_width[b] && (b % 2 == 0);
+          WMASK_ODD:  mask_o[b] = in_width[b] && (b % 2 == 1);
+          default:    mask_o[b] = in_width[b];
+        endcase
+      end
     end
   end
 
   // Pattern per bit
   always_comb begin
     logic                   column_parity;
+    logic                   intra_bit;
     logic                   pattern;
+    logic                   flip;
     logic [BIT_INDEX_W-1:0] bit_index;
     for (int unsigned b = 0; b < DATA_W; b++) begin
       column_parity = desc_i.col_parity ^ mirrored[b];
       bit_index     = BIT_INDEX_W'(b);
+      intra_bit     = intra_on && bit_index[intra_select];
       case (desc_i.bg)
         BG_CHECKER:     pattern = desc_i.row_parity ^ column_parity;
         BG_INV_CHECKER: pattern = ~(desc_i.row_parity ^ column_parity);
         BG_ROW_STRIPE:  pattern = desc_i.row_parity;
         BG_COL_STRIPE:  pattern = column_parity;
-        BG_INTRA:       pattern = intra_on && bit_index[intra_select];
+        BG_INTRA:       pattern = intra_bit;
         default:        pattern = 1'b0;
       endcase
-      data_o[b]   = in_width[b] & (pattern ^ desc_i.invert);
-      expect_o[b] = in_width[b] & (pattern ^ (desc_i.invert & mask_o[b]));
+
+      // Transparent flip mask F
+      case (desc_i.bg)
+        BG_SOLID: flip = 1'b1;
+        BG_INTRA: flip = intra_bit;
+        default:  flip = 1'b0;
+      endcase
+
+      if (desc_i.transp) begin
+        data_o[b]   = in_width[b] & flip & desc_i.invert;
+        expect_o[b] = data_o[b];
+      end else begin
+        data_o[b]   = in_width[b] & (pattern ^ desc_i.invert);
+        expect_o[b] = in_width[b] & (pattern ^ (desc_i.invert & mask_o[b]));
+      end
     end
   end
 

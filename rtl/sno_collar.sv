@@ -54,6 +54,16 @@ module sno_collar #(
     return IS_DP || (IS_2P && write);
   endfunction
 
+  // Flip mask of a read in flight: none, intra-word k or solid
+  localparam int unsigned FLIP_W = 4;
+  localparam logic [FLIP_W-1:0] FLIP_NONE = '0;
+  localparam logic [FLIP_W-1:0] FLIP_SOLID = FLIP_W'(INTRA_MAX + 1);
+
+  typedef struct packed {
+    logic              origin;
+    logic [FLIP_W-1:0] flip;
+  } origin_read_t;
+
   // ==========================================================================
   // Ownership
   // ==========================================================================
@@ -183,6 +193,34 @@ module sno_collar #(
   );
 
   // ==========================================================================
+  // Origin-relative writes
+  // ==========================================================================
+
+  logic [DATA_W-1:0] origin_q;
+  logic [DATA_W-1:0] op_write_data;
+  logic [DATA_W-1:0] op_write_mask;
+  logic [DATA_W-1:0] pair_write_data;
+  logic [DATA_W-1:0] pair_write_mask;
+
+  // The write data comes from the origin register only, never from the read
+  // data of the same cycle, so no path runs from the macro outputs to its
+  // inputs.
+  always_comb begin
+    op_write_data   = op_data;
+    op_write_mask   = op_mask;
+    pair_write_data = pair_data;
+    pair_write_mask = pair_mask;
+    if (op_q.desc.origin) begin
+      op_write_data = origin_q ^ op_data;
+      op_write_mask = WIDTH_MASK;
+    end
+    if (pair_q.desc.origin) begin
+      pair_write_data = origin_q ^ pair_data;
+      pair_write_mask = WIDTH_MASK;
+    end
+  end
+
+  // ==========================================================================
   // Port mapping
   // ==========================================================================
 
@@ -212,20 +250,20 @@ module sno_collar #(
     test_port_a = '0;
     test_port_b = '0;
     if (IS_SP) begin
-      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data, op_mask);
+      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_write_data, op_write_mask);
     end else if (IS_2P) begin
-      test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, op_data, op_mask);
+      test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, op_write_data, op_write_mask);
       if (op_q.en && op_q.we) begin
-        test_port_b = test_port(1'b1, 1'b1, op_q.addr, op_data, op_mask);
+        test_port_b = test_port(1'b1, 1'b1, op_q.addr, op_write_data, op_write_mask);
       end else begin
-        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_data, pair_mask);
+        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_write_data, pair_write_mask);
       end
     end else if (main_b_q) begin
-      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data, pair_mask);
-      test_port_b = test_port(op_q.en, op_q.we, op_q.addr, op_data, op_mask);
+      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_write_data, pair_write_mask);
+      test_port_b = test_port(op_q.en, op_q.we, op_q.addr, op_write_data, op_write_mask);
     end else begin
-      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_data, op_mask);
-      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data, pair_mask);
+      test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_write_data, op_write_mask);
+      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_write_data, pair_write_mask);
     end
   end
 
@@ -270,6 +308,72 @@ module sno_collar #(
       read_b_pipe_q <= LATENCY'({read_b_pipe_q, test_read_b});
       rvalid_q      <= read_back;
       rdata_q       <= read_back ? (read_data & WIDTH_MASK) : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Origin register (S4+RL)
+  // ==========================================================================
+
+  // Each read carries its flip code rather than its pattern, which is rebuilt
+  // when the data returns.
+  origin_read_t               origin_read;
+  origin_read_t [LATENCY-1:0] origin_pipe_q;
+  origin_read_t               origin_due;
+  sno_desc_t                  origin_desc;
+  logic                       origin_load;
+  logic         [ DATA_W-1:0] origin_flip;
+  logic         [ DATA_W-1:0] unused_origin_expect;
+  logic         [ DATA_W-1:0] unused_origin_mask;
+
+  assign origin_due  = origin_pipe_q[LATENCY-1];
+  assign origin_load = read_back && origin_due.origin;
+
+  always_comb begin
+    origin_read.origin = test_read && op_q.desc.origin;
+    origin_read.flip   = FLIP_NONE;
+    if (op_q.desc.transp && op_q.desc.invert) begin
+      if (op_q.desc.bg == BG_SOLID) begin
+        origin_read.flip = FLIP_SOLID;
+      end else if (op_q.desc.bg == BG_INTRA && op_q.desc.intra_k <= 4'(INTRA_MAX)) begin
+        origin_read.flip = op_q.desc.intra_k;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      origin_pipe_q <= '0;
+    end else begin
+      origin_pipe_q[0] <= origin_read;
+      for (int stage = 1; stage < int'(LATENCY); stage++) begin
+        origin_pipe_q[stage] <= origin_pipe_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    origin_desc         = '0;
+    origin_desc.transp  = 1'b1;
+    origin_desc.invert  = origin_due.flip != FLIP_NONE;
+    origin_desc.bg      = (origin_due.flip == FLIP_SOLID) ? BG_SOLID : BG_INTRA;
+    origin_desc.intra_k = origin_due.flip;
+  end
+
+  sno_bg u_bg_origin (
+      .desc_i  (origin_desc),
+      .width_i (WIDTH_W'(WIDTH)),
+      .mirror_i(GEOM.mirror),
+      .data_o  (origin_flip),
+      .expect_o(unused_origin_expect),
+      .mask_o  (unused_origin_mask)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      origin_q <= '0;
+    end else if (origin_load) begin
+      origin_q <= (read_data ^ origin_flip) & WIDTH_MASK;
     end
   end
 
@@ -363,15 +467,22 @@ module sno_collar #(
     (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
     (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
 
+  // An origin-relative write enables every bit below the width.
+  logic [DATA_W-1:0] op_enables;
+  logic [DATA_W-1:0] pair_enables;
+
+  assign op_enables   = op_q.desc.origin ? WIDTH_MASK : op_mask;
+  assign pair_enables = pair_q.desc.origin ? WIDTH_MASK : pair_mask;
+
   test_write_masked_a :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     own_gnt_q && mem_req_o.a.en && mem_req_o.a.we |->
-    mem_req_o.a.bwe == (main_b_q && IS_DP ? pair_mask : op_mask));
+    mem_req_o.a.bwe == (main_b_q && IS_DP ? pair_enables : op_enables));
 
   test_write_masked_b :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     own_gnt_q && mem_req_o.b.en && mem_req_o.b.we |->
-    mem_req_o.b.bwe == ((op_q.en && op_q.we && !(IS_DP && !main_b_q)) ? op_mask : pair_mask));
+    mem_req_o.b.bwe == ((op_q.en && op_q.we && !(IS_DP && !main_b_q)) ? op_enables : pair_enables));
 
   test_read_no_enables :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
@@ -385,6 +496,48 @@ module sno_collar #(
   quiet_when_not_named :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     !own_here && !own_gnt_q && !reads_in_flight |-> tbus_rsp_o == '0);
+
+  // Origin register
+  logic          origin_bus_read;
+  logic          op_write_on_b;
+  logic          pair_write_on_b;
+  logic          pair_write_applied;
+  sno_mem_port_t op_write_port;
+  sno_mem_port_t pair_write_port;
+
+  assign op_write_on_b = IS_2P || (IS_DP && main_b_q);
+  assign pair_write_on_b = !(IS_DP && main_b_q);
+  assign op_write_port = op_write_on_b ? mem_req_o.b : mem_req_o.a;
+  assign pair_write_port = pair_write_on_b ? mem_req_o.b : mem_req_o.a;
+
+  assign pair_write_applied = pair_q.en && !IS_SP && (IS_2P ? !(op_q.en && op_q.we) : pair_q.we);
+
+  assign origin_bus_read = capture && tbus_req_i.op.en && !tbus_req_i.op.we &&
+      tbus_req_i.op.desc.origin;
+
+  origin_write_data :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    own_gnt_q && op_q.en && op_q.we && op_q.desc.origin |->
+    op_write_port.en && op_write_port.we && op_write_port.addr == op_q.addr &&
+    op_write_port.wdata == ((origin_q ^ op_data) & WIDTH_MASK) && op_write_port.bwe == WIDTH_MASK);
+
+  origin_pair_write_data :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    own_gnt_q && pair_write_applied && pair_q.desc.origin |->
+    pair_write_port.en && pair_write_port.we && pair_write_port.addr == pair_q.addr &&
+    pair_write_port.wdata == ((origin_q ^ pair_data) & WIDTH_MASK) &&
+    pair_write_port.bwe == WIDTH_MASK);
+
+  origin_loads_on_data_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) origin_load == $past(
+      origin_bus_read, LATENCY + 1
+  ));
+
+  origin_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !origin_load |=> $stable(origin_q));
+
+  origin_zero_above_width :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) (origin_q & ~WIDTH_MASK) == '0);
 `endif
 
 endmodule

@@ -19,6 +19,8 @@ module tb_collar;
   logic           rst_n;
   logic [ALL-1:0] done;
   int             errors[ALL];
+  bit             patterns_done;
+  int             pattern_errors;
 
   initial begin
     clk = 1'b0;
@@ -55,6 +57,81 @@ module tb_collar;
     );
   end
 
+  // ==========================================================================
+  // Data patterns at every width
+  // ==========================================================================
+
+  sno_desc_t          bg_desc;
+  logic [WIDTH_W-1:0] bg_width;
+  logic               bg_mirror;
+  word_t              bg_data;
+  word_t              bg_expect;
+  word_t              bg_mask;
+
+  sno_bg u_bg (
+      .desc_i  (bg_desc),
+      .width_i (bg_width),
+      .mirror_i(bg_mirror),
+      .data_o  (bg_data),
+      .expect_o(bg_expect),
+      .mask_o  (bg_mask)
+  );
+
+  // Every background code and intra-word k, transparent and not, against the
+  // reference words and sno_pkg::flip_mask
+  initial begin
+    pattern          reference;
+    sno_collar_cfg_t geom;
+    word_t           flip;
+    int              checked;
+    reference      = new();
+    pattern_errors = 0;
+    checked        = 0;
+    patterns_done  = 1'b0;
+    for (int unsigned width = 8; width <= MAX_WIDTH; width++) begin
+      geom = collar_entry(PORT_SP, 64, width, 1, 4 << (width % 3), perm_identity(), 1'(width / 2),
+                          1);
+      for (int unsigned code = 0; code < 8; code++) begin
+        for (int unsigned intra_k = 0; intra_k < 16; intra_k++) begin
+          flip = flip_word(sno_bg_e'(code), intra_k, width);
+          if ((code == BG_SOLID || code == BG_INTRA) &&
+              flip !== flip_mask(sno_bg_e'(code), 4'(intra_k), WIDTH_W'(width))) begin
+            pattern_errors++;
+            $error("flip_mask of background %0d, k %0d, width %0d differs from F", code, intra_k,
+                   width);
+          end
+          for (int transp = 0; transp < 2; transp++) begin
+            reference.draw(geom);
+            reference.bg_code = 3'(code);
+            reference.intra_k = 4'(intra_k);
+            reference.transp  = 1'(transp);
+            reference.origin  = 1'($urandom);
+            bg_desc           = reference.desc();
+            bg_width          = WIDTH_W'(width);
+            bg_mirror         = geom.mirror;
+            #1;
+            checked++;
+            if (transp == 1 && (bg_data !== (reference.invert ? flip : '0) || bg_expect !== bg_data ||
+                                bg_mask !== width_mask(width))) begin
+              pattern_errors++;
+              $error("transparent pattern %p at width %0d: data %h expect %h mask %h, F %h",
+                     bg_desc, width, bg_data, bg_expect, bg_mask, flip);
+            end
+            if (transp == 0 && code <= BG_INTRA && intra_k <= INTRA_MAX &&
+                (bg_data !== reference.word(geom) || bg_expect !== reference.expected(geom) ||
+                 bg_mask !== reference.enables(geom))) begin
+              pattern_errors++;
+              $error("pattern %p at width %0d: data %h expect %h mask %h", bg_desc, width, bg_data,
+                     bg_expect, bg_mask);
+            end
+          end
+        end
+      end
+    end
+    $display("tb_collar: %0d data patterns checked, %0d errors", checked, pattern_errors);
+    patterns_done = 1'b1;
+  end
+
   // The sweep build must hold each combination exactly once
   function automatic int sweep_gaps();
     int count[3][4][SWEEP_WIDTH_COUNT];
@@ -85,12 +162,12 @@ module tb_collar;
     int total;
     int cycles;
     cycles = 0;
-    while (done !== '1) begin
+    while (done !== '1 || !patterns_done) begin
       @(posedge clk);
       cycles++;
       if (cycles > WATCHDOG) $fatal(1, "tb_collar: watchdog after %0d cycles", cycles);
     end
-    total = sweep_gaps();
+    total = sweep_gaps() + pattern_errors;
     foreach (errors[bench]) total += errors[bench];
     if (total != 0) $fatal(1, "tb_collar: %0d errors", total);
     $display("PASS tb_collar: %0d collars of the default build and %0d sweep collars in %0d cycles",

@@ -78,7 +78,19 @@ module tb_collar_bench #(
     bit    test;
     bit    port_b;
     word_t data;
+    bit    origin;
+    word_t flip;
   } read_t;
+
+  // A test port one cycle ahead. The data of an origin-relative write is
+  // only known in the cycle it reaches the macro.
+  typedef struct {
+    sno_mem_port_t port;
+    bit            origin;
+    word_t         word;
+  } planned_t;
+
+  localparam planned_t NO_PLAN = '{port: '0, origin: 1'b0, word: '0};
 
   word_t                       mask;
   word_t                       shadow             [DEPTH];
@@ -87,8 +99,9 @@ module tb_collar_bench #(
   int                          errors;
   int                          last_fn_read;
   bit                          own_gnt_model;
-  sno_mem_port_t               test_a_next;
-  sno_mem_port_t               test_b_next;
+  planned_t                    test_a_next;
+  planned_t                    test_b_next;
+  word_t                       origin_model;
   bit                          test_read_next;
   bit                          test_read_b_next;
   sno_red_t                    red_model;
@@ -100,6 +113,9 @@ module tb_collar_bench #(
   int                          drain_waits;
   int                          masked_writes;
   int                          captures;
+  int                          origin_loads;
+  int                          origin_writes;
+  int                          origin_checks;
 
   function automatic void fail(string message);
     errors++;
@@ -160,6 +176,22 @@ module tb_collar_bench #(
     return request;
   endfunction
 
+  // A write of every bit on the port that takes functional writes
+  function automatic sno_fn_req_t fn_write(logic [ADDR_W-1:0] addr, word_t data);
+    sno_fn_port_t port;
+    sno_fn_req_t  request;
+    port       = '0;
+    port.req   = 1'b1;
+    port.we    = 1'b1;
+    port.addr  = addr;
+    port.wdata = data;
+    port.bwe   = '1;
+    request    = '0;
+    if (IS_2P) request.b = port;
+    else request.a = port;
+    return request;
+  endfunction
+
   // A read that port a or the two-port write side would take
   function automatic sno_fn_req_t fn_read_a();
     sno_fn_req_t request;
@@ -180,12 +212,17 @@ module tb_collar_bench #(
   pattern op_pattern;
   pattern pair_pattern;
 
-  // A random test operation with its expected macro ports one cycle later
-  function automatic sno_tbus_req_t tbus_random(output word_t op_word, output word_t pair_word);
+  // A random test operation with its expected macro ports one cycle later.
+  // The given share of operations is transparent, half of them origin reads
+  // or origin-relative writes.
+  function automatic sno_tbus_req_t tbus_random(output word_t op_word, output word_t pair_word,
+                                                input int transparent = 0);
     sno_tbus_req_t request;
     request = tbus_idle(1'b1, LOCAL);
     op_pattern.draw(GEOM);
     pair_pattern.draw(GEOM);
+    if ($urandom_range(0, 99) < transparent) op_pattern.draw_transparent(GEOM, 1'($urandom));
+    if ($urandom_range(0, 99) < transparent) pair_pattern.draw_transparent(GEOM, 1'($urandom));
     op_word         = op_pattern.word(GEOM);
     pair_word       = pair_pattern.word(GEOM);
     request.op.en   = $urandom_range(0, 9) < 8;
@@ -217,6 +254,25 @@ module tb_collar_bench #(
         port.bwe   = mask_pattern(wmask, WIDTH);
       end
     end
+    return port;
+  endfunction
+
+  // Transparent operations enable every bit below the width
+  function automatic planned_t plan(bit enable, bit write, sno_tbus_op_t op, word_t word);
+    planned_t   planned;
+    sno_wmask_e wmask;
+    wmask          = (op.desc.transp || op.desc.origin) ? WMASK_ALL : op.desc.wmask;
+    planned.port   = expect_port(enable, write, op.addr, word, wmask);
+    planned.origin = enable && op.desc.origin;
+    planned.word   = word;
+    return planned;
+  endfunction
+
+  // An origin-relative write stores the origin register XOR its pattern
+  function automatic sno_mem_port_t resolve(planned_t planned);
+    sno_mem_port_t port;
+    port = planned.port;
+    if (planned.origin && port.we) port.wdata = (origin_model ^ planned.word) & mask;
     return port;
   endfunction
 
@@ -255,10 +311,21 @@ module tb_collar_bench #(
       fail($sformatf("grants %b%b, expected %b%b", fn_rsp.gnt_a, fn_rsp.gnt_b, gnt_a, gnt_b));
     grants_seen += int'(gnt_a) + int'(gnt_b);
 
+    // An origin read issued at t loads the register at the end of t + 1 + RL,
+    // so writes that reach the macro from t + 2 + RL on see the new value.
+    foreach (reads[index]) begin
+      if (reads[index].due == cycle && reads[index].origin) begin
+        origin_model = (reads[index].data ^ reads[index].flip) & mask;
+        origin_loads++;
+      end
+    end
+
     // Macro port
     if (own_gnt_model) begin
-      port_a = test_a_next;
-      port_b = test_b_next;
+      port_a = resolve(test_a_next);
+      port_b = resolve(test_b_next);
+      origin_writes += int'(test_a_next.origin && port_a.we);
+      origin_writes += int'(test_b_next.origin && port_b.we);
     end else begin
       port_a = expect_port(gnt_a, fn_in.a.we, fn_in.a.addr, '0, WMASK_ALL);
       port_b = expect_port(gnt_b, fn_in.b.we, fn_in.b.addr, '0, WMASK_ALL);
@@ -319,7 +386,9 @@ module tb_collar_bench #(
           due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0),
           test: own_gnt_model,
           port_b: 1'b0,
-          data: shadow[port_a.addr]
+          data: shadow[port_a.addr],
+          origin: own_gnt_model && test_a_next.origin,
+          flip: test_a_next.word
       };
       reads.push_back(read);
       if (!own_gnt_model) last_fn_read = cycle;
@@ -329,7 +398,9 @@ module tb_collar_bench #(
           due: cycle + int'(LATENCY) + (own_gnt_model ? 1 : 0),
           test: own_gnt_model,
           port_b: 1'b1,
-          data: shadow[port_b.addr]
+          data: shadow[port_b.addr],
+          origin: own_gnt_model && test_b_next.origin,
+          flip: test_b_next.word
       };
       reads.push_back(read);
       if (!own_gnt_model) last_fn_read = cycle;
@@ -340,34 +411,27 @@ module tb_collar_bench #(
       shadow[port_b.addr] = (shadow[port_b.addr] & ~port_b.bwe) | (port_b.wdata & port_b.bwe);
 
     // Test operation for the next cycle, taken only while granted
-    test_a_next = '0;
-    test_b_next = '0;
+    test_a_next = NO_PLAN;
+    test_b_next = NO_PLAN;
     if (own_here && own_gnt_model) begin
-      bit         read_op;
-      sno_wmask_e op_mask;
-      sno_wmask_e pair_mask;
-      read_op   = tbus_in.op.en && !tbus_in.op.we;
-      op_mask   = tbus_in.op.desc.wmask;
-      pair_mask = tbus_in.pair.desc.wmask;
+      sno_tbus_op_t op;
+      sno_tbus_op_t pair;
+      op   = tbus_in.op;
+      pair = tbus_in.pair;
       if (IS_SP) begin
-        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word, op_mask);
+        test_a_next = plan(op.en, op.we, op, op_word);
       end else if (IS_2P) begin
-        test_a_next = expect_port(read_op, 1'b0, tbus_in.op.addr, op_word, op_mask);
-        if (tbus_in.op.en && tbus_in.op.we)
-          test_b_next = expect_port(1'b1, 1'b1, tbus_in.op.addr, op_word, op_mask);
-        else
-          test_b_next =
-              expect_port(tbus_in.pair.en, 1'b1, tbus_in.pair.addr, pair_word, pair_mask);
+        test_a_next = plan(op.en && !op.we, 1'b0, op, op_word);
+        if (op.en && op.we) test_b_next = plan(1'b1, 1'b1, op, op_word);
+        else test_b_next = plan(pair.en, 1'b1, pair, pair_word);
       end else if (tbus_in.main_b) begin
-        test_b_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word, op_mask);
-        test_a_next =
-            expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word, pair_mask);
+        test_b_next = plan(op.en, op.we, op, op_word);
+        test_a_next = plan(pair.en, pair.we, pair, pair_word);
       end else begin
-        test_a_next = expect_port(tbus_in.op.en, tbus_in.op.we, tbus_in.op.addr, op_word, op_mask);
-        test_b_next =
-            expect_port(tbus_in.pair.en, tbus_in.pair.we, tbus_in.pair.addr, pair_word, pair_mask);
+        test_a_next = plan(op.en, op.we, op, op_word);
+        test_b_next = plan(pair.en, pair.we, pair, pair_word);
       end
-      if (tbus_in.op.en && tbus_in.op.we && op_mask != WMASK_ALL) masked_writes++;
+      if (op.en && op.we && !op.desc.transp && op.desc.wmask != WMASK_ALL) masked_writes++;
     end
 
     // Ownership is granted the cycle after the last functional read returned
@@ -400,7 +464,7 @@ module tb_collar_bench #(
 
   // Reads are kept in flight up to the cycle own rises, and the grant must
   // wait for every one of them.
-  task automatic take_ownership();
+  task automatic take_ownership(int transparent = 0);
     int            start;
     sno_tbus_req_t request;
     word_t         op_word;
@@ -409,7 +473,7 @@ module tb_collar_bench #(
     start = cycle;
     while (!own_gnt_model) begin
       // Test operations sent before the grant must not reach the macro
-      request = tbus_random(op_word, pair_word);
+      request = tbus_random(op_word, pair_word, transparent);
       step(fn_random(80), request, op_word, pair_word);
       if (cycle - start > 8) begin
         fail("ownership not granted");
@@ -418,12 +482,12 @@ module tb_collar_bench #(
     end
   endtask
 
-  task automatic test_traffic(int cycles);
+  task automatic test_traffic(int cycles, int transparent = 0);
     sno_tbus_req_t request;
     word_t         op_word;
     word_t         pair_word;
     repeat (cycles) begin
-      request = tbus_random(op_word, pair_word);
+      request = tbus_random(op_word, pair_word, transparent);
       step(fn_random(50), request, op_word, pair_word);
     end
     // Own may also fall straight after the last operation
@@ -476,6 +540,131 @@ module tb_collar_bench #(
   endtask
 
   // ==========================================================================
+  // Origin register
+  // ==========================================================================
+
+  function automatic sno_tbus_req_t transparent_op(bit write, bit origin, logic [ADDR_W-1:0] addr,
+                                                   sno_bg_e bg, int unsigned intra_k, bit flip,
+                                                   bit main_b);
+    sno_tbus_req_t request;
+    request         = tbus_idle(1'b1, LOCAL);
+    request.main_b  = main_b;
+    request.op.en   = 1'b1;
+    request.op.we   = write;
+    request.op.addr = addr;
+    request.op.desc = descriptor(bg, intra_k, $urandom, $urandom, flip, 1'($urandom), WMASK_ALL,
+                                 1'b1, origin);
+    return request;
+  endfunction
+
+  task automatic issue(sno_tbus_req_t request, word_t op_word = '0, word_t pair_word = '0);
+    step(fn_random(30), request, op_word, pair_word);
+  endtask
+
+  // The port that carries a main write
+  task automatic check_write(bit main_b, logic [ADDR_W-1:0] addr, word_t data, string what);
+    sno_mem_port_t port;
+    port = (IS_2P || (IS_DP && main_b)) ? mem_req.b : mem_req.a;
+    origin_checks++;
+    if (!port.en || !port.we || port.addr !== addr || port.wdata !== data || port.bwe !== mask)
+      fail($sformatf("%s: port %p, expected word %0d data %h with every bit enabled", what, port,
+                     addr, data));
+  endtask
+
+  task automatic check_stored(logic [ADDR_W-1:0] addr, word_t data, string what);
+    origin_checks++;
+    if (u_macro.memory[int'(addr)] !== data)
+      fail($sformatf("%s: word %0d holds %h, expected %h", what, addr, u_macro.memory[int'(addr)],
+                     data));
+  endtask
+
+  // The word of the next pass gets fresh random content while the collar is
+  // released, so that it differs from the origin the register still holds.
+  // The fill is the last functional write before the grant. Functional
+  // requests wait one cycle after own falls.
+  task automatic release_and_fill(logic [ADDR_W-1:0] target, int transparent);
+    word_t data;
+    do data = random_word() & mask; while (data == origin_model);
+    functional($urandom_range(1, 4), 70, 1'b0, LOCAL);
+    step(fn_write(target, data), tbus_idle(1'b0, LOCAL));
+    if (shadow[target] !== data) fail("fill write not granted");
+    take_ownership(transparent);
+  endtask
+
+  // Test pass at one address: an origin read at t with flip 0, an
+  // origin-relative write of another word at t + RL, which still meets the
+  // previous origin, and the write of the same word at t + RL + 1, which
+  // stores the original word XOR F. The restore pass then reads the flipped
+  // word with flip 1, holds the origin over idle cycles and other traffic,
+  // and writes it back with flip 0. A last write after own has fallen and
+  // risen again shows the register held through the release.
+  task automatic origin_pass(sno_bg_e bg, int unsigned intra_k, bit main_b,
+                             inout logic [ADDR_W-1:0] target);
+    logic [ADDR_W-1:0] early;
+    word_t             flip;
+    word_t             original;
+    word_t             previous;
+    sno_tbus_req_t     request;
+    word_t             op_word;
+    word_t             pair_word;
+
+    flip     = flip_word(bg, intra_k, WIDTH);
+    early    = ADDR_W'((int'(target) + 1 + $urandom_range(0, DEPTH - 2)) % DEPTH);
+    original = shadow[target];
+    previous = origin_model;
+    if (original == previous) fail("the word under test equals the previous origin");
+
+    // Test pass
+    issue(transparent_op(1'b0, 1'b1, target, bg, intra_k, 1'b0, main_b));
+    repeat (int'(LATENCY) - 1) issue(tbus_idle(1'b1, LOCAL));
+    issue(transparent_op(1'b1, 1'b1, early, bg, intra_k, 1'b1, main_b), flip);
+    issue(transparent_op(1'b1, 1'b1, target, bg, intra_k, 1'b1, main_b), flip);
+    check_write(main_b, early, previous ^ flip, "origin-relative write at t + RL");
+    issue(tbus_idle(1'b1, LOCAL));
+    check_write(main_b, target, original ^ flip, "origin-relative write at t + RL + 1");
+    issue(tbus_idle(1'b1, LOCAL));
+    check_stored(target, original ^ flip, "test pass");
+
+    // Restore pass with a hold
+    issue(transparent_op(1'b0, 1'b1, target, bg, intra_k, 1'b1, main_b), flip);
+    repeat (int'(LATENCY) + $urandom_range(0, 12)) begin
+      request = tbus_random(op_word, pair_word, 50);
+      request.op.desc.origin   = 1'b0;
+      request.pair.desc.origin = 1'b0;
+      if (request.op.addr == target || request.pair.addr == target || $urandom_range(0, 2) == 0) begin
+        request.op.en   = 1'b0;
+        request.pair.en = 1'b0;
+      end
+      issue(request, op_word, pair_word);
+    end
+    issue(transparent_op(1'b1, 1'b1, target, bg, intra_k, 1'b0, main_b));
+    issue(tbus_idle(1'b1, LOCAL));
+    check_write(main_b, target, original, "origin-relative write after a hold");
+    issue(tbus_idle(1'b1, LOCAL));
+    check_stored(target, original, "restore pass");
+
+    // Release and grant again, with origin reads sent before the grant
+    do target = random_addr(); while (target == early);
+    release_and_fill(target, 100);
+    issue(transparent_op(1'b1, 1'b1, early, bg, intra_k, 1'b1, main_b), flip);
+    issue(tbus_idle(1'b1, LOCAL));
+    check_write(main_b, early, original ^ flip, "origin-relative write after a new grant");
+    repeat (int'(LATENCY) + 1) issue(tbus_idle(1'b1, LOCAL));
+  endtask
+
+  task automatic origin_checks_all();
+    logic [ADDR_W-1:0] target;
+    target = random_addr();
+    release_and_fill(target, 0);
+    for (int main_b = 0; main_b <= int'(!IS_SP); main_b++) begin
+      origin_pass(BG_SOLID, 0, 1'(main_b), target);
+      for (int unsigned intra_k = 1; intra_k <= INTRA_MAX; intra_k++) begin
+        origin_pass(BG_INTRA, intra_k, 1'(main_b), target);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -490,8 +679,12 @@ module tb_collar_bench #(
     errors             = 0;
     last_fn_read       = -100;
     own_gnt_model      = 1'b0;
-    test_a_next        = '0;
-    test_b_next        = '0;
+    test_a_next        = NO_PLAN;
+    test_b_next        = NO_PLAN;
+    origin_model       = '0;
+    origin_loads       = 0;
+    origin_writes      = 0;
+    origin_checks      = 0;
     red_model          = '0;
     chain_model        = '0;
     update_model       = '0;
@@ -530,6 +723,11 @@ module tb_collar_bench #(
     repair_checks();
     functional(20, 70, 1'b0, LOCAL);
 
+    // Transparent operations, directed and then mixed with the others
+    origin_checks_all();
+    test_traffic(300, 40);
+    functional(20, 70, 1'b0, LOCAL);
+
     if (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0) ||
         masked_writes < 20 || captures != 2)
       fail($sformatf(
@@ -540,10 +738,19 @@ module tb_collar_bench #(
            masked_writes,
            captures
            ));
+    // Six checks in every pass, nine patterns, main port a and b
+    if (origin_checks != 6 * 9 * (IS_SP ? 1 : 2) || origin_loads < 2 * origin_checks / 6 + 10 ||
+        origin_writes < 3 * origin_checks / 6 + 10)
+      fail($sformatf(
+           "too little checked: %0d origin checks, %0d origin loads, %0d origin-relative writes",
+           origin_checks,
+           origin_loads,
+           origin_writes
+           ));
     $display(
-        "build %0dx%0d collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d masked writes, %0d grants, %0d drain cycles, %0d errors",
+        "build %0dx%0d collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d masked writes, %0d grants, %0d drain cycles, %0d origin loads, %0d origin-relative writes, %0d errors",
         CFG.num_ctrl, CFG.collars_per_ctrl, GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked,
-        test_reads_checked, masked_writes, grants_seen, drain_waits, errors);
+        test_reads_checked, masked_writes, grants_seen, drain_waits, origin_loads, origin_writes, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

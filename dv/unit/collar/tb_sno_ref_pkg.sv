@@ -62,10 +62,24 @@ package tb_sno_ref_pkg;
     return word;
   endfunction
 
+  // Transparent flip mask F: every bit for solid, bit k-1 of the bit index for
+  // intra-word k from 1 to 8, and zero for any other background
+  function automatic word_t flip_word(sno_bg_e bg, int unsigned intra_k, int unsigned width);
+    word_t word;
+    word = '0;
+    for (int unsigned b = 0; b < width; b++) begin
+      if (bg == BG_SOLID) word[b] = 1'b1;
+      else if (bg == BG_INTRA && intra_k >= 1 && intra_k <= 8) word[b] = b[intra_k-1];
+    end
+    return word;
+  endfunction
+
   function automatic sno_desc_t descriptor(sno_bg_e bg, int unsigned intra_k, int unsigned row,
                                            int unsigned position, bit invert, bit scramble,
-                                           sno_wmask_e wmask = WMASK_ALL);
+                                           sno_wmask_e wmask = WMASK_ALL, bit transp = 1'b0,
+                                           bit origin = 1'b0);
     sno_desc_t desc;
+    desc            = '0;
     desc.bg         = bg;
     desc.intra_k    = 4'(intra_k);
     desc.row_parity = row[0];
@@ -73,6 +87,8 @@ package tb_sno_ref_pkg;
     desc.invert     = invert;
     desc.wmask      = wmask;
     desc.mirror_en  = scramble;
+    desc.transp     = transp;
+    desc.origin     = origin;
     return desc;
   endfunction
 
@@ -86,6 +102,8 @@ package tb_sno_ref_pkg;
     bit [11:0] row;
     bit [ 3:0] position;
     bit [ 1:0] wmask_code;
+    bit        transp;
+    bit        origin;
 
     function void draw(sno_collar_cfg_t geom);
       bg_code  = 3'($urandom_range(0, 5));
@@ -99,6 +117,22 @@ package tb_sno_ref_pkg;
         1:       wmask_code = 2'(WMASK_ODD);
         default: wmask_code = 2'(WMASK_ALL);
       endcase
+      transp = 1'b0;
+      origin = 1'b0;
+    endfunction
+
+    // Solid or intra-word 1 to 8, with the row, position and mirroring left
+    // random because a transparent pattern must not depend on them
+    function void draw_transparent(sno_collar_cfg_t geom, bit origin_op);
+      bg_code    = ($urandom_range(0, 8) == 0) ? 3'(BG_SOLID) : 3'(BG_INTRA);
+      intra_k    = 4'($urandom_range(1, INTRA_MAX));
+      invert     = 1'($urandom);
+      scramble   = 1'($urandom);
+      row        = 12'($urandom);
+      position   = 4'($urandom_range(0, int'(geom.mux) - 1));
+      wmask_code = 2'(WMASK_ALL);
+      transp     = 1'b1;
+      origin     = origin_op;
     endfunction
 
     function sno_wmask_e wmask();
@@ -110,21 +144,25 @@ package tb_sno_ref_pkg;
     endfunction
 
     function sno_desc_t desc();
-      return descriptor(bg(), intra_k, row, position, invert, scramble, wmask());
+      return descriptor(bg(), intra_k, row, position, invert, scramble, wmask(), transp, origin);
     endfunction
 
-    // Write data, inverted in every bit for w1
+    // Write data, inverted in every bit for w1. A transparent pattern is
+    // F when flipped and zero otherwise.
     function word_t word(sno_collar_cfg_t geom);
+      if (transp) return invert ? flip_word(bg(), intra_k, int'(geom.width)) : '0;
       return background(bg(), intra_k, row, position, invert, scramble, geom);
     endfunction
 
     function word_t enables(sno_collar_cfg_t geom);
+      if (transp) return width_mask(int'(geom.width));
       return mask_pattern(wmask(), int'(geom.width));
     endfunction
 
     // Read expectation, inverted only where M is set
     function word_t expected(sno_collar_cfg_t geom);
       word_t plain;
+      if (transp) return word(geom);
       plain = background(bg(), intra_k, row, position, 1'b0, scramble, geom);
       return invert ? plain ^ enables(geom) : plain;
     endfunction
