@@ -185,11 +185,13 @@ module sno_fv_collar #(
       test_write_q      <= accepted_write;
       test_write_b_q    <= IS_2P || (IS_DP && tbus_req_i.main_b);
       test_write_addr_q <= tbus_req_i.op.addr;
-      test_write_mask_q <= mask_pattern(tbus_req_i.op.desc.wmask);
+      test_write_mask_q <= (tbus_req_i.op.desc.transp || tbus_req_i.op.desc.origin) ? MASK :
+                           mask_pattern(tbus_req_i.op.desc.wmask);
       pair_write_q      <= accepted_pair_write;
       pair_write_b_q    <= IS_2P || (IS_DP && !tbus_req_i.main_b);
       pair_write_addr_q <= tbus_req_i.pair.addr;
-      pair_write_mask_q <= mask_pattern(tbus_req_i.pair.desc.wmask);
+      pair_write_mask_q <= (tbus_req_i.pair.desc.transp || tbus_req_i.pair.desc.origin) ? MASK :
+                           mask_pattern(tbus_req_i.pair.desc.wmask);
     end
   end
 

@@ -94,7 +94,8 @@ module sno_sva_collar #(
       return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
       write_q       <= named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we;
       write_b_q     <= IS_2P || (IS_DP && tbus_req_i.main_b);
-      write_mask_q  <= mask_pattern(tbus_req_i.op.desc.wmask);
+      write_mask_q  <= (tbus_req_i.op.desc.transp || tbus_req_i.op.desc.origin) ? MASK :
+                       mask_pattern(tbus_req_i.op.desc.wmask);
       repair_write_q   <= named && own_gnt && tbus_req_i.repair_we;
       repair_update_q  <= chain_update_i;
       repair_written_q <= tbus_req_i.repair[CHAIN_W-1:0];
