@@ -9,32 +9,38 @@ module sno_cmp #(
     parameter type               tbus_rsp_t = sno_pkg::sno_tbus_rsp_t,
     parameter type               fail_rec_t = sno_pkg::sno_fail_rec_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_n_i,
-    input  logic                              clear_i,
-    input  logic                              collar_start_i,
-    input  logic      [sno_pkg::COLLAR_W-1:0] collar_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_n_i,
+    input  logic                                       clear_i,
+    input  logic                                       collar_start_i,
+    input  logic             [  sno_pkg::COLLAR_W-1:0] collar_i,
     // Only the read fields of an operation and its response are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  seq_op_t                           issue_i,
-    input  tbus_rsp_t                         tbus_rsp_i,
+    input  seq_op_t                                    issue_i,
+    input  tbus_rsp_t                                  tbus_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                              issue_check_i,
-    input  logic                              issue_first_i,
-    input  logic                              issue_last_i,
-    input  logic                              pop_i,
-    output logic                              pop_valid_o,
-    output fail_rec_t                         pop_rec_o,
-    output logic                              pop_hit_o,
-    output logic      [                  5:0] fifo_count_o,
-    output logic      [ sno_pkg::COUNT_W-1:0] fail_count_o,
-    output logic      [ sno_pkg::COUNT_W-1:0] overflow_count_o,
-    output logic      [ sno_pkg::COUNT_W-1:0] pop_count_o,
-    output logic                              fail_valid_o,
-    output fail_rec_t                         fail_rec_o,
-    output logic      [  sno_pkg::DATA_W-1:0] fail_syndrome_o,
-    output logic                              busy_o,
-    output logic                              fail_seen_o
+    input  logic                                       issue_check_i,
+    input  logic                                       issue_first_i,
+    input  logic                                       issue_last_i,
+    input  logic                                       pop_i,
+    output logic                                       pop_valid_o,
+    output fail_rec_t                                  pop_rec_o,
+    output logic                                       pop_hit_o,
+    output logic             [                    5:0] fifo_count_o,
+    output logic             [   sno_pkg::COUNT_W-1:0] fail_count_o,
+    output logic             [   sno_pkg::COUNT_W-1:0] overflow_count_o,
+    output logic             [   sno_pkg::COUNT_W-1:0] pop_count_o,
+    output logic                                       fail_valid_o,
+    output fail_rec_t                                  fail_rec_o,
+    output logic             [    sno_pkg::DATA_W-1:0] fail_syndrome_o,
+    output logic                                       busy_o,
+    output logic                                       fail_seen_o,
+    output logic                                       sig_valid_o,
+    output logic             [  sno_pkg::COLLAR_W-1:0] sig_collar_o,
+    output logic             [    sno_pkg::PAIR_W-1:0] sig_pair_o,
+    output sno_pkg::sno_bg_e                           sig_bg_o,
+    output logic             [sno_pkg::MISR_MAX_W-1:0] sig_pred_o,
+    output logic             [sno_pkg::MISR_MAX_W-1:0] sig_seen_o
 );
 
   import sno_pkg::*;
@@ -138,6 +144,9 @@ module sno_cmp #(
     logic      check;
     logic      first;
     logic      last;
+    sno_pass_e pass;
+    logic      pass_first;
+    logic      pass_last;
     sno_desc_t desc;
     rec_info_t info;
   } read_info_t;
@@ -157,6 +166,9 @@ module sno_cmp #(
     issue_info.check        = issue_check_i;
     issue_info.first        = issue_first_i;
     issue_info.last         = issue_last_i;
+    issue_info.pass         = issue_i.pass;
+    issue_info.pass_first   = issue_i.pass_first;
+    issue_info.pass_last    = issue_i.pass_last;
     issue_info.desc         = issue_i.desc;
     issue_info.info.row     = issue_i.row;
     issue_info.info.col     = issue_i.col;
@@ -212,6 +224,7 @@ module sno_cmp #(
   logic      [DATA_W-1:0] unused_write_data;
   logic      [DATA_W-1:0] unused_write_mask;
   logic      [DATA_W-1:0] compare_mask;
+  logic      [DATA_W-1:0] difference;
   logic      [DATA_W-1:0] syndrome;
   logic                   syn_valid_q;
   logic                   syn_emit_q;
@@ -232,7 +245,8 @@ module sno_cmp #(
   // syn_all_q gather the OR and the AND of their syndromes in place. Only the
   // last read of a group goes on to make a record.
   assign compare_mask = tap.check ? mask_q : '0;
-  assign syndrome     = (rsp_data_q ^ expected) & compare_mask;
+  assign difference   = rsp_data_q ^ expected;
+  assign syndrome     = difference & compare_mask;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -249,6 +263,100 @@ module sno_cmp #(
       syn_info_q  <= tap.info;
     end
   end
+
+  // ==========================================================================
+  // Signature (S6+RL)
+  // ==========================================================================
+
+  localparam int unsigned MISR_W = misr_width(CFG);
+
+  logic              sig_shift;
+  logic [MISR_W-1:0] sig_word;
+  logic [MISR_W-1:0] signature;
+  logic              sig_predict_end_q;
+  logic              sig_test_end_q;
+
+  // The word is shifted in from the syndrome stage without a register of its
+  // own, because the XOR level it adds matches the group OR beside it.
+  assign sig_shift = tap.valid && (tap.pass == PASS_PREDICT || tap.pass == PASS_TEST);
+  assign sig_word  = MISR_W'(difference & mask_q);
+
+  sno_misr #(
+      .WIDTH(MISR_W)
+  ) u_misr (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .clear_i(sig_shift && tap.pass_first),
+      .shift_i(sig_shift),
+      .data_i (sig_word),
+      .sig_o  (signature)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sig_predict_end_q <= 1'b0;
+      sig_test_end_q    <= 1'b0;
+    end else begin
+      sig_predict_end_q <= sig_shift && tap.pass_last && tap.pass == PASS_PREDICT;
+      sig_test_end_q    <= sig_shift && tap.pass_last && tap.pass == PASS_TEST;
+    end
+  end
+
+  // ==========================================================================
+  // Signature compare (S7+RL)
+  // ==========================================================================
+
+  logic                   sig_mismatch;
+  logic    [  MISR_W-1:0] predicted_q;
+  logic                   sig_valid_q;
+  logic    [  MISR_W-1:0] sig_pred_q;
+  logic    [  MISR_W-1:0] sig_seen_q;
+  logic    [COLLAR_W-1:0] sig_collar_q;
+  logic    [  PAIR_W-1:0] sig_pair_q;
+  sno_bg_e                sig_bg_q;
+
+  assign sig_mismatch = sig_test_end_q && (signature != predicted_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      predicted_q <= '0;
+    end else if (sig_predict_end_q) begin
+      predicted_q <= signature;
+    end
+  end
+
+  // The first mismatching pair since the clear is kept for the registers.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sig_valid_q  <= 1'b0;
+      sig_pred_q   <= '0;
+      sig_seen_q   <= '0;
+      sig_collar_q <= '0;
+      sig_pair_q   <= '0;
+      sig_bg_q     <= BG_SOLID;
+    end else if (clear_i) begin
+      sig_valid_q  <= 1'b0;
+      sig_pred_q   <= '0;
+      sig_seen_q   <= '0;
+      sig_collar_q <= '0;
+      sig_pair_q   <= '0;
+      sig_bg_q     <= BG_SOLID;
+    end else if (sig_mismatch && !sig_valid_q) begin
+      sig_valid_q  <= 1'b1;
+      sig_pred_q   <= predicted_q;
+      sig_seen_q   <= signature;
+      sig_collar_q <= syn_info_q.collar;
+      sig_pair_q   <= syn_info_q.pair;
+      sig_bg_q     <= syn_info_q.bg;
+    end
+  end
+
+  assign sig_valid_o  = sig_valid_q;
+  assign sig_collar_o = sig_collar_q;
+  assign sig_pair_o   = sig_pair_q;
+  assign sig_bg_o     = sig_bg_q;
+  assign sig_pred_o   = MISR_MAX_W'(sig_pred_q);
+  assign sig_seen_o   = MISR_MAX_W'(sig_seen_q);
 
   // ==========================================================================
   // Group partials (S7+RL)
@@ -282,6 +390,7 @@ module sno_cmp #(
 
   logic                                      part_read_q;
   logic                                      part_valid_q;
+  logic                                      part_sig_fail_q;
   logic                                      part_mixed_q;
   logic      [GROUPS-1:0]                    part_any_q;
   logic      [GROUPS-1:0][  GROUP_IDX_W-1:0] part_first_q;
@@ -292,25 +401,27 @@ module sno_cmp #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      part_read_q  <= 1'b0;
-      part_valid_q <= 1'b0;
-      part_mixed_q <= 1'b0;
-      part_any_q   <= '0;
-      part_first_q <= '0;
-      part_last_q  <= '0;
-      part_count_q <= '0;
-      part_syn_q   <= '0;
-      part_info_q  <= '0;
+      part_read_q     <= 1'b0;
+      part_valid_q    <= 1'b0;
+      part_sig_fail_q <= 1'b0;
+      part_mixed_q    <= 1'b0;
+      part_any_q      <= '0;
+      part_first_q    <= '0;
+      part_last_q     <= '0;
+      part_count_q    <= '0;
+      part_syn_q      <= '0;
+      part_info_q     <= '0;
     end else begin
-      part_read_q  <= syn_valid_q;
-      part_valid_q <= syn_emit_q;
-      part_mixed_q <= syn_q != syn_all_q;
-      part_any_q   <= group_any;
-      part_first_q <= group_first;
-      part_last_q  <= group_last;
-      part_count_q <= group_count;
-      part_syn_q   <= syn_q;
-      part_info_q  <= syn_info_q;
+      part_read_q     <= syn_valid_q;
+      part_valid_q    <= syn_emit_q;
+      part_sig_fail_q <= sig_mismatch;
+      part_mixed_q    <= syn_q != syn_all_q;
+      part_any_q      <= group_any;
+      part_first_q    <= group_first;
+      part_last_q     <= group_last;
+      part_count_q    <= group_count;
+      part_syn_q      <= syn_q;
+      part_info_q     <= syn_info_q;
     end
   end
 
@@ -321,6 +432,7 @@ module sno_cmp #(
   logic [BIT_W-1:0] first_bit;
   logic [BIT_W-1:0] last_bit;
   logic [BIT_W-1:0] bit_count;
+  logic             read_fail;
   logic             fail;
 
   always_comb begin
@@ -340,22 +452,33 @@ module sno_cmp #(
     end
   end
 
-  assign fail = part_valid_q && (part_any_q != '0);
+  // A signature fail takes the record stage of the last test read, whose
+  // own check is off, so it never meets a read fail.
+  assign read_fail = part_valid_q && (part_any_q != '0);
+  assign fail      = read_fail || part_sig_fail_q;
 
   always_comb begin
-    fail_rec_o              = '0;
-    fail_rec_o.row          = part_info_q.row;
-    fail_rec_o.col          = part_info_q.col;
-    fail_rec_o.first_bit    = first_bit;
-    fail_rec_o.last_bit     = last_bit;
-    fail_rec_o.bit_count    = bit_count;
-    fail_rec_o.collar       = part_info_q.collar;
-    fail_rec_o.element      = part_info_q.element;
-    fail_rec_o.op           = part_info_q.op;
-    fail_rec_o.pair         = part_info_q.pair;
-    fail_rec_o.bg           = part_info_q.bg;
-    fail_rec_o.port         = part_info_q.port;
-    fail_rec_o.intermittent = part_mixed_q;
+    fail_rec_o = '0;
+    if (part_sig_fail_q) begin
+      fail_rec_o.signature = 1'b1;
+      fail_rec_o.collar    = part_info_q.collar;
+      fail_rec_o.pair      = part_info_q.pair;
+      fail_rec_o.bg        = part_info_q.bg;
+      fail_rec_o.port      = part_info_q.port;
+    end else begin
+      fail_rec_o.row          = part_info_q.row;
+      fail_rec_o.col          = part_info_q.col;
+      fail_rec_o.first_bit    = first_bit;
+      fail_rec_o.last_bit     = last_bit;
+      fail_rec_o.bit_count    = bit_count;
+      fail_rec_o.collar       = part_info_q.collar;
+      fail_rec_o.element      = part_info_q.element;
+      fail_rec_o.op           = part_info_q.op;
+      fail_rec_o.pair         = part_info_q.pair;
+      fail_rec_o.bg           = part_info_q.bg;
+      fail_rec_o.port         = part_info_q.port;
+      fail_rec_o.intermittent = part_mixed_q;
+    end
   end
 
   assign fail_valid_o    = fail;
@@ -438,8 +561,28 @@ module sno_cmp #(
 
   fail_bits_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    fail |-> first_bit <= last_bit && bit_count != '0 &&
-             bit_count <= BIT_W'(last_bit - first_bit) + BIT_W'(1));
+    read_fail |-> first_bit <= last_bit && bit_count != '0 &&
+                  bit_count <= BIT_W'(last_bit - first_bit) + BIT_W'(1));
+
+  transparent_reads_unchecked :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    tap.valid && tap.pass != PASS_NORMAL |-> !tap.check);
+
+  signature_fail_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !(read_fail && part_sig_fail_q));
+
+  signature_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    sig_valid_q && !clear_i |=> sig_valid_q && $stable(
+      sig_pred_q
+  ) && $stable(
+      sig_seen_q
+  ));
+
+  signature_pair_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) sig_valid_q && !clear_i |=> $stable(
+      {sig_collar_q, sig_pair_q, sig_bg_q}
+  ));
 `endif
 
 endmodule

@@ -5,6 +5,9 @@ rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
 rtl/sno_cmp.sv
 dv/unit/collar/tb_sno_ref_pkg.sv
+dv/unit/cmp/tb_cmp_pkg.sv
 dv/unit/cmp/tb_cmp_bench.sv
 dv/unit/cmp/tb_cmp.sv
+dv/unit/cmp/tb_cmp_transp_bench.sv
+dv/unit/cmp/tb_cmp_transp.sv
 dv/formal/sva_cmp_fifo.sv

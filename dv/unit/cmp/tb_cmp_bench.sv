@@ -14,6 +14,7 @@ module tb_cmp_bench #(
 
   import sno_pkg::*;
   import tb_sno_ref_pkg::*;
+  import tb_cmp_pkg::*;
 
   localparam int unsigned COLLARS = int'(CFG.collars_per_ctrl);
 
@@ -21,27 +22,33 @@ module tb_cmp_bench #(
   // Comparator
   // ==========================================================================
 
-  logic                         clear;
-  logic                         collar_start;
-  logic          [COLLAR_W-1:0] collar;
-  sno_seq_op_t                  issue;
-  sno_tbus_rsp_t                tbus_rsp;
-  logic                         issue_check;
-  logic                         issue_first;
-  logic                         issue_last;
-  logic                         pop;
-  logic                         pop_valid;
-  sno_fail_rec_t                pop_rec;
-  logic                         pop_hit;
-  logic          [         5:0] fifo_count;
-  logic          [ COUNT_W-1:0] fail_count;
-  logic          [ COUNT_W-1:0] overflow_count;
-  logic          [ COUNT_W-1:0] pop_count;
-  logic                         fail_valid;
-  sno_fail_rec_t                fail_rec;
-  logic          [  DATA_W-1:0] fail_syndrome;
-  logic                         busy;
-  logic                         fail_seen;
+  logic                           clear;
+  logic                           collar_start;
+  logic          [  COLLAR_W-1:0] collar;
+  sno_seq_op_t                    issue;
+  sno_tbus_rsp_t                  tbus_rsp;
+  logic                           issue_check;
+  logic                           issue_first;
+  logic                           issue_last;
+  logic                           pop;
+  logic                           pop_valid;
+  sno_fail_rec_t                  pop_rec;
+  logic                           pop_hit;
+  logic          [           5:0] fifo_count;
+  logic          [   COUNT_W-1:0] fail_count;
+  logic          [   COUNT_W-1:0] overflow_count;
+  logic          [   COUNT_W-1:0] pop_count;
+  logic                           fail_valid;
+  sno_fail_rec_t                  fail_rec;
+  logic          [    DATA_W-1:0] fail_syndrome;
+  logic                           busy;
+  logic                           fail_seen;
+  logic                           sig_valid;
+  logic          [  COLLAR_W-1:0] sig_collar;
+  logic          [    PAIR_W-1:0] sig_pair;
+  sno_bg_e                        sig_bg;
+  logic          [MISR_MAX_W-1:0] sig_pred;
+  logic          [MISR_MAX_W-1:0] sig_seen;
 
   sno_cmp #(
       .CFG(CFG),
@@ -69,44 +76,18 @@ module tb_cmp_bench #(
       .fail_rec_o      (fail_rec),
       .fail_syndrome_o (fail_syndrome),
       .busy_o          (busy),
-      .fail_seen_o     (fail_seen)
+      .fail_seen_o     (fail_seen),
+      .sig_valid_o     (sig_valid),
+      .sig_collar_o    (sig_collar),
+      .sig_pair_o      (sig_pair),
+      .sig_bg_o        (sig_bg),
+      .sig_pred_o      (sig_pred),
+      .sig_seen_o      (sig_seen)
   );
 
   // ==========================================================================
   // Reference
   // ==========================================================================
-
-  // FIFO and counters as the specification states them: a pop in the cycle
-  // of a fail is served first.
-  class fifo_model;
-    sno_fail_rec_t records[$];
-    int unsigned fails;
-    int unsigned overflows;
-    int unsigned pops;
-
-    function void clear();
-      records.delete();
-      fails     = 0;
-      overflows = 0;
-      pops      = 0;
-    endfunction
-
-    function bit step(bit pop, bit fail, sno_fail_rec_t rec, output sno_fail_rec_t popped);
-      bit hit;
-      popped = '0;
-      hit    = pop && records.size() != 0;
-      if (hit) begin
-        popped = records.pop_front();
-        pops++;
-      end
-      if (fail) begin
-        fails++;
-        if (records.size() < FIFO_DEPTH) records.push_back(rec);
-        else overflows++;
-      end
-      return hit;
-    endfunction
-  endclass
 
   typedef struct {
     int            due;
@@ -327,6 +308,11 @@ module tb_cmp_bench #(
            ));
     if (fail_seen !== seen_model)
       fail($sformatf("fail_seen %b, expected %b", fail_seen, seen_model));
+
+    // Reads outside a transparent pass never reach the signature
+    if ({sig_valid, sig_collar, sig_pair, sig_bg, sig_pred, sig_seen} !== '0)
+      fail($sformatf(
+           "signature outputs set: valid %b pred %h seen %h", sig_valid, sig_pred, sig_seen));
 
     // A read is in flight from its issue to its record stage
     while (read_ends.size() != 0 && read_ends[0] < cycle) void'(read_ends.pop_front());
