@@ -88,6 +88,13 @@ $(BUILD)/lint/sno_top_%.verilator: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_IN
 $(BUILD)/lint/sno_top_%.slang: rtl/builds/sno_top_%.f $(RTL_INPUTS) $(RTL_INPUTS_SWEEP)
 	$(call check,lint sno_top_$* slang,slang -q -Werror --error-limit 0 --top sno_top -f $< -f $(MACRO_MODELS))
 
+# The MISR feedback polynomials of rtl/sno_misr.sv must be primitive and equal
+# to the table of the specification.
+lint: $(BUILD)/lint/misr_poly.ok
+
+$(BUILD)/lint/misr_poly.ok: rtl/sno_misr.sv doc/interface.rst dv/unit/cmp/misr_poly.py
+	$(call check,lint MISR polynomials,python3 dv/unit/cmp/misr_poly.py)
+
 # Each dv/tests/cases/cfg_<rule>_<name>.sv breaks one rule of cfg_check and
 # must be stopped by the message of that rule. Rule 00 is a legal
 # configuration and must elaborate. Only slang runs them, because Verilator
