@@ -119,6 +119,9 @@
 #define SNO_CTRL_NODE_DROP           0x060u
 #define SNO_CTRL_NODE_STALE          0x064u
 #define SNO_CTRL_NODE_REPLAY         0x068u
+#define SNO_CTRL_SIG_INFO            0x06Cu
+#define SNO_CTRL_SIG_PRED(w)         (0x070u + 4u * (uint32_t)(w))
+#define SNO_CTRL_SIG_SEEN(w)         (0x090u + 4u * (uint32_t)(w))
 #define SNO_CTRL_PAIR(p)             (0x100u + 4u * (uint32_t)(p))
 #define SNO_CTRL_PROG(e)             (0x180u + 4u * (uint32_t)(e))
 #define SNO_CTRL_RESULT(k)           (0x200u + 4u * (uint32_t)(k))
@@ -134,6 +137,36 @@
 #define SNO_STATUS_ERROR(v)          (((v) >> 8) & 0xFu)
 #define SNO_STATUS_PROG_STATE(v)     (((v) >> 12) & 0x3u)
 #define SNO_STATUS_REJECT(v)         (((v) >> 14) & 0x7u)
+#define SNO_STATUS_TRULE(v)          (((v) >> 17) & 0x7u)
+#define SNO_STATUS_TFORM             (1u << 20)
+#define SNO_STATUS_REFUSAL(v)        (((v) >> 21) & 0x7u)
+
+/* First transparent rule broken, STATUS bits 19:17 */
+#define SNO_TRULE_NONE               0u
+#define SNO_TRULE_FIRST              1u
+#define SNO_TRULE_READ_FIRST         2u
+#define SNO_TRULE_INTERACT           3u
+#define SNO_TRULE_RESTORE            4u
+#define SNO_TRULE_READ_AFTER         5u
+#define SNO_TRULE_LAST_READS         6u
+
+/* Transparent refusal, STATUS bits 23:21 */
+#define SNO_REFUSE_NONE              0u
+#define SNO_REFUSE_ALGORITHM         1u
+#define SNO_REFUSE_BACKGROUND        2u
+#define SNO_REFUSE_DIAGNOSIS         3u
+
+/* SESSION bits */
+#define SNO_SESSION_SCRAMBLE         (1u << 0)
+#define SNO_SESSION_TRANSPARENT      (1u << 1)
+
+/* SIG_INFO fields, and words of SIG_PRED and SIG_SEEN */
+#define SNO_SIG_VALID                (1u << 0)
+#define SNO_SIG_COLLAR(v)            (((v) >> 4) & 0xFu)
+#define SNO_SIG_PAIR(v)              (((v) >> 8) & 0xFu)
+#define SNO_SIG_BG(v)                (((v) >> 12) & 0x7u)
+#define SNO_SIG_MISR_WIDTH(v)        (((v) >> 16) & 0xFFu)
+#define SNO_SIG_WORDS                5u
 
 /* Pair entry */
 #define SNO_PAIR(alg, bg, k, col_fast, main_b)                                    \
@@ -179,6 +212,8 @@
 #define SNO_RESULT_INTERACT_NA       (1u << 10)
 #define SNO_RESULT_DIAGNOSTIC        (1u << 11)
 #define SNO_RESULT_HELD              (1u << 12)
+#define SNO_RESULT_TRANSPARENT       (1u << 13)
+#define SNO_RESULT_READBACK          (1u << 14)
 
 /* Fail record words */
 #define SNO_FAIL_ROW(w0)             ((w0) & 0xFFFu)
@@ -193,6 +228,7 @@
 #define SNO_FAIL_BG(w1)              (((w1) >> 23) & 0x7u)
 #define SNO_FAIL_PORT_B              (1u << 26)
 #define SNO_FAIL_INTERMITTENT        (1u << 27)
+#define SNO_FAIL_SIGNATURE           (1u << 28)
 #define SNO_FAIL_VALID               (1u << 31)
 
 /* ==========================================================================

@@ -61,6 +61,7 @@ module sno_ctrl
 
   logic            [MAX_COLLARS_PER_CTRL-1:0] mask;
   logic                                       scramble_en;
+  logic                                       transparent;
   logic            [                     4:0] pair_count;
   logic            [                     4:0] prog_len;
   logic                                       prog_we;
@@ -78,6 +79,10 @@ module sno_ctrl
   logic                                       commit_busy;
   sno_prog_state_e                            prog_state;
   sno_reject_e                                reject;
+  logic                                       transp_ok;
+  sno_trule_e                                 transp_rule;
+  sno_refusal_e                               transp_refusal;
+  sno_refusal_e                               refusal;
   logic                                       needs_program;
   logic                                       running;
   logic                                       finished;
@@ -95,6 +100,12 @@ module sno_ctrl
   logic            [             COUNT_W-1:0] fail_count;
   logic            [             COUNT_W-1:0] overflow_count;
   logic            [             COUNT_W-1:0] pop_count;
+  logic                                       sig_valid;
+  logic            [            COLLAR_W-1:0] sig_collar;
+  logic            [              PAIR_W-1:0] sig_pair;
+  sno_bg_e                                    sig_bg;
+  logic            [          MISR_MAX_W-1:0] sig_pred;
+  logic            [          MISR_MAX_W-1:0] sig_seen;
   logic                                       cmp_clear;
   logic            [            COLLAR_W-1:0] collar;
   logic                                       stopped;
@@ -116,6 +127,7 @@ module sno_ctrl
       .reg_rsp_o        (reg_rsp),
       .mask_o           (mask),
       .scramble_en_o    (scramble_en),
+      .transparent_o    (transparent),
       .pair_count_o     (pair_count),
       .prog_len_o       (prog_len),
       .prog_we_o        (prog_we),
@@ -133,6 +145,9 @@ module sno_ctrl
       .commit_busy_i    (commit_busy),
       .prog_state_i     (prog_state),
       .reject_i         (reject),
+      .transp_ok_i      (transp_ok),
+      .transp_rule_i    (transp_rule),
+      .refusal_i        (refusal),
       .running_i        (running),
       .stopped_i        (stopped),
       .finished_i       (finished),
@@ -158,6 +173,12 @@ module sno_ctrl
       .fail_count_i     (fail_count),
       .overflow_count_i (overflow_count),
       .pop_count_i      (pop_count),
+      .sig_valid_i      (sig_valid),
+      .sig_collar_i     (sig_collar),
+      .sig_pair_i       (sig_pair),
+      .sig_bg_i         (sig_bg),
+      .sig_pred_i       (sig_pred),
+      .sig_seen_i       (sig_seen),
       .node_drop_i      (node_drop),
       .node_stale_i     (node_stale),
       .node_replay_i    (node_replay)
@@ -174,6 +195,7 @@ module sno_ctrl
   logic        hold;
   logic        seq_abort;
   logic        seq_done;
+  logic        restore;
   logic        pair_na;
   logic        interact_na;
   logic        pipe_busy;
@@ -204,6 +226,9 @@ module sno_ctrl
       .mask_i          (mask),
       .needs_program_i (needs_program),
       .prog_state_i    (prog_state),
+      .transparent_i   (transparent),
+      .transp_refusal_i(transp_refusal),
+      .refusal_o       (refusal),
       .own_o           (own),
       .collar_o        (collar),
       .own_gnt_i       (tbus_rsp_i.own_gnt),
@@ -214,6 +239,7 @@ module sno_ctrl
       .hold_o          (hold),
       .seq_abort_o     (seq_abort),
       .seq_done_i      (seq_done),
+      .restore_i       (restore),
       .pair_na_i       (pair_na),
       .interact_na_i   (interact_na),
       .bira_start_o    (bira_start),
@@ -227,6 +253,8 @@ module sno_ctrl
       .pipe_busy_i     (pipe_busy),
       .cmp_busy_i      (cmp_busy),
       .fail_seen_i     (fail_seen),
+      .diag_stop_i     (diag_stop),
+      .read_copies_m1_i(read_copies_m1),
       .stop_hit_i      (stop_hit),
       .resume_i        (resume),
       .restart_en_i    (restart_en),
@@ -280,10 +308,14 @@ module sno_ctrl
       .commit_busy_o    (commit_busy),
       .prog_state_o     (prog_state),
       .reject_o         (reject),
+      .transp_ok_o      (transp_ok),
+      .transp_rule_o    (transp_rule),
+      .transp_refusal_o (transp_refusal),
       .needs_program_o  (needs_program),
       .collar_start_i   (collar_start),
       .collar_i         (collar),
       .scramble_en_i    (scramble_en),
+      .transparent_i    (transparent),
       .hold_i           (hold),
       .abort_i          (seq_abort),
       .read_copies_m1_i (read_copies_m1),
@@ -292,6 +324,7 @@ module sno_ctrl
       .restart_sweep_i  (restart_sweep),
       .op_o             (seq_op),
       .done_o           (seq_done),
+      .restore_o        (restore),
       .op_sweep_o       (op_sweep),
       .op_check_o       (op_check),
       .op_bira_o        (op_bira),
@@ -400,7 +433,13 @@ module sno_ctrl
       .fail_rec_o      (fail_rec),
       .fail_syndrome_o (fail_syndrome),
       .busy_o          (cmp_busy),
-      .fail_seen_o     (fail_seen)
+      .fail_seen_o     (fail_seen),
+      .sig_valid_o     (sig_valid),
+      .sig_collar_o    (sig_collar),
+      .sig_pair_o      (sig_pair),
+      .sig_bg_o        (sig_bg),
+      .sig_pred_o      (sig_pred),
+      .sig_seen_o      (sig_seen)
   );
 
   // ==========================================================================
@@ -487,7 +526,7 @@ module sno_ctrl
       bira_last_q       <= '0;
       bira_count_q      <= '0;
     end else begin
-      bira_fail_valid_q <= fail_valid && gate_tap.bira;
+      bira_fail_valid_q <= fail_valid && gate_tap.bira && !fail_rec.signature;
       bira_row_q        <= scramble_en ? macro_row[collar] : fail_rec.row;
       bira_first_q      <= fail_rec.first_bit;
       bira_last_q       <= fail_rec.last_bit;
@@ -524,9 +563,16 @@ module sno_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_n_i) tbus_req_o.op.en |-> tbus_req_o.own)
   else $error("sno_ctrl: operation issued without ownership");
 
-  // BIRA gate aligned with the fail it passes
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) fail_valid |-> gate_tap.read)
+  // BIRA gate aligned with the fail it passes. A signature record follows the
+  // last read of a test pass and has no read of its own.
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   fail_valid |-> gate_tap.read || fail_rec.signature)
   else $error("sno_ctrl: fail without a checked read at the BIRA gate tap");
+
+  // Signature records never reach BIRA
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   fail_valid && fail_rec.signature |=> !bira_fail_valid_q)
+  else $error("sno_ctrl: signature record passed to BIRA");
 
   // Scheduler abort handled by the run control
   assert property (@(posedge clk_i) disable iff (!rst_n_i) seq_op.valid |-> running)

@@ -20,6 +20,7 @@ module sno_ctrl_regs
     // Session configuration
     output logic            [MAX_COLLARS_PER_CTRL-1:0] mask_o,
     output logic                                       scramble_en_o,
+    output logic                                       transparent_o,
     output logic            [                     4:0] pair_count_o,
     output logic            [                     4:0] prog_len_o,
     // Sequencer configuration port
@@ -38,6 +39,9 @@ module sno_ctrl_regs
     input  logic                                       commit_busy_i,
     input  sno_prog_state_e                            prog_state_i,
     input  sno_reject_e                                reject_i,
+    input  logic                                       transp_ok_i,
+    input  sno_trule_e                                 transp_rule_i,
+    input  sno_refusal_e                               refusal_i,
     // Session status
     input  logic                                       running_i,
     input  logic                                       stopped_i,
@@ -66,6 +70,13 @@ module sno_ctrl_regs
     input  logic            [             COUNT_W-1:0] fail_count_i,
     input  logic            [             COUNT_W-1:0] overflow_count_i,
     input  logic            [             COUNT_W-1:0] pop_count_i,
+    // Transparent signature
+    input  logic                                       sig_valid_i,
+    input  logic            [            COLLAR_W-1:0] sig_collar_i,
+    input  logic            [              PAIR_W-1:0] sig_pair_i,
+    input  sno_bg_e                                    sig_bg_i,
+    input  logic            [          MISR_MAX_W-1:0] sig_pred_i,
+    input  logic            [          MISR_MAX_W-1:0] sig_seen_i,
     // Node counters
     input  logic            [             COUNT_W-1:0] node_drop_i,
     input  logic            [             COUNT_W-1:0] node_stale_i,
@@ -76,7 +87,11 @@ module sno_ctrl_regs
   // Field layouts
   // ==========================================================================
 
-  localparam int unsigned RESULT_W = 13;
+  localparam int unsigned RESULT_W = 15;
+  localparam int unsigned REC_HIGH_W = FAIL_REC_W - REG_DATA_W;
+  localparam int unsigned POP_VALID_BIT = 31;
+  localparam logic [7:0] MISR_WIDTH = 8'(misr_width(CFG));
+  localparam logic [11:0] SIG_SPAN = 12'(4 * SIG_WORDS);
 
   // A run with the reset values, such as the power-on run, tests every collar
   localparam logic [MAX_COLLARS_PER_CTRL-1:0] ALL_COLLARS =
@@ -96,12 +111,6 @@ module sno_ctrl_regs
     ACC_COMMIT
   } acc_state_e;
 
-  function automatic logic [RESULT_W-1:0] pack_result(
-      sno_verdict_e verdict, sno_bira_e bira, sno_err_e error, logic pair_na, logic interact_na,
-      logic diagnostic, logic held);
-    return {held, diagnostic, interact_na, pair_na, error, bira, verdict};
-  endfunction
-
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -112,6 +121,7 @@ module sno_ctrl_regs
   reg_rsp_t                                             rsp_q;
   logic        [MAX_COLLARS_PER_CTRL-1:0]               mask_q;
   logic                                                 scramble_q;
+  logic                                                 transparent_q;
   logic        [                     4:0]               pair_count_q;
   logic        [                     4:0]               prog_len_q;
   logic        [                    15:0]               diag_stop_q;
@@ -132,6 +142,10 @@ module sno_ctrl_regs
   logic                                                 is_prog;
   logic                                                 is_result;
   logic                                                 is_alloc;
+  logic                                                 is_sig_pred;
+  logic                                                 is_sig_seen;
+  logic        [                    11:0]               sig_pred_offset;
+  logic        [                    11:0]               sig_seen_offset;
   logic        [                     3:0]               table_index;
   logic        [                     1:0]               alloc_word;
   logic                                                 config_write;
@@ -142,6 +156,10 @@ module sno_ctrl_regs
   assign is_prog = (offset >= CTRL_PROG_BASE) && (offset < CTRL_PROG_BASE + 12'h040);
   assign is_result = (offset >= CTRL_RESULT_BASE) && (offset < CTRL_RESULT_BASE + 12'h040);
   assign is_alloc = (offset >= CTRL_ALLOC_BASE) && (offset < CTRL_ALLOC_BASE + 12'h100);
+  assign sig_pred_offset = offset - CTRL_SIG_PRED_BASE;
+  assign sig_seen_offset = offset - CTRL_SIG_SEEN_BASE;
+  assign is_sig_pred = (offset >= CTRL_SIG_PRED_BASE) && (sig_pred_offset < SIG_SPAN);
+  assign is_sig_seen = (offset >= CTRL_SIG_SEEN_BASE) && (sig_seen_offset < SIG_SPAN);
   assign table_index = is_alloc ? offset[7:4] : offset[5:2];
   assign alloc_word = offset[3:2];
   assign config_write = req_q.write &&
@@ -159,9 +177,16 @@ module sno_ctrl_regs
   assign pair_wdata_o = req_q.wdata;
 
   // Read view
-  logic [REG_DATA_W-1:0] read_data;
-  logic                  read_hit;
-  logic [           1:0] run_state;
+  logic [REG_DATA_W-1:0]                 read_data;
+  logic                                  read_hit;
+  logic [           1:0]                 run_state;
+
+  // Signature words
+  logic [ SIG_WORDS-1:0][REG_DATA_W-1:0] sig_pred_words;
+  logic [ SIG_WORDS-1:0][REG_DATA_W-1:0] sig_seen_words;
+
+  assign sig_pred_words = (SIG_WORDS * REG_DATA_W)'(sig_pred_i);
+  assign sig_seen_words = (SIG_WORDS * REG_DATA_W)'(sig_seen_i);
 
   assign run_state = stopped_i ? STATE_STOPPED :
                      running_i ? STATE_RUNNING : (finished_i ? STATE_DONE : STATE_IDLE);
@@ -177,6 +202,10 @@ module sno_ctrl_regs
       read_data[RESULT_W-1:0] = results_q[table_index];
     end else if (is_alloc) begin
       read_data = repair_word(alloc_q[table_index], alloc_word);
+    end else if (is_sig_pred) begin
+      read_data = sig_pred_words[sig_pred_offset[4:2]];
+    end else if (is_sig_seen) begin
+      read_data = sig_seen_words[sig_seen_offset[4:2]];
     end else begin
       unique case (offset)
         CTRL_STATUS: begin
@@ -185,9 +214,15 @@ module sno_ctrl_regs
           read_data[11:8]  = session_error_i;
           read_data[13:12] = prog_state_i;
           read_data[16:14] = reject_i;
+          read_data[19:17] = transp_rule_i;
+          read_data[20]    = transp_ok_i;
+          read_data[23:21] = refusal_i;
         end
         CTRL_MASK:           read_data[MAX_COLLARS_PER_CTRL-1:0] = mask_q;
-        CTRL_SESSION:        read_data[0] = scramble_q;
+        CTRL_SESSION: begin
+          read_data[SESSION_SCRAMBLE]    = scramble_q;
+          read_data[SESSION_TRANSPARENT] = transparent_q;
+        end
         CTRL_PAIR_COUNT:     read_data[4:0] = pair_count_q;
         CTRL_PROG_LEN:       read_data[4:0] = prog_len_q;
         CTRL_PROG_COMMIT:    read_data = '0;
@@ -206,6 +241,13 @@ module sno_ctrl_regs
         CTRL_NODE_DROP:      read_data = node_drop_i;
         CTRL_NODE_STALE:     read_data = node_stale_i;
         CTRL_NODE_REPLAY:    read_data = node_replay_i;
+        CTRL_SIG_INFO: begin
+          read_data[0]     = sig_valid_i;
+          read_data[7:4]   = sig_collar_i;
+          read_data[11:8]  = sig_pair_i;
+          read_data[14:12] = sig_bg_i;
+          read_data[23:16] = MISR_WIDTH;
+        end
         default:             read_hit = 1'b0;
       endcase
     end
@@ -216,13 +258,14 @@ module sno_ctrl_regs
   logic value_bad;
 
   assign read_only  = is_result || is_alloc || offset == CTRL_STATUS ||
-                      (offset >= CTRL_FIFO_COUNT && offset <= CTRL_NODE_REPLAY);
+                      (offset >= CTRL_FIFO_COUNT && offset <= CTRL_NODE_REPLAY) ||
+                      offset == CTRL_SIG_INFO || is_sig_pred || is_sig_seen;
 
   always_comb begin
     value_bad = 1'b0;
     unique case (offset)
       CTRL_MASK: value_bad = (req_q.wdata[31:COLLARS_PER_CTRL] != '0);
-      CTRL_SESSION: value_bad = (req_q.wdata[31:1] != '0);
+      CTRL_SESSION: value_bad = (req_q.wdata[31:2] != '0);
       CTRL_PAIR_COUNT:
       value_bad = (req_q.wdata[31:5] != '0) || (req_q.wdata[4:0] == '0) ||
                                    (req_q.wdata[4:0] > 5'd16);
@@ -239,6 +282,14 @@ module sno_ctrl_regs
     if (is_pair && !pair_word_ok_i) value_bad = 1'b1;
   end
 
+  // Word 1 of a popped record, with the valid flag on top
+  logic [REG_DATA_W-1:0] pop_high;
+
+  always_comb begin
+    pop_high                 = '0;
+    pop_high[REC_HIGH_W-1:0] = pop_rec_i[FAIL_REC_W-1:REG_DATA_W];
+    pop_high[POP_VALID_BIT]  = 1'b1;
+  end
 
   // ==========================================================================
   // Access state machine
@@ -252,6 +303,7 @@ module sno_ctrl_regs
       rsp_q          <= '0;
       mask_q         <= ALL_COLLARS;
       scramble_q     <= 1'b1;
+      transparent_q  <= 1'b0;
       pair_count_q   <= 5'd1;
       prog_len_q     <= '0;
       diag_stop_q    <= '0;
@@ -313,7 +365,10 @@ module sno_ctrl_regs
             if (is_pair) pair_we_o <= 1'b1;
             unique case (offset)
               CTRL_MASK:         mask_q <= req_q.wdata[MAX_COLLARS_PER_CTRL-1:0];
-              CTRL_SESSION:      scramble_q <= req_q.wdata[0];
+              CTRL_SESSION: begin
+                scramble_q    <= req_q.wdata[SESSION_SCRAMBLE];
+                transparent_q <= req_q.wdata[SESSION_TRANSPARENT];
+              end
               CTRL_PAIR_COUNT:   pair_count_q <= req_q.wdata[4:0];
               CTRL_DIAG_STOP:    diag_stop_q <= req_q.wdata[15:0];
               CTRL_DIAG_CTRL: begin
@@ -340,7 +395,7 @@ module sno_ctrl_regs
         ACC_POP: begin
           if (pop_valid_i) begin
             rsp_q.rdata <= pop_hit_i ? pop_rec_i[REG_DATA_W-1:0] : '0;
-            fifo_high_q <= pop_hit_i ? {1'b1, 3'b0, pop_rec_i[FAIL_REC_W-1:REG_DATA_W]} : '0;
+            fifo_high_q <= pop_hit_i ? pop_high : '0;
             rsp_valid_q <= 1'b1;
             state_q     <= ACC_IDLE;
           end
@@ -372,15 +427,17 @@ module sno_ctrl_regs
       results_q <= '0;
       alloc_q   <= '0;
     end else if (result_we_i) begin
-      results_q[result_index_i] <= pack_result(
-          result_i.verdict,
-          result_i.bira,
-          result_i.error,
-          result_i.pair_na,
-          result_i.interact_na,
-          result_i.diagnostic,
-          result_i.held
-      );
+      results_q[result_index_i] <= {
+        result_i.readback,
+        result_i.transparent,
+        result_i.held,
+        result_i.diagnostic,
+        result_i.interact_na,
+        result_i.pair_na,
+        result_i.error,
+        result_i.bira,
+        result_i.verdict
+      };
       alloc_q[result_index_i] <= result_i.repair;
     end
   end
@@ -393,6 +450,7 @@ module sno_ctrl_regs
   assign reg_rsp_o         = rsp_q;
   assign mask_o            = mask_q;
   assign scramble_en_o     = scramble_q;
+  assign transparent_o     = transparent_q;
   assign pair_count_o      = pair_count_q;
   assign prog_len_o        = prog_len_q;
   assign diag_stop_o       = diag_stop_q;
@@ -408,6 +466,13 @@ module sno_ctrl_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Signature words fit between their bases
+  initial begin
+    assert (SIG_WORDS * REG_DATA_W >= MISR_MAX_W && REC_HIGH_W < POP_VALID_BIT &&
+            CTRL_SIG_PRED_BASE + SIG_SPAN <= CTRL_SIG_SEEN_BASE)
+    else $fatal(1, "sno_ctrl_regs: signature or record words overlap");
+  end
+
   // One request at a time from the node
   assert property (@(posedge clk_i) disable iff (!rst_n_i) reg_req_valid_i |-> state_q == ACC_IDLE)
   else $error("sno_ctrl_regs: request while another is open");

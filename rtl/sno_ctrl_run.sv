@@ -22,6 +22,9 @@ module sno_ctrl_run
     input  logic            [MAX_COLLARS_PER_CTRL-1:0] mask_i,
     input  logic                                       needs_program_i,
     input  sno_prog_state_e                            prog_state_i,
+    input  logic                                       transparent_i,
+    input  sno_refusal_e                               transp_refusal_i,
+    output sno_refusal_e                               refusal_o,
     // Collar ownership
     output logic                                       own_o,
     output logic            [            COLLAR_W-1:0] collar_o,
@@ -34,9 +37,9 @@ module sno_ctrl_run
     output logic                                       hold_o,
     output logic                                       seq_abort_o,
     input  logic                                       seq_done_i,
+    input  logic                                       restore_i,
     input  logic                                       pair_na_i,
     input  logic                                       interact_na_i,
-    // Comparator and issue pipeline
     // Redundancy analysis
     output logic                                       bira_start_o,
     output logic                                       bira_finish_o,
@@ -45,11 +48,14 @@ module sno_ctrl_run
     input  sno_bira_e                                  bira_status_i,
     input  sno_repair_t                                bira_repair_i,
     input  logic                                       bira_new_alloc_i,
+    // Comparator and issue pipeline
     output logic                                       cmp_clear_o,
     input  logic                                       pipe_busy_i,
     input  logic                                       cmp_busy_i,
     input  logic                                       fail_seen_i,
     // Diagnosis
+    input  logic            [                    15:0] diag_stop_i,
+    input  logic            [                     1:0] read_copies_m1_i,
     input  logic                                       stop_hit_i,
     input  logic                                       resume_i,
     input  logic                                       restart_en_i,
@@ -83,49 +89,67 @@ module sno_ctrl_run
     RUN_DONE
   } run_state_e;
 
-  run_state_e                             state_q;
-  sb_down_t                               down_q;
-  logic                                   finished_q;
-  logic        [MAX_COLLARS_PER_CTRL-1:0] pending_q;
-  logic        [            COLLAR_W-1:0] collar_q;
-  logic                                   own_q;
-  logic                                   abort_q;
-  sno_err_e                               abort_reason_q;
-  logic                                   collar_abort_q;
-  sno_err_e                               collar_reason_q;
-  logic                                   pause_q;
-  logic                                   grant_q;
-  logic                                   deny_q;
-  sno_err_e                               deny_reason_q;
-  sno_repair_t                            entry_q;
-  sno_err_e                               session_error_q;
-  sb_up_t                                 up_q;
-  sno_result_t                            result_q;
-  logic                                   repair_we_q;
-  logic                                   collar_start_q;
-  logic                                   seq_abort_q;
-  logic                                   cmp_clear_q;
-  logic                                   result_we_q;
-  sno_repair_t                            work_q;
-  logic                                   any_fail_q;
-  logic        [                     2:0] passes_q;
-  logic                                   bira_finish_q;
-  logic                                   stop_q;
-  logic                                   restart_q;
-  logic                                   diagnostic_q;
-  logic                                   held_q;
-  logic                                   written_q;
-  logic                                   check_q;
-  logic        [             CHAIN_W-1:0] check_entry_q;
-  logic                                   check_equal;
-  logic                                   held_now;
-  sno_repair_t                            granted;
+  run_state_e                              state_q;
+  sb_down_t                                down_q;
+  logic                                    finished_q;
+  logic         [MAX_COLLARS_PER_CTRL-1:0] pending_q;
+  logic         [            COLLAR_W-1:0] collar_q;
+  logic                                    own_q;
+  logic                                    abort_q;
+  sno_err_e                                abort_reason_q;
+  logic                                    collar_abort_q;
+  sno_err_e                                collar_reason_q;
+  logic                                    pause_q;
+  logic                                    grant_q;
+  logic                                    deny_q;
+  sno_err_e                                deny_reason_q;
+  sno_repair_t                             entry_q;
+  sno_err_e                                session_error_q;
+  sb_up_t                                  up_q;
+  logic                                    repair_we_q;
+  logic                                    collar_start_q;
+  logic                                    seq_abort_q;
+  logic                                    cmp_clear_q;
+  logic                                    result_we_q;
+  sno_repair_t                             work_q;
+  logic         [                     2:0] passes_q;
+  logic                                    bira_finish_q;
+  logic                                    stop_q;
+  logic                                    restart_q;
+  logic                                    diagnostic_q;
+  sno_refusal_e                            refusal_q;
+  sno_repair_t                             granted;
+  logic                                    written;
+  logic                                    check;
+  sno_result_t                             result;
+  sno_result_t                             final_result;
 
-  // The collar holds the granted entry with applied set from own_gnt on.
+  // Granted entry as the write at grant leaves it in the collar
   always_comb begin
     granted         = entry_q;
     granted.applied = 1'b1;
   end
+
+  // ==========================================================================
+  // Session checks
+  // ==========================================================================
+
+  sno_refusal_e refusal;
+  logic         diagnosis_on;
+  logic         refused;
+
+  assign diagnosis_on = diag_stop_i != '0 || restart_en_i || read_copies_m1_i != '0;
+
+  // Causes in priority order
+  always_comb begin
+    refusal = REFUSE_NONE;
+    if (transparent_i) begin
+      if (transp_refusal_i != REFUSE_NONE) refusal = transp_refusal_i;
+      else if (diagnosis_on) refusal = REFUSE_DIAGNOSIS;
+    end
+  end
+
+  assign refused = (needs_program_i && prog_state_i != PROG_COMMITTED) || refusal != REFUSE_NONE;
 
   // ==========================================================================
   // Incoming messages
@@ -191,17 +215,14 @@ module sno_ctrl_run
   end
 
   // ==========================================================================
-  // Collar verdict
+  // Collar stop
   // ==========================================================================
 
-  sno_err_e     stop_reason;
-  sno_verdict_e verdict;
+  sno_err_e stop_reason;
 
   // ABORT_COLLAR is ignored once an ABORT is taken, so a set collar abort
   // always came first and its reason wins.
   assign stop_reason = collar_abort_q ? collar_reason_q : abort_reason_q;
-  assign verdict = stopping ? VERDICT_ABORTED :
-                   ((fail_seen_i || any_fail_q) ? VERDICT_FAIL : VERDICT_PASS);
 
   // A stop is shown once issue has halted and the operations in flight have
   // drained, so the records and the resume point no longer change.
@@ -215,23 +236,37 @@ module sno_ctrl_run
   endfunction
 
   // ==========================================================================
-  // Repair write check
+  // Collar events
   // ==========================================================================
 
-  // The collar shows its update stage on the test bus in the cycle after a
-  // write, while it is still owned.
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      check_q       <= 1'b0;
-      check_entry_q <= '0;
-    end else begin
-      check_q <= repair_we_q;
-      if (repair_we_q) check_entry_q <= repair_o[CHAIN_W-1:0];
-    end
-  end
+  logic drained;
+  logic drain_hold;
+  logic verify;
+  logic take_grant;
+  logic take_deny;
+  logic grant_check;
+  logic pass_end;
+  logic collar_end;
+  logic analysis_end;
+  logic send_result;
+  logic grant_unowned;
 
-  assign check_equal = repair_back_i == check_entry_q;
-  assign held_now    = check_q ? check_equal : held_q;
+  // The sequencer keeps issuing through a restore sweep, so the drain also
+  // waits for the sweep's last write.
+  assign drained = !pipe_busy_i && !cmp_busy_i && !seq_abort_q && !restore_i;
+  assign drain_hold = stop_q && !stopping;
+  assign verify = bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
+                  ({1'b0, passes_q} + 4'd1) <= 4'(VERIFY_PASSES);
+
+  assign take_grant = state_q == RUN_WAIT_GRANT && grant_q;
+  assign take_deny = state_q == RUN_WAIT_GRANT && !grant_q && deny_q;
+  assign grant_unowned = take_grant && abort_q;
+  assign grant_check = state_q == RUN_OWN && !stopping && own_gnt_i && transparent_i;
+  assign pass_end = state_q == RUN_DRAIN && !drain_hold && drained && !stopping && !transparent_i;
+  assign collar_end = state_q == RUN_DRAIN && !drain_hold && drained && (stopping || transparent_i);
+  assign analysis_end = state_q == RUN_ANALYZE && !stopping && !msg_collar_abort && bira_done_i &&
+                        !verify;
+  assign send_result = state_q == RUN_RESULT && !up_q.valid;
 
   // ==========================================================================
   // Session state machine
@@ -255,21 +290,18 @@ module sno_ctrl_run
       entry_q         <= '0;
       session_error_q <= ERR_NONE;
       up_q            <= '0;
-      result_q        <= '0;
       repair_we_q     <= 1'b0;
       collar_start_q  <= 1'b0;
       seq_abort_q     <= 1'b0;
       cmp_clear_q     <= 1'b0;
       result_we_q     <= 1'b0;
       work_q          <= '0;
-      any_fail_q      <= 1'b0;
       passes_q        <= '0;
       bira_finish_q   <= 1'b0;
       stop_q          <= 1'b0;
       restart_q       <= 1'b0;
       diagnostic_q    <= 1'b0;
-      held_q          <= 1'b0;
-      written_q       <= 1'b0;
+      refusal_q       <= REFUSE_NONE;
     end else begin
       repair_we_q    <= 1'b0;
       collar_start_q <= 1'b0;
@@ -278,10 +310,6 @@ module sno_ctrl_run
       result_we_q    <= 1'b0;
       bira_finish_q  <= 1'b0;
       restart_q      <= 1'b0;
-
-      // Held follows the check of the latest repair write
-      if (repair_we_q) written_q <= 1'b1;
-      if (check_q) held_q <= check_equal;
 
       // Stop and resume
       if (stop_hit_i && (state_q == RUN_TEST || state_q == RUN_DRAIN)) stop_q <= 1'b1;
@@ -332,7 +360,8 @@ module sno_ctrl_run
             diagnostic_q    <= 1'b0;
             session_error_q <= ERR_NONE;
             cmp_clear_q     <= 1'b1;
-            if (needs_program_i && prog_state_i != PROG_COMMITTED) begin
+            refusal_q       <= refusal;
+            if (refused) begin
               session_error_q <= ERR_ILLEGAL_PROGRAM;
               pending_q       <= '0;
             end
@@ -365,35 +394,21 @@ module sno_ctrl_run
         end
 
         RUN_WAIT_GRANT: begin
-          if (grant_q) begin
-            grant_q   <= 1'b0;
-            held_q    <= 1'b0;
-            written_q <= 1'b0;
+          if (take_grant) begin
+            grant_q <= 1'b0;
             if (abort_q) begin
-              // Grant overtaken by an abort, answered without the collar
-              result_q            <= '0;
-              result_q.verdict    <= VERDICT_ABORTED;
-              result_q.error      <= abort_reason_q;
-              result_q.diagnostic <= diagnostic_q;
-              result_q.repair     <= entry_q;
-              state_q             <= RUN_RESULT;
+              state_q <= RUN_RESULT;
             end else begin
-              own_q      <= 1'b1;
-              work_q     <= granted;
-              any_fail_q <= 1'b0;
-              passes_q   <= '0;
-              state_q    <= RUN_OWN;
+              own_q    <= 1'b1;
+              work_q   <= granted;
+              passes_q <= '0;
+              state_q  <= RUN_OWN;
             end
-          end else if (deny_q) begin
-            deny_q              <= 1'b0;
-            result_we_q         <= 1'b1;
-            result_q            <= '0;
-            result_q.verdict    <= VERDICT_DENIED;
-            result_q.error      <= deny_reason_q;
-            result_q.diagnostic <= diagnostic_q;
-            result_q.repair     <= entry_q;
-            session_error_q     <= first_error(session_error_q, deny_reason_q);
-            state_q             <= RUN_NEXT;
+          end else if (take_deny) begin
+            deny_q          <= 1'b0;
+            result_we_q     <= 1'b1;
+            session_error_q <= first_error(session_error_q, deny_reason_q);
+            state_q         <= RUN_NEXT;
           end
         end
 
@@ -403,7 +418,8 @@ module sno_ctrl_run
           end else if (own_gnt_i) begin
             // The entry write leaves with the collar start, so the redundancy
             // pins have settled before the first operation reaches the macro.
-            repair_we_q    <= 1'b1;
+            // A transparent session only reads the entry back.
+            repair_we_q    <= !transparent_i;
             collar_start_q <= 1'b1;
             state_q        <= RUN_TEST;
           end
@@ -422,21 +438,11 @@ module sno_ctrl_run
           if (resume_i && stopped && restart_en_i) begin
             // A restart after the last operation runs the pair again
             state_q <= RUN_TEST;
-          end else if (stop_q && !stopping) begin
-            state_q <= RUN_DRAIN;
-          end else if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q && !stopping) begin
+          end else if (pass_end) begin
             bira_finish_q <= 1'b1;
-            any_fail_q    <= any_fail_q || fail_seen_i;
             state_q       <= RUN_ANALYZE;
-          end else if (!pipe_busy_i && !cmp_busy_i && !seq_abort_q) begin
-            result_q             <= '0;
-            result_q.verdict     <= verdict;
-            result_q.error       <= stopping ? stop_reason : ERR_NONE;
-            result_q.pair_na     <= pair_na_i;
-            result_q.interact_na <= interact_na_i;
-            result_q.diagnostic  <= diagnostic_q;
-            result_q.repair      <= entry_q;
-            if (stopping && written_q) begin
+          end else if (collar_end) begin
+            if (stopping && written) begin
               // Aborted collars keep the repair they were granted with
               repair_we_q <= 1'b1;
               state_q     <= RUN_RESTORE;
@@ -451,35 +457,21 @@ module sno_ctrl_run
           if (stopping || msg_collar_abort) begin
             state_q <= RUN_DRAIN;
           end else if (bira_done_i) begin
-            if (bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
-                ({1'b0, passes_q} + 4'd1) <= 4'(VERIFY_PASSES)) begin
+            if (verify) begin
               // New spares go into the collar and the pair list runs again
               work_q         <= bira_repair_i;
               work_q.applied <= 1'b1;
               repair_we_q    <= 1'b1;
               passes_q       <= passes_q + 1'b1;
               state_q        <= RUN_APPLY;
+            end else if (diagnostic_q) begin
+              // The collar goes back to the entry of its grant, because a
+              // diagnostic result never reaches the repair table.
+              repair_we_q <= 1'b1;
+              state_q     <= RUN_RESTORE;
             end else begin
-              result_q             <= '0;
-              result_q.verdict     <= (any_fail_q) ? VERDICT_FAIL : VERDICT_PASS;
-              result_q.pair_na     <= pair_na_i;
-              result_q.interact_na <= interact_na_i;
-              result_q.diagnostic  <= diagnostic_q;
-              result_q.bira        <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
-              result_q.repair      <= work_q;
-              if (bira_status_i == BIRA_REPAIRABLE && !bira_new_alloc_i) begin
-                result_q.repair <= bira_repair_i;
-              end
-              result_q.repair.status <= bira_new_alloc_i ? BIRA_UNREPAIRABLE : bira_status_i;
-              if (diagnostic_q) begin
-                // The collar goes back to the entry of its grant, because a
-                // diagnostic result never reaches the repair table.
-                repair_we_q <= 1'b1;
-                state_q     <= RUN_RESTORE;
-              end else begin
-                own_q   <= 1'b0;
-                state_q <= RUN_RESULT;
-              end
+              own_q   <= 1'b0;
+              state_q <= RUN_RESULT;
             end
           end
         end
@@ -497,19 +489,17 @@ module sno_ctrl_run
         // ends only after it and the RESULT keeps its timing.
         RUN_RESULT: begin
           if (!repair_we_q) own_q <= 1'b0;
-          if (!up_q.valid) begin
-            up_q.valid       <= 1'b1;
-            up_q.kind        <= SB_RESULT;
-            up_q.collar      <= collar_q;
-            up_q.result      <= result_q;
-            up_q.result.held <= held_now;
-            result_q.held    <= held_now;
-            result_we_q      <= 1'b1;
-            session_error_q  <= first_error(session_error_q, result_q.error);
-            collar_abort_q   <= 1'b0;
-            pause_q          <= 1'b0;
-            stop_q           <= 1'b0;
-            state_q          <= RUN_NEXT;
+          if (send_result) begin
+            up_q.valid      <= 1'b1;
+            up_q.kind       <= SB_RESULT;
+            up_q.collar     <= collar_q;
+            up_q.result     <= final_result;
+            result_we_q     <= 1'b1;
+            session_error_q <= first_error(session_error_q, result.error);
+            collar_abort_q  <= 1'b0;
+            pause_q         <= 1'b0;
+            stop_q          <= 1'b0;
+            state_q         <= RUN_NEXT;
           end
         end
 
@@ -517,6 +507,44 @@ module sno_ctrl_run
       endcase
     end
   end
+
+  // ==========================================================================
+  // Collar result
+  // ==========================================================================
+
+  sno_ctrl_result u_result (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .transparent_i   (transparent_i),
+      .diagnostic_i    (diagnostic_q),
+      .grant_i         (take_grant),
+      .grant_check_i   (grant_check),
+      .granted_i       (granted[CHAIN_W-1:0]),
+      .repair_we_i     (repair_we_q),
+      .repair_i        (repair_o[CHAIN_W-1:0]),
+      .repair_back_i   (repair_back_i),
+      .written_o       (written),
+      .check_o         (check),
+      .pass_end_i      (pass_end),
+      .fail_seen_i     (fail_seen_i),
+      .stopping_i      (stopping),
+      .stop_reason_i   (stop_reason),
+      .deny_reason_i   (deny_reason_q),
+      .pair_na_i       (pair_na_i),
+      .interact_na_i   (interact_na_i),
+      .entry_i         (entry_q),
+      .work_i          (work_q),
+      .bira_status_i   (bira_status_i),
+      .bira_repair_i   (bira_repair_i),
+      .bira_new_alloc_i(bira_new_alloc_i),
+      .deny_i          (take_deny),
+      .unowned_i       (grant_unowned),
+      .drained_i       (collar_end),
+      .analyzed_i      (analysis_end),
+      .send_i          (send_result),
+      .result_o        (result),
+      .final_result_o  (final_result)
+  );
 
   // ==========================================================================
   // Outputs
@@ -541,7 +569,8 @@ module sno_ctrl_run
   assign session_error_o = session_error_q;
   assign result_we_o     = result_we_q;
   assign result_index_o  = collar_q;
-  assign result_o        = result_q;
+  assign result_o        = result;
+  assign refusal_o       = refusal_q;
 
   // ==========================================================================
   // Assertions
@@ -568,8 +597,8 @@ module sno_ctrl_run
 
   // The granted entry reaches the collar with the collar start
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   collar_start_q && state_q == RUN_TEST && passes_q == '0 && !restart_q |->
-                   (repair_we_o && repair_o == granted) || stopping)
+                   collar_start_q && state_q == RUN_TEST && passes_q == '0 && !restart_q &&
+                   !transparent_i |-> (repair_we_o && repair_o == granted) || stopping)
   else $error("sno_ctrl_run: collar started without the granted entry written");
 
   // Held only for a collar the controller wrote
@@ -579,7 +608,7 @@ module sno_ctrl_run
   else $error("sno_ctrl_run: held set on a denied collar");
 
   // Write-back only to a collar written in this grant
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == RUN_RESTORE |-> written_q)
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) state_q == RUN_RESTORE |-> written)
   else $error("sno_ctrl_run: write-back to a collar never written in this grant");
 
   // Repair writes only to a collar with granted ownership
@@ -588,18 +617,19 @@ module sno_ctrl_run
 
   // Every repair write is checked before the collar is released
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   repair_we_o |=> own_o && own_gnt_i && check_q)
+                   repair_we_o |=> own_o && own_gnt_i && check)
   else $error("sno_ctrl_run: collar released before its repair write was read back");
 
   // The result is sent after the last write was checked
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   up_q.valid && up_q.kind == SB_RESULT |-> !repair_we_q && !check_q)
+                   up_q.valid && up_q.kind == SB_RESULT |-> !repair_we_q && !check)
   else $error("sno_ctrl_run: result sent before the last repair write was read back");
 
-  // Held only for a collar written in this grant
+  // Held only for a collar written or read back in this grant
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   up_q.valid && up_q.kind == SB_RESULT && up_q.result.held |-> written_q)
-  else $error("sno_ctrl_run: held set on a collar never written");
+                   up_q.valid && up_q.kind == SB_RESULT && up_q.result.held |->
+                   up_q.result.readback && (written || transparent_i))
+  else $error("sno_ctrl_run: held set on a collar never written or read back");
 
   // ABORT and ABORT_COLLAR are final for the grant
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
@@ -613,6 +643,34 @@ module sno_ctrl_run
   // No test while another collar still answers
   assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> own_q)
   else $error("sno_ctrl_run: collar started without ownership");
+
+  // Transparent sessions write no repair register
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) repair_we_o |-> !transparent_i)
+  else $error("sno_ctrl_run: repair write in a transparent session");
+
+  // Transparent results carry the flag and no BIRA outcome
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   transparent_i && up_q.valid && up_q.kind == SB_RESULT |->
+                   up_q.result.transparent && up_q.result.bira == BIRA_NONE)
+  else $error("sno_ctrl_run: transparent RESULT without its flag or with a BIRA outcome");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   transparent_i && result_we_q |-> result.transparent && result.bira == BIRA_NONE)
+  else $error("sno_ctrl_run: transparent RESULT register without its flag or with a BIRA outcome");
+
+  // The sweep runs on an owned collar and the RESULT waits for it
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   restore_i |-> own_q && state_q == RUN_DRAIN &&
+                                 !(up_q.valid && up_q.kind == SB_RESULT))
+  else $error("sno_ctrl_run: RESULT or release during a restore sweep");
+
+  // SESSION is configuration and holds through a run
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) running_o && $past(
+      running_o
+  ) |-> $stable(
+      transparent_i
+  ))
+  else $error("sno_ctrl_run: transparent setting changed during a run");
 `endif
 
 endmodule
