@@ -867,7 +867,12 @@ they leave out are described in the protocol model document.
    whose RESULT it has not received, so a message that crosses the RESULT
    is harmless.
 5. PAUSE stops issue as a stop-on-nth-fail does. RESUME continues from the
-   resume point. ABORT_COLLAR ends the collar with verdict ABORTED and the
+   resume point. For a message sent in cycle m, the last operation before a
+   PAUSE is on the test bus in cycle m + 3 at the latest, and the first
+   operation after a RESUME is on the test bus in cycle m + 4. The last
+   operation before an ABORT or ABORT_COLLAR is on the test bus in cycle
+   m + 4 at the latest, except that a repeat-read group completes and a
+   transparent test pass goes on as section 16.7 says. ABORT_COLLAR ends the collar with verdict ABORTED and the
    given reason, and the controller goes on with its next collar. A PAUSE
    taken after the last operation of a pass, while the controller analyses
    the pass, holds back the verify pass if one follows. When none follows,
@@ -1533,11 +1538,14 @@ measured from the origin read.
 
 An ABORT, an ABORT_COLLAR or a watchdog abort taken after the first
 operation of a test pass has been issued and before its last operation has
-been issued does not release the collar at once. Issue continues, also when
-a PAUSE is in force, with the remaining operations of the interrupted
-address, which is the address of the next operation not issued. When that
-operation is the first of its address, no operation of the address is
-issued. The restore sweep then starts in the next cycle. It runs over every
+been issued does not release the collar at once. For a message sent in
+cycle m (the ABORT of the watchdog included), the interrupted address is
+the address of the first operation of the test pass that is not on the
+test bus by cycle m + 4. From cycle m + 5 on, also when a PAUSE is in
+force, the test bus carries the remaining operations of that address with
+their spacing and then the restore sweep, with no other idle cycle. When
+the first operation not issued is the first of its address, the sweep
+starts in cycle m + 5. It runs over every
 address of the collar in the sweep order of the interrupted element, with
 the pair's address order, and up when that element is a pause or runs
 either way. At each address it issues an origin read with flip fs, then RL
