@@ -1544,8 +1544,9 @@ the address of the first operation of the test pass that is not on the
 test bus by cycle m + 4. From cycle m + 5 on, also when a PAUSE is in
 force, the test bus carries the remaining operations of that address with
 their spacing and then the restore sweep, with no other idle cycle. When
-the first operation not issued is the first of its address, the sweep
-starts in cycle m + 5. It runs over every
+the first operation not issued is the first of its address, no operation
+of that address is issued, the test bus is idle in cycle m + 5 and the
+sweep starts in cycle m + 6. It runs over every
 address of the collar in the sweep order of the interrupted element, with
 the pair's address order, and up when that element is a pause or runs
 either way. At each address it issues an origin read with flip fs, then RL
