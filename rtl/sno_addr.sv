@@ -13,6 +13,8 @@ module sno_addr #(
     input  logic                    [sno_pkg::COLLAR_W-1:0] collar_i,
     input  logic                                            scramble_en_i,
     output sno_pkg::sno_port_type_e                         collar_port_type_o,
+    output logic                    [ sno_pkg::WIDTH_W-1:0] collar_width_o,
+    output logic                    [   sno_pkg::LAT_W-1:0] collar_latency_o,
     // Sweep control
     input  logic                                            start_i,
     input  logic                                            start_down_i,
@@ -72,20 +74,20 @@ module sno_addr #(
     return table_value;
   endfunction
 
-  function automatic sno_port_type_e [COLLARS-1:0] port_type_table();
-    sno_port_type_e [COLLARS-1:0] table_value;
-    int unsigned                  global_index;
+  function automatic sno_collar_cfg_t [COLLARS-1:0] entry_table();
+    sno_collar_cfg_t [COLLARS-1:0] table_value;
+    int unsigned                   global_index;
     for (int unsigned k = 0; k < COLLARS; k++) begin
       global_index = IDX * int'(CFG.collars_per_ctrl);
       if (k < int'(CFG.collars_per_ctrl)) global_index += k;
       if (global_index >= MAX_COLLARS) global_index = 0;
-      table_value[k] = CFG.collar[global_index].port_type;
+      table_value[k] = CFG.collar[global_index];
     end
     return table_value;
   endfunction
 
   localparam geometry_t [COLLARS-1:0] GEOMETRY = geometry_table();
-  localparam sno_port_type_e [COLLARS-1:0] PORT_TYPE = port_type_table();
+  localparam sno_collar_cfg_t [COLLARS-1:0] ENTRY = entry_table();
 
   geometry_t geometry_q;
   logic      scramble_q;
@@ -100,9 +102,11 @@ module sno_addr #(
     end
   end
 
-  // Read straight from the table, because the sequencer needs it in the
+  // Read straight from the table, because the sequencer needs them in the
   // cycle of the start pulse.
-  assign collar_port_type_o = PORT_TYPE[collar_i];
+  assign collar_port_type_o = ENTRY[collar_i].port_type;
+  assign collar_width_o     = ENTRY[collar_i].width;
+  assign collar_latency_o   = ENTRY[collar_i].latency;
 
   // ==========================================================================
   // Sweep counters

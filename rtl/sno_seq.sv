@@ -30,12 +30,17 @@ module sno_seq #(
     output sno_pkg::sno_prog_state_e                         prog_state_o,
     output sno_pkg::sno_reject_e                             reject_o,
     output logic                                             needs_program_o,
+    output logic                                             transp_ok_o,
+    output sno_pkg::sno_trule_e                              transp_rule_o,
+    output sno_pkg::sno_refusal_e                            transp_refusal_o,
     // Run control
     input  logic                                             collar_start_i,
     input  logic                     [sno_pkg::COLLAR_W-1:0] collar_i,
     input  logic                                             scramble_en_i,
     input  logic                                             hold_i,
     input  logic                                             abort_i,
+    input  logic                                             transparent_i,
+    output logic                                             restore_o,
     // Diagnosis
     input  logic                     [                  1:0] read_copies_m1_i,
     input  logic                                             restart_i,
@@ -72,30 +77,33 @@ module sno_seq #(
   logic           [      ELEM_W-1:0]       prog_last;
 
   sno_seq_prog u_prog (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n_i),
-      .prog_we_i      (prog_we_i),
-      .prog_index_i   (prog_index_i),
-      .prog_wdata_i   (prog_wdata_i),
-      .prog_word_ok_o (prog_word_ok_o),
-      .prog_rdata_o   (prog_rdata_o),
-      .pair_we_i      (pair_we_i),
-      .pair_index_i   (pair_index_i),
-      .pair_wdata_i   (pair_wdata_i),
-      .pair_word_ok_o (pair_word_ok_o),
-      .pair_rdata_o   (pair_rdata_o),
-      .prog_len_i     (prog_len_i),
-      .prog_len_we_i  (prog_len_we_i),
-      .pair_count_i   (pair_count_i),
-      .commit_i       (commit_i),
-      .commit_busy_o  (commit_busy_o),
-      .prog_state_o   (prog_state_o),
-      .reject_o       (reject_o),
-      .needs_program_o(needs_program_o),
-      .prog_o         (prog),
-      .pairs_o        (pairs),
-      .prog_left_o    (prog_left),
-      .prog_last_o    (prog_last)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .prog_we_i       (prog_we_i),
+      .prog_index_i    (prog_index_i),
+      .prog_wdata_i    (prog_wdata_i),
+      .prog_word_ok_o  (prog_word_ok_o),
+      .prog_rdata_o    (prog_rdata_o),
+      .pair_we_i       (pair_we_i),
+      .pair_index_i    (pair_index_i),
+      .pair_wdata_i    (pair_wdata_i),
+      .pair_word_ok_o  (pair_word_ok_o),
+      .pair_rdata_o    (pair_rdata_o),
+      .prog_len_i      (prog_len_i),
+      .prog_len_we_i   (prog_len_we_i),
+      .pair_count_i    (pair_count_i),
+      .commit_i        (commit_i),
+      .commit_busy_o   (commit_busy_o),
+      .prog_state_o    (prog_state_o),
+      .reject_o        (reject_o),
+      .needs_program_o (needs_program_o),
+      .transp_ok_o     (transp_ok_o),
+      .transp_rule_o   (transp_rule_o),
+      .transp_refusal_o(transp_refusal_o),
+      .prog_o          (prog),
+      .pairs_o         (pairs),
+      .prog_left_o     (prog_left),
+      .prog_last_o     (prog_last)
   );
 
   // ==========================================================================
@@ -166,6 +174,9 @@ module sno_seq #(
   // ==========================================================================
 
   sno_port_type_e                 collar_port_type;
+  logic           [  WIDTH_W-1:0] collar_width;
+  logic           [    LAT_W-1:0] collar_latency;
+  logic           [MAX_PAIRS-1:0] flat;
   logic           [MAX_PAIRS-1:0] start_applicable;
   logic                           start_pair_na;
 
@@ -173,7 +184,8 @@ module sno_seq #(
     start_pair_na = 1'b0;
     for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
       start_applicable[p] = (PAIR_W + 1)'(p) < pair_count_i;
-      if (start_applicable[p] && pairs[p].main_b && collar_port_type == PORT_SP) begin
+      if (start_applicable[p] && ((pairs[p].main_b && collar_port_type == PORT_SP) ||
+                                  (transparent_i && flat[p]))) begin
         start_applicable[p] = 1'b0;
         start_pair_na       = 1'b1;
       end
@@ -240,63 +252,39 @@ module sno_seq #(
   // Element lookahead
   // ==========================================================================
 
-  // Next element of the running pair
+  // Looked up by the pass control
+  logic                          active;
+  logic                          first_ready;
   logic            [ ELEM_W-1:0] following_index;
-  sno_march_word_t               following_builtin;
-  sno_wmask_e      [MAX_OPS-1:0] following_masks;
-  logic            [ ELEM_W-1:0] unused_following_last;
   sno_march_word_t               following_word;
-
-  assign following_index = element_q + ELEM_W'(1);
-
-  sno_seq_builtin u_following (
-      .alg_i    (entry_q.alg),
-      .element_i(following_index),
-      .word_o   (following_builtin),
-      .wmask_o  (following_masks),
-      .last_o   (unused_following_last)
-  );
-
-  assign following_word = entry_q.alg == ALG_USER ? sno_march_word_t'(prog[following_index]) :
-      following_builtin;
-
-  // First element of the next pair
-  sno_march_word_t               first_builtin;
-  sno_wmask_e      [MAX_OPS-1:0] first_masks;
-  logic            [ ELEM_W-1:0] first_builtin_last;
+  sno_wmask_e      [MAX_OPS-1:0] following_masks;
+  logic            [ ELEM_W-1:0] first_index;
   sno_march_word_t               first_word;
+  sno_wmask_e      [MAX_OPS-1:0] first_masks;
   logic            [ ELEM_W-1:0] first_last;
-
-  sno_seq_builtin u_first (
-      .alg_i    (next_entry_q.alg),
-      .element_i('0),
-      .word_o   (first_builtin),
-      .wmask_o  (first_masks),
-      .last_o   (first_builtin_last)
-  );
-
-  assign first_word = next_entry_q.alg == ALG_USER ? sno_march_word_t'(prog[0]) : first_builtin;
-  assign first_last = next_entry_q.alg == ALG_USER ? prog_last : first_builtin_last;
 
   // ==========================================================================
   // Address generator
   // ==========================================================================
 
-  logic              addr_start;
-  logic              addr_start_down;
-  logic              addr_step;
-  logic              addr_last;
-  logic              running_down;
-  logic [ADDR_W-1:0] addr;
-  logic [ ROW_W-1:0] row;
-  logic [ COL_W-1:0] col;
-  logic [ADDR_W-1:0] sweep;
-  logic              prev_valid;
-  logic [ADDR_W-1:0] prev_addr;
-  logic              prev_row_parity;
-  logic              prev_col_parity;
+  logic                          addr_start;
+  logic                          addr_start_down;
+  logic                          addr_step;
+  logic                          addr_last;
+  logic                          running_down;
+  logic            [ ADDR_W-1:0] addr;
+  logic            [  ROW_W-1:0] row;
+  logic            [  COL_W-1:0] col;
+  logic            [ ADDR_W-1:0] sweep;
+  logic                          prev_valid;
+  logic            [ ADDR_W-1:0] prev_addr;
+  logic                          prev_row_parity;
+  logic                          prev_col_parity;
+  logic                          sweeping;
+  logic                          sweep_down;
+  logic                          sweep_step;
 
-  assign running_down = word_q.dir == DIR_DOWN;
+  assign running_down = sweeping ? sweep_down : word_q.dir == DIR_DOWN;
 
   sno_addr #(
       .CFG(CFG),
@@ -308,6 +296,8 @@ module sno_seq #(
       .collar_i          (collar_i),
       .scramble_en_i     (scramble_en_i),
       .collar_port_type_o(collar_port_type),
+      .collar_width_o    (collar_width),
+      .collar_latency_o  (collar_latency),
       .start_i           (addr_start),
       .start_down_i      (addr_start_down),
       .step_i            (addr_step),
@@ -329,6 +319,9 @@ module sno_seq #(
   // ==========================================================================
 
   sno_op_e current_op;
+  logic    abort;
+  logic    stall;
+  logic    park;
   logic    group_start;
   logic    again;
   logic    abort_now;
@@ -348,8 +341,8 @@ module sno_seq #(
   assign current_op  = word_q.ops[op_index_q];
   assign group_start = copy_q == '0;
   assign again       = !current_op[1] && copy_q != read_copies_m1_i;
-  assign abort_now   = (abort_i || abort_wait_q) && group_start;
-  assign issue       = state_q == SEQ_RUN && !(hold_i && group_start) && !abort_now && !restart_i;
+  assign abort_now   = (abort || abort_wait_q) && group_start;
+  assign issue       = state_q == SEQ_RUN && !(stall && group_start) && !abort_now && !restart_i;
   assign advance     = issue && !again;
   assign last_op     = op_index_q == word_q.ops_m1;
   assign last_repeat = repeat_q == word_q.repeat_m1;
@@ -363,7 +356,8 @@ module sno_seq #(
   logic            enter_element;
   sno_march_word_t enter_word;
 
-  assign enter_pair = (state_q == SEQ_LOAD && next_valid_q) || (advance && pair_end && next_valid_q);
+  assign enter_pair = (state_q == SEQ_LOAD && next_valid_q && first_ready) ||
+      (advance && pair_end && next_valid_q);
   assign enter_element = (advance && element_end && !pair_end) || pause_end;
   assign enter_word = enter_pair ? first_word : following_word;
 
@@ -378,9 +372,10 @@ module sno_seq #(
           wmask: enter_pair ? first_masks : following_masks
       };
 
-  assign addr_start = (enter_pair || enter_element) && enter_word.kind == ELEM_MARCH;
-  assign addr_start_down = enter_word.dir == DIR_DOWN;
-  assign addr_step = advance && last_op && last_repeat && !addr_last;
+  // Restore sweep from the park
+  assign addr_start = park || ((enter_pair || enter_element) && enter_word.kind == ELEM_MARCH);
+  assign addr_start_down = park ? sweep_down : enter_word.dir == DIR_DOWN;
+  assign addr_step = sweeping ? sweep_step : advance && last_op && last_repeat && !addr_last;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -393,7 +388,7 @@ module sno_seq #(
       entry_q        <= '0;
       last_element_q <= '0;
       pause_q        <= '0;
-    end else if (abort_now) begin
+    end else if (abort_now || park) begin
       state_q <= SEQ_IDLE;
     end else if (collar_start_i || restart_i) begin
       state_q <= SEQ_LOAD;
@@ -416,7 +411,7 @@ module sno_seq #(
       end
 
       if (enter_pair || enter_element) begin
-        element_q  <= enter_pair ? '0 : following_index;
+        element_q  <= enter_pair ? first_index : following_index;
         repeat_q   <= '0;
         op_index_q <= '0;
         if (enter_word.kind == ELEM_MARCH) begin
@@ -429,6 +424,71 @@ module sno_seq #(
       end
     end
   end
+
+  // ==========================================================================
+  // Transparent passes
+  // ==========================================================================
+
+  logic               same_pair;
+  logic               sweep_issue;
+  logic [OPIDX_W-1:0] op_index;
+  op_t                issue_op;
+  op_t                transp_op;
+
+  sno_seq_transp #(
+      .op_t(op_t)
+  ) u_transp (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .transparent_i    (transparent_i),
+      .collar_start_i   (collar_start_i),
+      .collar_width_i   (collar_width),
+      .collar_latency_i (collar_latency),
+      .pairs_i          (pairs),
+      .prog_i           (prog),
+      .prog_p0_i        (prog_left[0]),
+      .active_o         (active),
+      .flat_o           (flat),
+      .alg_i            (entry_q.alg),
+      .next_alg_i       (next_entry_q.alg),
+      .element_i        (element_q),
+      .enter_pair_i     (enter_pair),
+      .enter_element_i  (enter_element),
+      .same_pair_o      (same_pair),
+      .first_ready_o    (first_ready),
+      .first_index_o    (first_index),
+      .following_index_o(following_index),
+      .prog_last_i      (prog_last),
+      .first_word_o     (first_word),
+      .first_masks_o    (first_masks),
+      .first_last_o     (first_last),
+      .following_word_o (following_word),
+      .following_masks_o(following_masks),
+      .running_i        (state_q == SEQ_RUN),
+      .dir_i            (word_q.dir),
+      .ops_m1_i         (word_q.ops_m1),
+      .ops_i            (word_q.ops),
+      .address_start_i  (op_index_q == '0 && repeat_q == '0),
+      .address_end_i    (last_op && last_repeat),
+      .element_end_i    (element_end),
+      .pass_end_i       (pair_end),
+      .issue_i          (issue),
+      .hold_i           (hold_i),
+      .abort_i          (abort_i),
+      .abort_o          (abort),
+      .stall_o          (stall),
+      .park_o           (park),
+      .op_i             (issue_op),
+      .op_o             (transp_op),
+      .op_index_o       (op_index),
+      .sweep_i          (sweep),
+      .addr_last_i      (addr_last),
+      .sweeping_o       (sweeping),
+      .sweep_down_o     (sweep_down),
+      .sweep_step_o     (sweep_step),
+      .sweep_issue_o    (sweep_issue),
+      .restore_o        (restore_o)
+  );
 
   // ==========================================================================
   // Pair lookahead and flags
@@ -451,7 +511,7 @@ module sno_seq #(
       next_pair_q  <= pair_q;
       next_valid_q <= 1'b1;
       next_entry_q <= entry_q;
-    end else if (collar_start_i && !abort_i) begin
+    end else if (collar_start_i && !abort) begin
       applicable_q  <= start_applicable;
       next_pair_q   <= start_pick[PAIR_W-1:0];
       next_valid_q  <= start_pick[PAIR_W];
@@ -462,9 +522,9 @@ module sno_seq #(
       interact_na_q <= 1'b0;
     end else begin
       if (state_q == SEQ_RUN || state_q == SEQ_PAUSE) begin
-        next_pair_q  <= later_pick[PAIR_W-1:0];
-        next_valid_q <= later_pick[PAIR_W];
-        next_entry_q <= later_entry;
+        next_pair_q  <= same_pair ? pair_q : later_pick[PAIR_W-1:0];
+        next_valid_q <= same_pair || later_pick[PAIR_W];
+        next_entry_q <= same_pair ? entry_q : later_entry;
       end
       if (issue && word_q.port_interact && port_type_q == PORT_SP) interact_na_q <= 1'b1;
     end
@@ -473,8 +533,6 @@ module sno_seq #(
   // ==========================================================================
   // Issued operation
   // ==========================================================================
-
-  op_t issue_op;
 
   always_comb begin
     issue_op = '0;
@@ -517,10 +575,10 @@ module sno_seq #(
       op_last_q  <= 1'b0;
       done_q     <= 1'b0;
     end else begin
-      op_q       <= issue && !collar_start_i ? issue_op : '0;
-      op_sweep_q <= issue ? sweep : '0;
-      op_check_q <= !quiet_q || at_restart;
-      op_bira_q  <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark);
+      op_q       <= (issue || sweep_issue) && !collar_start_i ? transp_op : '0;
+      op_sweep_q <= issue || sweep_issue ? sweep : '0;
+      op_check_q <= (!quiet_q || at_restart) && !active;
+      op_bira_q  <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark) && !active;
       op_first_q <= group_start;
       op_last_q  <= !again;
       done_q     <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart_i;
@@ -556,7 +614,7 @@ module sno_seq #(
       quiet_q      <= 1'b0;
       mark_wait_q  <= 1'b0;
     end else begin
-      if (abort_i) abort_wait_q <= 1'b1;
+      if (abort) abort_wait_q <= 1'b1;
       if (issue) copy_q <= again ? copy_q + 2'd1 : '0;
       if (restart_i) quiet_q <= 1'b1;
       else if (issue && (at_restart || (pair_end && !again))) quiet_q <= 1'b0;
@@ -590,13 +648,13 @@ module sno_seq #(
   assign op_first_o       = op_first_q;
   assign op_last_o        = op_last_q;
   assign done_o           = done_q;
-  assign busy_o           = state_q != SEQ_IDLE && !done_q;
+  assign busy_o           = (state_q != SEQ_IDLE && !done_q) || restore_o;
   assign pair_na_o        = pair_na_q;
   assign interact_na_o    = interact_na_q;
   assign resume_pair_o    = pair_q;
   assign resume_element_o = element_q;
   assign resume_repeat_o  = repeat_q;
-  assign resume_op_o      = op_index_q;
+  assign resume_op_o      = op_index;
   assign resume_sweep_o   = sweep;
 
   // ==========================================================================
@@ -606,16 +664,16 @@ module sno_seq #(
 `ifndef SYNTHESIS
   a_issue_every_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      state_q == SEQ_RUN && !hold_i && !abort_now && !collar_start_i && !restart_i |=> op_o.valid);
+      state_q == SEQ_RUN && !stall && !abort_now && !collar_start_i && !restart_i |=> op_o.valid);
   a_done_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      op_o.valid && op_o.last && !abort_i && !collar_start_i |=> done_o);
+      op_o.valid && op_o.last && !abort && !collar_start_i |=> done_o);
   a_no_op_when_done :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) done_o |-> !op_o.valid);
   a_first_op_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      collar_start_i && !abort_i ##1 (!abort_i && !collar_start_i && !hold_i) [* 2] |=>
-      op_o.valid || done_o || state_q == SEQ_DONE);
+      collar_start_i && !abort ##1 (!abort && !collar_start_i && !hold_i) [* 2] |=>
+      op_o.valid || done_o || state_q == SEQ_DONE || (active && state_q == SEQ_RUN));
   a_group_not_split :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && !op_last_o && !op_o.we |=> op_o.valid && !op_first_o);
@@ -638,6 +696,24 @@ module sno_seq #(
       op_o.valid |-> op_o.pair_desc.wmask == WMASK_ALL);
   a_pair_write_is_read :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.pair_en |-> !op_o.we);
+  a_transp_only_in_session :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.valid && !$past(
+      active
+  ) |-> !op_o.desc.transp && !op_o.desc.origin && op_o.pass == PASS_NORMAL && !op_o.pass_first &&
+      !op_o.pass_last);
+  a_transp_not_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.desc.transp |-> !op_check_o && !op_bira_o && !op_o.pair_en &&
+      op_o.desc.wmask == WMASK_ALL);
+  a_restore_ends_with_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) $fell(
+      restore_o
+  ) |-> $past(
+      op_o.valid && op_o.we && op_o.pass == PASS_RESTORE && op_o.pass_last
+  ));
+  a_sweep_under_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.pass == PASS_RESTORE |-> restore_o && !done_o);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@
 
 module sno_seq_builtin (
     input  sno_pkg::sno_alg_e                               alg_i,
+    input  logic                                            transparent_i,
     input  logic                     [ sno_pkg::ELEM_W-1:0] element_i,
     output sno_pkg::sno_march_word_t                        word_o,
     output sno_pkg::sno_wmask_e      [sno_pkg::MAX_OPS-1:0] wmask_o,
@@ -62,11 +63,14 @@ module sno_seq_builtin (
   // ==========================================================================
 
   localparam int unsigned MATS_PLUS_LEN = 3;
+  localparam int unsigned MATS_PLUS_TRANSP_LEN = 4;
   localparam int unsigned MARCH_CM_LEN = 6;
   localparam int unsigned MARCH_SS_LEN = 6;
   localparam int unsigned BWE_LEN = 2;
 
-  localparam sno_march_word_t [MATS_PLUS_LEN-1:0] MATS_PLUS = '{
+  // The trailing read runs in transparent sessions only
+  localparam sno_march_word_t [MATS_PLUS_TRANSP_LEN-1:0] MATS_PLUS = '{
+      march1(DIR_EITHER, OP_R0),
       march2(DIR_DOWN, OP_R1, OP_W0),
       march2(DIR_UP, OP_R0, OP_W1),
       march1(DIR_EITHER, OP_W0)
@@ -118,8 +122,8 @@ module sno_seq_builtin (
     for (int unsigned op = 0; op < MAX_OPS; op++) wmask_o[op] = WMASK_ALL;
     case (alg_i)
       ALG_MATS_PLUS: begin
-        last_o = ELEM_W'(MATS_PLUS_LEN - 1);
-        if (element_i < ELEM_W'(MATS_PLUS_LEN)) word_o = MATS_PLUS[element_i];
+        last_o = ELEM_W'(transparent_i ? MATS_PLUS_TRANSP_LEN - 1 : MATS_PLUS_LEN - 1);
+        if (element_i <= last_o) word_o = MATS_PLUS[element_i[1:0]];
       end
       ALG_MARCH_CM: begin
         last_o = ELEM_W'(MARCH_CM_LEN - 1);

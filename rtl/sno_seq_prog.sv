@@ -26,6 +26,10 @@ module sno_seq_prog (
     output sno_pkg::sno_prog_state_e                                   prog_state_o,
     output sno_pkg::sno_reject_e                                       reject_o,
     output logic                                                       needs_program_o,
+    // Transparent form and session refusal
+    output logic                                                       transp_ok_o,
+    output sno_pkg::sno_trule_e                                        transp_rule_o,
+    output sno_pkg::sno_refusal_e                                      transp_refusal_o,
     // Stored state for the sequencer
     output logic                     [sno_pkg::MAX_ELEMENTS-1:0][31:0] prog_o,
     output sno_pkg::sno_pair_word_t  [   sno_pkg::MAX_PAIRS-1:0]       pairs_o,
@@ -146,6 +150,21 @@ module sno_seq_prog (
     return bad;
   endfunction
 
+  // Reads and writes among the operations of one pass
+  function automatic logic [1:0] op_kinds(logic [OPIDX_W-1:0] ops_m1, sno_op_e [MAX_OPS-1:0] ops);
+    logic has_read;
+    logic has_write;
+    has_read  = 1'b0;
+    has_write = 1'b0;
+    for (int unsigned i = 0; i < MAX_OPS; i++) begin
+      if (OPIDX_W'(i) <= ops_m1) begin
+        if (ops[i][1]) has_write = 1'b1;
+        else has_read = 1'b1;
+      end
+    end
+    return {has_read, has_write};
+  endfunction
+
   typedef enum logic {
     CHECK_IDLE,
     CHECK_RUN
@@ -160,6 +179,13 @@ module sno_seq_prog (
   logic            [      ELEM_W-1:0] last_march_q;
   sno_prog_state_e                    state_q;
   sno_reject_e                        reject_q;
+  logic                               all_writes_bad_q;
+  logic                               read_first_bad_q;
+  logic                               interact_bad_q;
+  logic                               read_after_q;
+  logic                               last_writes_q;
+  logic                               transp_ok_q;
+  sno_trule_e                         transp_rule_q;
 
   logic                               program_changed;
   logic                               length_bad;
@@ -192,6 +218,66 @@ module sno_seq_prog (
   )));
   assign element_value = element_march ? first_value : check_value_q;
 
+  // ==========================================================================
+  // Transparent rules
+  // ==========================================================================
+
+  // Rule flags, gathered on the commit walk
+  logic       element_reads;
+  logic       element_writes;
+  logic       later_march;
+  logic       p0;
+  logic       all_writes_bad;
+  logic       read_first_bad;
+  logic       interact_bad;
+  logic       restore_bad;
+  logic       read_after;
+  logic       last_writes;
+  sno_trule_e rule;
+
+  assign {element_reads, element_writes} = op_kinds(check_word.ops_m1, check_word.ops);
+  assign later_march = element_march && check_index_q != '0;
+  assign p0 = check_index_q == '0 ? element_value : left_q[0];
+
+  assign all_writes_bad = all_writes_bad_q || (check_index_q == '0 && element_reads);
+  assign read_first_bad = read_first_bad_q || (later_march && check_word.ops[0][1]);
+  assign interact_bad = interact_bad_q || (element_march && check_word.port_interact);
+  assign restore_bad = element_value != p0;
+  assign read_after = read_after_q || (later_march && element_reads);
+  assign last_writes = element_march ? element_writes : last_writes_q;
+
+  always_comb begin
+    if (all_writes_bad) rule = TRULE_FIRST;
+    else if (read_first_bad) rule = TRULE_READ_FIRST;
+    else if (interact_bad) rule = TRULE_INTERACT;
+    else if (restore_bad) rule = TRULE_RESTORE;
+    else if (!read_after) rule = TRULE_READ_AFTER;
+    else if (last_writes) rule = TRULE_LAST_READS;
+    else rule = TRULE_NONE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      all_writes_bad_q <= 1'b0;
+      read_first_bad_q <= 1'b0;
+      interact_bad_q   <= 1'b0;
+      read_after_q     <= 1'b0;
+      last_writes_q    <= 1'b0;
+    end else if (check_state_q == CHECK_IDLE) begin
+      all_writes_bad_q <= 1'b0;
+      read_first_bad_q <= 1'b0;
+      interact_bad_q   <= 1'b0;
+      read_after_q     <= 1'b0;
+      last_writes_q    <= 1'b0;
+    end else begin
+      all_writes_bad_q <= all_writes_bad;
+      read_first_bad_q <= read_first_bad;
+      interact_bad_q   <= interact_bad;
+      read_after_q     <= read_after;
+      last_writes_q    <= last_writes;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       check_state_q <= CHECK_IDLE;
@@ -203,10 +289,14 @@ module sno_seq_prog (
       last_march_q  <= '0;
       state_q       <= PROG_EMPTY;
       reject_q      <= REJECT_NONE;
+      transp_ok_q   <= 1'b0;
+      transp_rule_q <= TRULE_NONE;
     end else if (program_changed) begin
       check_state_q <= CHECK_IDLE;
       state_q       <= PROG_EMPTY;
       reject_q      <= REJECT_NONE;
+      transp_ok_q   <= 1'b0;
+      transp_rule_q <= TRULE_NONE;
     end else if (check_state_q == CHECK_IDLE) begin
       if (commit_i) begin
         check_state_q <= CHECK_RUN;
@@ -227,8 +317,12 @@ module sno_seq_prog (
         check_state_q <= CHECK_IDLE;
         state_q       <= PROG_REJECTED;
         reject_q      <= length_bad ? REJECT_LENGTH : REJECT_FIRST;
+        transp_ok_q   <= 1'b0;
+        transp_rule_q <= TRULE_NONE;
       end else if (check_last) begin
         check_state_q <= CHECK_IDLE;
+        transp_ok_q   <= 1'b0;
+        transp_rule_q <= TRULE_NONE;
         if (read_bad_q || element_read_bad) begin
           state_q  <= PROG_REJECTED;
           reject_q <= REJECT_READ_VALUE;
@@ -236,18 +330,46 @@ module sno_seq_prog (
           state_q  <= PROG_REJECTED;
           reject_q <= REJECT_WORD;
         end else begin
-          state_q  <= PROG_COMMITTED;
-          reject_q <= REJECT_NONE;
+          state_q       <= PROG_COMMITTED;
+          reject_q      <= REJECT_NONE;
+          transp_ok_q   <= rule == TRULE_NONE;
+          transp_rule_q <= rule;
         end
       end
     end
   end
 
+  // Session refusal, from the pairs in use
+  logic refuse_algorithm;
+  logic refuse_background;
+
+  always_comb begin
+    refuse_algorithm  = 1'b0;
+    refuse_background = 1'b0;
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
+      if ((PAIR_W + 1)'(p) < pair_count_i) begin
+        if (pairs_o[p].alg >= ALG_BWE ||
+            (pairs_o[p].alg == ALG_USER && !(state_q == PROG_COMMITTED && transp_ok_q))) begin
+          refuse_algorithm = 1'b1;
+        end
+        if (!(pairs_o[p].bg == BG_SOLID || (pairs_o[p].bg == BG_INTRA && pairs_o[p].intra_k != '0 &&
+                                             pairs_o[p].intra_k <= 4'(INTRA_MAX)))) begin
+          refuse_background = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign transp_refusal_o = refuse_algorithm ? REFUSE_ALGORITHM :
+      refuse_background ? REFUSE_BACKGROUND : REFUSE_NONE;
+
   assign commit_busy_o = commit_i || check_state_q == CHECK_RUN;
-  assign prog_state_o  = state_q;
-  assign reject_o      = reject_q;
-  assign prog_left_o   = left_q;
-  assign prog_last_o   = last_march_q;
+  assign prog_state_o = state_q;
+  assign reject_o = reject_q;
+  assign prog_left_o = left_q;
+  assign prog_last_o = last_march_q;
+  assign transp_ok_o = transp_ok_q;
+  assign transp_rule_o = transp_rule_q;
 
   // ==========================================================================
   // Assertions
@@ -263,6 +385,12 @@ module sno_seq_prog (
   a_committed_program_legal :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       state_q == PROG_COMMITTED |-> !length_bad);
+  a_transp_only_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      state_q != PROG_COMMITTED |-> !transp_ok_q && transp_rule_q == TRULE_NONE);
+  a_transp_one_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      transp_ok_q |-> transp_rule_q == TRULE_NONE);
 `endif
 
 endmodule

@@ -59,6 +59,11 @@ module tb_seq;
   logic                           scramble_en;
   logic                           hold;
   logic                           abort;
+  logic                           transparent;
+  logic                           restore;
+  logic                           transp_ok;
+  sno_trule_e                     transp_rule;
+  sno_refusal_e                   transp_refusal;
   logic            [         1:0] read_copies_m1;
   logic                           restart;
   logic            [  ELEM_W-1:0] restart_element;
@@ -103,11 +108,16 @@ module tb_seq;
       .prog_state_o     (prog_state),
       .reject_o         (reject),
       .needs_program_o  (needs_program),
+      .transp_ok_o      (transp_ok),
+      .transp_rule_o    (transp_rule),
+      .transp_refusal_o (transp_refusal),
       .collar_start_i   (collar_start),
       .collar_i         (collar),
       .scramble_en_i    (scramble_en),
       .hold_i           (hold),
       .abort_i          (abort),
+      .transparent_i    (transparent),
+      .restore_o        (restore),
       .read_copies_m1_i (read_copies_m1),
       .restart_i        (restart),
       .restart_element_i(restart_element),
@@ -187,6 +197,7 @@ module tb_seq;
     scramble_en     = 1'b1;
     hold            = 1'b0;
     abort           = 1'b0;
+    transparent     = 1'b0;
     read_copies_m1  = '0;
     restart         = 1'b0;
     restart_element = '0;
@@ -1191,6 +1202,616 @@ module tb_seq;
     $display("tb_seq: background expander done, %0d words, %0d errors", checked, errors);
   endtask
 
+
+  // ==========================================================================
+  // Transparent passes, aborts and the restore sweep
+  // ==========================================================================
+
+  typedef struct {
+    int          abort_at;
+    int unsigned hold_rate;
+    int unsigned hold_lead;
+    bit          hold_after;
+    int          second_abort;
+  } transp_plan_t;
+
+  localparam transp_plan_t PLAN_PLAIN = '{abort_at: -1, hold_rate: 0, hold_lead: 0,
+                                          hold_after: 1'b0, second_abort: -1};
+
+  transp_reference tref = new();
+
+  int unsigned cover_spacing_idle;
+  int unsigned cover_sweep;
+  int unsigned cover_no_sweep;
+  int unsigned cover_sweep_hold;
+  int unsigned cover_second_abort;
+  int unsigned cover_fs_leave;
+  int unsigned cover_fs_find;
+  int unsigned cover_flat;
+  int unsigned cover_finish_ops;
+
+  function automatic int unsigned latency_of(int unsigned local_index);
+    return int'(CFG.collar[collar_index(IDX, local_index, CFG)].latency);
+  endfunction
+
+  // Runs one collar in a transparent session and checks every cycle against
+  // the reference. The sweep flag tells whether an abort led to a sweep.
+  task automatic run_transp(int unsigned local_index, bit scramble, transp_plan_t plan,
+                            output bit swept);
+    seq_geometry     geometry;
+    transp_item_t    stream      [$];
+    transp_item_t    tail        [$];
+    transp_item_t    item;
+    int unsigned     latency;
+    int unsigned     position;
+    int unsigned     first_cycle;
+    int unsigned     lead;
+    longint unsigned origin_cycle;
+    longint unsigned abort_cycle;
+    bit              hold_before;
+    bit              winding;
+    bit              aborted;
+    bit              sweep_seen;
+    string           text;
+    geometry = new(CFG.collar[collar_index(IDX, local_index, CFG)]);
+    latency  = latency_of(local_index);
+    tref.build(geometry, latency, scramble, pair_shadow, int'(pair_count), prog_shadow,
+               int'(prog_len));
+    stream = tref.items;
+    swept  = 1'b0;
+    if (tref.pair_na) cover_flat++;
+
+    transparent  = 1'b1;
+    collar       = COLLAR_W'(local_index);
+    scramble_en  = scramble;
+    collar_start = 1'b1;
+    @(negedge clk);
+    collar_start = 1'b0;
+
+    // The first pass of a transparent collar loads one cycle later.
+    first_cycle  = 1;
+    while (!op.valid && !done && first_cycle <= START_LATENCY + 3) begin
+      @(negedge clk);
+      first_cycle++;
+    end
+    if (stream.size() != 0 && first_cycle != START_LATENCY + 1) begin
+      fail($sformatf(
+           "transparent: first operation %0d cycles after start, expected %0d",
+           first_cycle,
+           START_LATENCY + 1
+           ));
+    end
+
+    position     = 0;
+    lead         = 0;
+    origin_cycle = 0;
+    abort_cycle  = 0;
+    hold_before  = 1'b0;
+    winding      = 1'b0;
+    aborted      = 1'b0;
+    sweep_seen   = 1'b0;
+    in_list      = stream.size() != 0;
+    while (position < stream.size()) begin
+      if (hold_before && !winding) begin
+        gap_allowed = 1'b1;
+        if (op.valid) fail($sformatf("transparent: operation issued under hold (item %0d)",
+                                     position));
+      end else begin
+        // Spacing idles that a hold has already covered are not seen.
+        while (stream[position].spacing && cycles - origin_cycle >= latency + 1) position++;
+        item        = stream[position];
+        gap_allowed = item.gap;
+        position++;
+        if (item.gap) begin
+          if (op.valid) begin
+            fail($sformatf("transparent: operation where an idle cycle was expected (item %0d, spacing %0b, pause %0b)",
+                           position - 1, item.spacing, item.pause));
+          end
+          if (item.spacing) cover_spacing_idle++;
+        end else begin
+          text = op_mismatch(op, item.op);
+          if (op_sweep !== ADDR_W'(item.sweep)) text = {text, " sweep"};
+          if (op_check !== 1'b0 || op_bira !== 1'b0) text = {text, " check/bira"};
+          if (op_first !== 1'b1 || op_last !== 1'b1) text = {text, " first/last"};
+          if (text != "") begin
+            fail($sformatf(
+                 "transparent item %0d pass %s pair %0d element %0d op %0d sweep %0d: mismatch in%s (seen valid %0b pair %0d element %0d op %0d we %0b addr %0d desc %h pass %s marks %0b%0b last %0b, expected we %0b addr %0d desc %h marks %0b%0b last %0b)",
+                 position - 1,
+                 item.op.pass.name(),
+                 item.op.pair,
+                 item.op.element,
+                 item.op.op,
+                 item.sweep,
+                 text,
+                 op.valid,
+                 op.pair,
+                 op.element,
+                 op.op,
+                 op.we,
+                 op.addr,
+                 op.desc,
+                 op.pass.name(),
+                 op.pass_first,
+                 op.pass_last,
+                 op.last,
+                 item.op.we,
+                 item.op.addr,
+                 item.op.desc,
+                 item.op.pass_first,
+                 item.op.pass_last,
+                 item.op.last
+                 ));
+            if (errors > 10) $fatal(1, "FAIL tb_seq: too many mismatches");
+          end
+          if (op.valid && op.we && op.desc.origin && cycles - origin_cycle < latency + 1) begin
+            fail($sformatf("transparent: write %0d cycles after its origin read at RL %0d",
+                           cycles - origin_cycle, latency));
+          end
+          if (!item.op.we && item.op.desc.origin) origin_cycle = cycles;
+          if (item.op.pass == PASS_RESTORE) begin
+            sweep_seen = 1'b1;
+            if (!item.op.we && item.op.desc.invert) cover_fs_leave++;
+            if (!item.op.we && !item.op.desc.invert) cover_fs_find++;
+            if (hold) cover_sweep_hold++;
+          end else if (winding) begin
+            cover_finish_ops++;
+          end
+        end
+      end
+      if (restore !== winding) fail($sformatf("transparent: restore_o %0b, expected %0b (item %0d)",
+                                              restore, winding, position));
+      if (winding && !busy) fail("transparent: busy low during a restore");
+
+      // Next cycle: holds, then the abort
+      abort = 1'b0;
+      hold  = 1'b0;
+      if (winding && plan.second_abort >= 0 && cycles - abort_cycle == plan.second_abort) begin
+        abort = 1'b1;
+        cover_second_abort++;
+      end
+      if (!aborted && plan.abort_at >= 0 && position == plan.abort_at) begin
+        if (lead < plan.hold_lead) begin
+          hold = 1'b1;
+          lead++;
+        end else begin
+          aborted     = 1'b1;
+          abort       = 1'b1;
+          hold        = plan.hold_lead != 0 || plan.hold_after;
+          abort_cycle = cycles;
+          if (tref.abort_items(position, tail)) begin
+            winding = 1'b1;
+            swept   = 1'b1;
+            cover_sweep++;
+            while (stream.size() > position) void'(stream.pop_back());
+            foreach (tail[n]) stream.push_back(tail[n]);
+            #1;
+            if (restore !== 1'b1) fail("transparent: restore_o low in the cycle of the abort");
+          end else begin
+            cover_no_sweep++;
+            while (stream.size() > position) void'(stream.pop_back());
+          end
+        end
+      end else if (aborted) begin
+        hold = plan.hold_after || (plan.hold_rate != 0 && $urandom_range(0, plan.hold_rate - 1) == 0);
+      end else if (plan.hold_rate != 0 && position < stream.size()) begin
+        hold = $urandom_range(0, plan.hold_rate - 1) == 0;
+      end
+      hold_before = hold;
+      @(negedge clk);
+    end
+    abort       = 1'b0;
+    hold        = 1'b0;
+    in_list     = 1'b0;
+    gap_allowed = 1'b0;
+
+    // Completion
+    if (op.valid) fail("transparent: operation issued after the last one");
+    if (aborted) begin
+      repeat (4) begin
+        if (op.valid || done || busy || restore)
+          fail("transparent: operation, done, busy or restore after an abort");
+        @(negedge clk);
+      end
+      if (winding && !sweep_seen) fail("transparent: no sweep operation was seen");
+    end else begin
+      if (!done) fail("transparent: done low in the cycle after the last operation");
+      if (busy || restore) fail("transparent: busy or restore high after the last operation");
+      if (pair_na !== tref.pair_na)
+        fail($sformatf("transparent: pair_na %0b, expected %0b", pair_na, tref.pair_na));
+      if (interact_na !== 1'b0) fail("transparent: interact_na set");
+      @(negedge clk);
+    end
+    transparent = 1'b0;
+  endtask
+
+  // Index of the first item that matches, from a given start
+  function automatic int find_item(int unsigned from, sno_pass_e pass, int dir, bit first,
+                                   bit pause);
+    for (int unsigned n = from; n < tref.items.size(); n++) begin
+      if (pause) begin
+        if (tref.items[n].pause) return n;
+        continue;
+      end
+      if (tref.items[n].gap || tref.items[n].op.pass != pass) continue;
+      if (dir >= 0 && tref.items[n].dir != dir) continue;
+      if (tref.items[n].address_first == first && tref.items[n].position > 3) return n;
+    end
+    return -1;
+  endfunction
+
+  // Index of the first operation of a pass, from a given start
+  function automatic int pass_start(int unsigned from, sno_pass_e pass);
+    for (int unsigned n = from; n < tref.items.size(); n++) begin
+      if (!tref.items[n].gap && tref.items[n].op.pass == pass && tref.items[n].op.pass_first)
+        return n;
+    end
+    return -1;
+  endfunction
+
+  // Build the reference of the next run, to pick abort points in it
+  function automatic void plan_reference(int unsigned local_index, bit scramble);
+    seq_geometry geometry;
+    geometry = new(CFG.collar[collar_index(IDX, local_index, CFG)]);
+    tref.build(geometry, latency_of(local_index), scramble, pair_shadow, int'(pair_count),
+               prog_shadow, int'(prog_len));
+  endfunction
+
+  // Commit a program and check the rule the reference gives
+  task automatic commit_transp(logic [31:0] words[MAX_ELEMENTS], int unsigned length);
+    int unsigned rule;
+    for (int e = 0; e < int'(length); e++) write_prog(e, words[e], 1'b1);
+    write_prog_len(length);
+    if (transp_ok !== 1'b0 || transp_rule !== TRULE_NONE)
+      fail("transparent result not cleared by a program write");
+    run_commit(PROG_COMMITTED, REJECT_NONE);
+    rule = form_rule(words, length);
+    if (transp_ok !== (rule == 0) || transp_rule !== sno_trule_e'(rule)) begin
+      fail($sformatf("transparent rule %0d ok %0b, expected %0d", transp_rule, transp_ok, rule));
+    end
+  endtask
+
+  // T1 to T6, one program breaking each, and programs that pass all
+  task automatic transp_rules();
+    seq_program  generator;
+    logic [31:0] words[MAX_ELEMENTS];
+    int unsigned length;
+    int unsigned seen[7];
+    generator = new();
+    foreach (seen[r]) seen[r] = 0;
+
+    // Each rule broken alone, and a form with a pause after the last read
+    for (int rule = 0; rule <= 6; rule++) begin
+      foreach (words[e]) words[e] = '0;
+      words[0] = generator.march_word(2, 1'b0, 1, '{2});
+      words[1] = generator.march_word(0, 1'b0, 1, '{0, 3});
+      words[2] = generator.pause_word(3);
+      words[3] = generator.march_word(1, 1'b0, 1, '{1, 2});
+      words[4] = generator.march_word(2, 1'b0, 1, '{0});
+      length   = 5;
+      case (rule)
+        1: words[0] = generator.march_word(2, 1'b0, 1, '{2, 0});
+        2: words[3] = generator.march_word(1, 1'b0, 1, '{3, 1, 2});
+        3: words[1] = generator.march_word(0, 1'b1, 1, '{0, 3});
+        4: begin
+          words[3] = generator.march_word(1, 1'b0, 1, '{1});
+          words[4] = generator.march_word(2, 1'b0, 1, '{1});
+        end
+        5: begin
+          words[1] = generator.pause_word(2);
+          length   = 2;
+        end
+        6: begin
+          words[4] = generator.march_word(2, 1'b0, 1, '{0, 2});
+          words[5] = generator.pause_word(4);
+          length   = 6;
+        end
+        default: begin
+          words[5] = generator.pause_word(4);
+          length   = 6;
+        end
+      endcase
+      if (form_rule(words, length) != rule)
+        fail($sformatf("rule program %0d gives rule %0d in the reference", rule,
+                       form_rule(words, length)));
+      commit_transp(words, length);
+    end
+
+    // First rule broken when several are
+    words[0] = generator.march_word(2, 1'b1, 1, '{2});
+    words[1] = generator.march_word(0, 1'b0, 1, '{2});
+    length   = 2;
+    commit_transp(words, length);
+
+    // Random programs, with and without a form
+    for (int trial = 0; trial < 60; trial++) begin
+      if (trial % 2 == 0) begin
+        transp_program(words, length);
+      end else begin
+        generator.randomize_program(10, trial % 3 == 0);
+        words  = generator.words;
+        length = generator.length;
+      end
+      seen[form_rule(words, length)]++;
+      commit_transp(words, length);
+    end
+
+    // Not committed: both fields are zero
+    write_prog_len(length);
+    if (transp_ok !== 1'b0 || transp_rule !== TRULE_NONE) fail("transparent result while EMPTY");
+    write_prog(0, generator.march_word(0, 1'b0, 1, '{0}), 1'b1);
+    run_commit(PROG_REJECTED, REJECT_FIRST);
+    if (transp_ok !== 1'b0 || transp_rule !== TRULE_NONE)
+      fail("transparent result while REJECTED");
+    if (seen[0] == 0) fail("no random program with a transparent form");
+    $display("tb_seq: transparent rules done, random rule counts %0d/%0d/%0d/%0d/%0d/%0d/%0d",
+             seen[0], seen[1], seen[2], seen[3], seen[4], seen[5], seen[6]);
+  endtask
+
+  // Refusal cause for random pair lists, checked the cycle after each write
+  task automatic transp_refusals();
+    seq_program  generator;
+    logic [31:0] words[MAX_ELEMENTS];
+    int unsigned length;
+    int unsigned expected;
+    int unsigned seen[3];
+    bit          has_form;
+    generator = new();
+    foreach (seen[r]) seen[r] = 0;
+    for (int trial = 0; trial < 200; trial++) begin
+      // A program with a form, one without, and one left uncommitted
+      if (trial % 25 == 0) begin
+        if (trial % 50 == 0) begin
+          transp_program(words, length);
+        end else begin
+          generator.randomize_program(8, 1'b1);
+          words  = generator.words;
+          length = generator.length;
+        end
+        for (int e = 0; e < int'(length); e++) write_prog(e, words[e], 1'b1);
+        write_prog_len(length);
+        if (trial % 75 != 0) run_commit(PROG_COMMITTED, REJECT_NONE);
+      end
+      pair_count = 5'($urandom_range(1, 16));
+      write_pair($urandom_range(0, 15), pair_word(
+                 $urandom_range(0, 3) == 0 ? $urandom_range(0, 4) : $urandom_range(1, 3),
+                 $urandom_range(0, 2) == 0 ? $urandom_range(0, 5) : 5 * $urandom_range(0, 1),
+                 $urandom_range(0, 8), $urandom_range(0, 1), $urandom_range(0, 1)), 1'b1);
+      #1;
+      has_form = prog_state == PROG_COMMITTED && form_rule(prog_shadow, int'(prog_len)) == 0;
+      expected = refusal_cause(pair_shadow, int'(pair_count), has_form);
+      seen[expected]++;
+      if (transp_refusal !== sno_refusal_e'(expected)) begin
+        fail($sformatf("refusal %0d for %0d pairs, expected %0d", transp_refusal, pair_count,
+                       expected));
+      end
+    end
+    if (seen[0] == 0 || seen[1] == 0 || seen[2] == 0) fail("refusal causes not all seen");
+    $display("tb_seq: transparent refusals done, %0d/%0d/%0d", seen[0], seen[1], seen[2]);
+  endtask
+
+  task automatic set_pairs(logic [31:0] words[$]);
+    pair_count = 5'(words.size());
+    foreach (words[p]) write_pair(p, words[p], 1'b1);
+  endtask
+
+  // Built-in forms on collars at RL 1, 2 and 3, both orders, against the cost
+  // table: prediction 3n, 5n and 13n, test 2(RL+2)n+n, 4(RL+2)n+n and
+  // 4(RL+4)n+n.
+  task automatic transp_builtin();
+    int unsigned collars[$] = '{6, 1, 7, 14, 12, 0};
+    int unsigned n;
+    int unsigned rl;
+    int unsigned predict;
+    int unsigned test;
+    bit          swept;
+    foreach (collars[c]) begin
+      for (int alg = 1; alg <= 3; alg++) begin
+        set_pairs('{pair_word(alg, 0, 0, 1'(c % 2), 1'(c % 3 == 0)),
+                    pair_word(alg, 5, 1 + (alg + c) % 4, 1'(1 - c % 2), 1'b0)});
+        run_transp(collars[c], 1'(alg % 2), PLAN_PLAIN, swept);
+        n  = int'(CFG.collar[collar_index(IDX, collars[c], CFG)].depth);
+        rl = latency_of(collars[c]);
+        case (alg)
+          1: begin
+            predict = 3 * n;
+            test    = 2 * (rl + 2) * n + n;
+          end
+          2: begin
+            predict = 5 * n;
+            test    = 4 * (rl + 2) * n + n;
+          end
+          default: begin
+            predict = 13 * n;
+            test    = 4 * (rl + 4) * n + n;
+          end
+        endcase
+        for (int p = 0; p < 2; p++) begin
+          if (tref.predict_count[p] == 0) continue;
+          if (tref.predict_count[p] != predict || tref.test_cycles[p] != test) begin
+            fail($sformatf("alg %0d at RL %0d: %0d prediction reads and %0d test cycles, table gives %0d and %0d",
+                           alg, rl, tref.predict_count[p], tref.test_cycles[p], predict, test));
+          end
+        end
+      end
+    end
+
+    // Intra-word patterns past the width of an 8-bit and a 12-bit collar
+    set_pairs('{pair_word(1, 5, 4, 1'b0, 1'b0), pair_word(2, 5, 3, 1'b1, 1'b0),
+                pair_word(1, 5, 8, 1'b0, 1'b0)});
+    run_transp(6, 1'b1, PLAN_PLAIN, swept);
+    if (!pair_na || !tref.pair_na) fail("intra-word k = 4 on an 8-bit collar was not skipped");
+    set_pairs('{pair_word(3, 5, 5, 1'b0, 1'b0), pair_word(1, 5, 4, 1'b1, 1'b0)});
+    run_transp(12, 1'b0, PLAN_PLAIN, swept);
+    if (!pair_na) fail("intra-word k = 5 on a 12-bit collar was not skipped");
+    set_pairs('{pair_word(1, 5, 8, 1'b0, 1'b0)});
+    run_transp(6, 1'b0, PLAN_PLAIN, swept);
+    if (!pair_na) fail("a collar with every pair flat did not set pair_na");
+    $display("tb_seq: transparent built-ins done, %0d errors", errors);
+  endtask
+
+  // User programs with pauses, repeats and p0 of 0 and 1
+  task automatic transp_user(int unsigned trials, int unsigned hold_rate);
+    int unsigned collars[$] = '{6, 1, 7, 14, 3, 9, 13, 15, 8, 12};
+    logic [31:0] words[MAX_ELEMENTS];
+    int unsigned length;
+    bit          swept;
+    transp_plan_t plan;
+    plan           = PLAN_PLAIN;
+    plan.hold_rate = hold_rate;
+    for (int trial = 0; trial < int'(trials); trial++) begin
+      transp_program(words, length);
+      commit_transp(words, length);
+      set_pairs('{pair_word(0, 0, 0, 1'($urandom_range(0, 1)), 1'b0),
+                  pair_word($urandom_range(0, 3), 5, $urandom_range(1, 8), 1'($urandom_range(0, 1)),
+                            1'($urandom_range(0, 1)))});
+      run_transp(collars[trial%collars.size()], 1'($urandom_range(0, 1)), plan, swept);
+    end
+    $display("tb_seq: transparent user programs done, %0d errors", errors);
+  endtask
+
+  // One abort at a chosen point, then a clean run of the same collar
+  task automatic transp_abort_at(int unsigned local_index, int position, int unsigned hold_lead,
+                                 bit hold_after, int second_abort, bit expect_sweep,
+                                 string name);
+    transp_plan_t plan;
+    bit           swept;
+    if (position < 0) begin
+      fail($sformatf("abort %s: no such point in the reference", name));
+      return;
+    end
+    plan              = PLAN_PLAIN;
+    plan.abort_at     = position;
+    plan.hold_lead    = hold_lead;
+    plan.hold_after   = hold_after;
+    plan.second_abort = second_abort;
+    run_transp(local_index, 1'b1, plan, swept);
+    if (swept != expect_sweep)
+      fail($sformatf("abort %s: sweep %0b, expected %0b", name, swept, expect_sweep));
+    run_transp(local_index, 1'b1, PLAN_PLAIN, swept);
+  endtask
+
+  task automatic transp_aborts();
+    logic [31:0] words[MAX_ELEMENTS];
+    seq_program  generator;
+    int          point;
+    generator = new();
+
+    // March C- at RL 2, two pairs, row-fast then column-fast
+    set_pairs('{pair_word(2, 0, 0, 1'b0, 1'b0), pair_word(2, 5, 2, 1'b1, 1'b0)});
+    plan_reference(1, 1'b1);
+    point = find_item(0, PASS_TEST, 0, 1'b0, 1'b0);
+    transp_abort_at(1, point, 0, 1'b0, -1, 1'b1, "inside an address of an up element");
+    plan_reference(1, 1'b1);
+    point = find_item(0, PASS_TEST, 1, 1'b0, 1'b0);
+    transp_abort_at(1, point + 1, 0, 1'b0, -1, 1'b1, "inside an address of a down element");
+    plan_reference(1, 1'b1);
+    point = find_item(0, PASS_TEST, 1, 1'b1, 1'b0);
+    transp_abort_at(1, point, 0, 1'b0, -1, 1'b1, "at an address boundary");
+    plan_reference(1, 1'b1);
+    point = find_item(0, PASS_PREDICT, -1, 1'b0, 1'b0);
+    transp_abort_at(1, point + 7, 0, 1'b0, -1, 1'b0, "in a prediction pass");
+    plan_reference(1, 1'b1);
+    point = pass_start(0, PASS_TEST);
+    transp_abort_at(1, point, 0, 1'b0, -1, 1'b0, "before the first operation of a test pass");
+    plan_reference(1, 1'b1);
+    point = pass_start(1, PASS_PREDICT);
+    transp_abort_at(1, point, 0, 1'b0, -1, 1'b0, "between pairs");
+
+    // Held between an origin read and its write at RL 3, then held through
+    // the sweep, with a second abort in the sweep
+    set_pairs('{pair_word(1, 0, 0, 1'b1, 1'b0)});
+    plan_reference(7, 1'b1);
+    point = find_item(0, PASS_TEST, 1, 1'b1, 1'b0);
+    transp_abort_at(7, point + 2, 3, 1'b1, 9, 1'b1, "held between an origin read and its write");
+    plan_reference(14, 1'b1);
+    point = find_item(0, PASS_TEST, 0, 1'b1, 1'b0);
+    transp_abort_at(14, point + 1, 1, 1'b1, 2, 1'b1, "held, with a second abort at once");
+
+    // Pause inside the test pass of a user program with p0 = 1
+    foreach (words[e]) words[e] = '0;
+    words[0] = generator.march_word(2, 1'b0, 1, '{2, 3});
+    words[1] = generator.march_word(1, 1'b0, 2, '{1, 3, 1});
+    words[2] = generator.pause_word(6);
+    words[3] = generator.march_word(0, 1'b0, 1, '{1, 2, 0, 3});
+    words[4] = generator.march_word(2, 1'b0, 1, '{1, 1});
+    commit_transp(words, 5);
+    set_pairs('{pair_word(0, 0, 0, 1'b1, 1'b0)});
+    plan_reference(3, 1'b1);
+    point = find_item(0, PASS_TEST, -1, 1'b0, 1'b1);
+    transp_abort_at(3, point + 2, 0, 1'b0, -1, 1'b1, "in a pause");
+    plan_reference(9, 1'b0);
+    point = find_item(0, PASS_TEST, 2, 1'b0, 1'b0);
+    transp_abort_at(9, point + 1, 2, 1'b0, 40, 1'b1, "in an either element, held");
+    $display("tb_seq: transparent aborts done, %0d errors", errors);
+  endtask
+
+  // Random programs, pairs, holds and abort points
+  task automatic transp_random(int unsigned trials);
+    int unsigned collars[$] = '{6, 1, 7, 14, 3, 9, 13, 15, 8, 12, 2, 5, 10, 11};
+    logic [31:0] words[MAX_ELEMENTS];
+    logic [31:0] entries[$];
+    int unsigned length;
+    int unsigned local_index;
+    bit          scramble;
+    bit          swept;
+    transp_plan_t plan;
+    for (int trial = 0; trial < int'(trials); trial++) begin
+      transp_program(words, length);
+      commit_transp(words, length);
+      entries = {};
+      for (int p = $urandom_range(1, 3); p > 0; p--) begin
+        entries.push_back(pair_word($urandom_range(0, 3), $urandom_range(0, 1) * 5,
+                                    $urandom_range(1, 8), 1'($urandom_range(0, 1)),
+                                    $urandom_range(0, 3) == 0));
+      end
+      set_pairs(entries);
+      local_index = collars[$urandom_range(0, collars.size() - 1)];
+      scramble    = 1'($urandom_range(0, 1));
+      plan_reference(local_index, scramble);
+      plan           = PLAN_PLAIN;
+      plan.hold_rate = $urandom_range(0, 1) ? 0 : $urandom_range(3, 12);
+      if (tref.items.size() != 0 && $urandom_range(0, 3) != 0) begin
+        plan.abort_at     = $urandom_range(1, tref.items.size() - 1);
+        plan.hold_lead    = $urandom_range(0, 2) == 0 ? $urandom_range(1, 4) : 0;
+        plan.hold_after   = $urandom_range(0, 2) == 0;
+        plan.second_abort = $urandom_range(0, 1) ? $urandom_range(1, 30) : -1;
+      end
+      run_transp(local_index, scramble, plan, swept);
+    end
+    $display("tb_seq: transparent random runs done, %0d errors", errors);
+  endtask
+
+  task automatic test_transp(bit random_only);
+    cover_spacing_idle = 0;
+    cover_sweep        = 0;
+    cover_no_sweep     = 0;
+    cover_sweep_hold   = 0;
+    cover_second_abort = 0;
+    cover_fs_leave     = 0;
+    cover_fs_find      = 0;
+    cover_flat         = 0;
+    cover_finish_ops   = 0;
+    if (!random_only) begin
+      transp_rules();
+      transp_refusals();
+      transp_builtin();
+      transp_user(10, 0);
+      transp_user(6, 7);
+      transp_aborts();
+    end else begin
+      transp_rules();
+      transp_random(40);
+    end
+    $display(
+        "tb_seq: transparent seen %0d spacing idles, %0d sweeps, %0d aborts without sweep, %0d finishing ops, %0d sweep ops under hold, %0d second aborts, %0d/%0d sweep reads flipped/not, %0d runs with pair_na",
+        cover_spacing_idle, cover_sweep, cover_no_sweep, cover_finish_ops, cover_sweep_hold,
+        cover_second_abort, cover_fs_leave, cover_fs_find, cover_flat);
+    if (cover_spacing_idle == 0 || cover_sweep == 0 || cover_no_sweep == 0 ||
+        cover_fs_leave == 0 || cover_fs_find == 0 || cover_second_abort == 0 ||
+        cover_finish_ops == 0 || (!random_only && (cover_sweep_hold == 0 || cover_flat == 0)))
+      fail("transparent runs missed spacing idles, sweeps, flips, holds or second aborts");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1227,6 +1848,8 @@ module tb_seq;
     if (test == "all" || test == "hold") test_hold();
     if (test == "all" || test == "abort") test_abort();
     if (test == "all" || test == "diag") test_diag();
+    if (test == "all" || test == "transp") test_transp(1'b0);
+    if (test == "transp_rand") test_transp(1'b1);
     $display(
         "tb_seq: seen %0d paired writes, %0d pause cycles, %0d hold cycles, %0d repeat ops, %0d column-fast ops, %0d down steps, %0d port B ops, %0d interact_na runs",
         cover_pair_write, cover_pause, cover_hold, cover_repeat, cover_col_fast, cover_down,
