@@ -182,11 +182,15 @@ module sno_ctrl_regs
   logic [           1:0]                 run_state;
 
   // Signature words
-  logic [ SIG_WORDS-1:0][REG_DATA_W-1:0] sig_pred_words;
-  logic [ SIG_WORDS-1:0][REG_DATA_W-1:0] sig_seen_words;
+  // The word tables have a power-of-two size, so the word select never
+  // leaves them.
+  localparam int unsigned SIG_SLOTS = 8;
 
-  assign sig_pred_words = (SIG_WORDS * REG_DATA_W)'(sig_pred_i);
-  assign sig_seen_words = (SIG_WORDS * REG_DATA_W)'(sig_seen_i);
+  logic [ SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_pred_words;
+  logic [ SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_seen_words;
+
+  assign sig_pred_words = (SIG_SLOTS * REG_DATA_W)'(sig_pred_i);
+  assign sig_seen_words = (SIG_SLOTS * REG_DATA_W)'(sig_seen_i);
 
   assign run_state = stopped_i ? STATE_STOPPED :
                      running_i ? STATE_RUNNING : (finished_i ? STATE_DONE : STATE_IDLE);
