@@ -451,7 +451,7 @@ Offset Name              Access Reset       Fields
 0x014  LOCK_CTRL         W      0           7:0 acquire mask, 15:8 release mask,
                                             31 force
 0x018  LOCK_EVENT        W1C    0           7:0 APB lock of n forced by JTAG
-0x020  RUN_START         W      0           7:0 controller mask
+0x020  RUN_START         W      0           7:0 controller mask, 8 in-field
 0x024  RUN_ABORT         W      0           7:0 controller mask
 0x028  RUN_STATUS        R      0           7:0 running, 15:8 done, 23:16 error
 0x030  BUDGET            RW     0xFFFF      15:0 power budget
@@ -472,6 +472,12 @@ Offset Name              Access Reset       Fields
 0x070  REPAIR_HELD[j]    R      0           Bit i%32 of word j = i/32: collar i
                                             holds its table entry, j = 0 to 3
                                             at 0x070 + 4·j
+0x080  PERIOD_MASK       RW     0           7:0 controllers of a periodic run
+0x084  PERIOD            RW     0           23:0 period in units of 1,024 clk
+                                            cycles, 0 off
+0x088  PERIOD_STARTED    R      0           Periods that started a run,
+                                            saturating
+0x08C  PERIOD_SKIPPED    R      0           Periods skipped, saturating
 0x400  REPAIR[i]         R      0           Repair table entry i, four words at
                                             0x400 + 16·i, layout of section
                                             12.1
@@ -522,9 +528,10 @@ a core reset they are all clear.
 A mismatch, a broken chain and a failed check set the FUSE_STATUS error
 CHAIN and INT_CHAIN. A reload whose check and readback both pass clears a
 CHAIN error of FUSE_STATUS to NONE. A readback changes no update stage and
-no redundancy pin. A RESULT with held set sets the REPAIR_HELD bit of its
-collar, and a RESULT with held clear clears it, because its collar either
-failed the read-back of a repair write or was never written. repair_ready_o
+no redundancy pin. A RESULT with readback and held set sets the REPAIR_HELD bit of its
+collar, and a RESULT with readback set and held clear clears it, because
+the collar's update stage did not read back equal. A RESULT with readback
+clear leaves the bit as it is, because no update stage was read. repair_ready_o
 is high exactly while every REPAIR_HELD bit of the N collars is set, and
 bits of collars at or above N read 0. The stream,
 timing and recovery steps are given in the fuse controller datasheet
@@ -542,9 +549,11 @@ Bit  Name         Set when
 4    RUN_DONE     Every controller of a run has sent DONE
 5    RUN_ERROR    A controller ends its session with an error
 6    CHAIN        The repair chain check or a readback fails
+7    TRANSP_FAIL  A transparent RESULT has verdict FAIL
+8    PERIOD_SKIP  A period of the timer was skipped
 ==== ============ ============================================================
 
-error_o is high while any of bits 0, 2, 3, 5 or 6 is set, whatever the
+error_o is high while any of bits 0, 2, 3, 5, 6 or 7 is set, whatever the
 enables.
 
 Controller window
@@ -814,7 +823,8 @@ messages (``sno_sb_down_t``) are listed below.
 ============= ===================================================================
 Kind          Meaning
 ============= ===================================================================
-START         Begin a session over MASK with the pair list
+START         Begin a session over MASK with the pair list, with the
+              in-field flag of the RUN_START or period that sent it
 ABORT         End the session
 GRANT         Collar may be tested, with its repair table entry
 DENY          Collar refused, with reason BUDGET or QUIESCE_TIMEOUT (or
@@ -1276,6 +1286,8 @@ Code Name              Reported in
 9    OTP_FULL          FUSE_STATUS
 10   CHAIN             FUSE_STATUS, INT_CHAIN
 11   NOT_APPLICABLE    Reserved
+12   NOT_TRANSPARENT   STATUS session error, RUN_STATUS error, INT_RUN_ERROR:
+                       an in-field start of a session that is not transparent
 ==== ================= ========================================================
 
 A session error is the first error of any collar result in the session,
@@ -1320,6 +1332,11 @@ Functional request to a collar in a             Not granted until own falls afte
 transparent run                                 the RESULT is decided
 Signature fail while the FIFO is full           Counted in OVERFLOW_COUNT and
                                                 FAIL_COUNT
+RUN_START write in the cycle of a period expiry The write is executed first, the
+                                                expiry then sees its controllers
+                                                running
+PERIOD write while the timer counts             The count restarts from zero with
+                                                the new period
 =============================================== ===================================
 
 Transparent March
@@ -1586,3 +1603,35 @@ The hub treats a transparent RESULT as section 12.1 says. A transparent
 session with a fault-free memory leaves every word as it was at the grant,
 completed or aborted at any cycle, and no functional request to the collar
 is granted between own rising and own falling.
+
+In-field runs and the period timer
+----------------------------------
+
+RUN_START bit 8 makes the run in-field, and START carries the flag to each
+controller of the mask. A controller whose SESSION transparent bit is clear
+refuses an in-field START. It admits no collar and sends DONE at once with
+session error NOT_TRANSPARENT, so an in-field run never writes over
+functional data. A transparent session ignores the flag. The lock and BUSY
+rules of RUN_START are unchanged.
+
+The period timer starts in-field runs without software. It counts clk
+cycles while PERIOD is not zero and expires every PERIOD × 1,024 cycles. A
+write of PERIOD restarts the count from zero, and a PERIOD of zero stops
+it. At each expiry the hub starts an in-field run on PERIOD_MASK, as an APB
+write of RUN_START with bit 8 set would, when all of the conditions below
+hold. It then counts the period in PERIOD_STARTED.
+
+1. PERIOD_MASK is not zero and no controller of it runs.
+2. APB holds the lock of every controller of PERIOD_MASK.
+3. The power-up load has ended (FUSE_STATUS loaded) and no readback or
+   reload runs (FUSE_STATUS busy clear).
+4. INT_STATUS bits TRANSP_FAIL, RUN_ERROR and WATCHDOG are clear.
+
+Otherwise the period is skipped, counted in PERIOD_SKIPPED and INT_STATUS
+bit PERIOD_SKIP is set. Rule 4 keeps the results and records of a failing
+run until software has read them and cleared the interrupt. Both counters
+saturate at 2^32 − 1 and are cleared by a core reset only. A RUN_START
+write in the cycle of an expiry is executed first.
+
+INT_STATUS bit TRANSP_FAIL is set by every transparent RESULT with verdict
+FAIL, in-field or not, and drives error_o.

@@ -539,6 +539,10 @@ package sno_pkg;
   localparam logic [11:0] HUB_FUSE_WARN = 12'h068;
   localparam logic [11:0] HUB_FUSE_CHAIN = 12'h06C;
   localparam logic [11:0] HUB_REPAIR_HELD_BASE = 12'h070;
+  localparam logic [11:0] HUB_PERIOD_MASK = 12'h080;
+  localparam logic [11:0] HUB_PERIOD = 12'h084;
+  localparam logic [11:0] HUB_PERIOD_STARTED = 12'h088;
+  localparam logic [11:0] HUB_PERIOD_SKIPPED = 12'h08C;
   localparam logic [11:0] HUB_REPAIR_BASE = 12'h400;
 
   localparam logic [31:0] HUB_ID_VALUE = 32'h534E_4F01;
@@ -558,7 +562,14 @@ package sno_pkg;
   localparam int unsigned INT_RUN_DONE = 4;
   localparam int unsigned INT_RUN_ERROR = 5;
   localparam int unsigned INT_CHAIN = 6;
-  localparam int unsigned INT_W = 7;
+  localparam int unsigned INT_TRANSP_FAIL = 7;
+  localparam int unsigned INT_PERIOD_SKIP = 8;
+  localparam int unsigned INT_W = 9;
+
+  // RUN_START in-field bit and the period timer
+  localparam int unsigned RUN_START_INFIELD = 8;
+  localparam int unsigned PERIOD_W = 24;
+  localparam int unsigned PERIOD_UNIT = 1024;
 
   // Controller window
   localparam logic [11:0] CTRL_STATUS = 12'h000;
@@ -769,7 +780,8 @@ package sno_pkg;
     ERR_PROGRAM_VERIFY  = 4'd8,
     ERR_OTP_FULL        = 4'd9,
     ERR_CHAIN           = 4'd10,
-    ERR_NOT_APPLICABLE  = 4'd11
+    ERR_NOT_APPLICABLE  = 4'd11,
+    ERR_NOT_TRANSPARENT = 4'd12
   } sno_err_e;
 
   typedef enum logic [2:0] {
@@ -965,6 +977,7 @@ package sno_pkg;
   typedef struct packed {
     logic                valid;
     sno_sb_down_e        kind;
+    logic                infield;
     logic [COLLAR_W-1:0] collar;
     sno_err_e            reason;
     sno_repair_t         repair;
