@@ -1188,10 +1188,9 @@ below govern how an entry changes.
    the analysis must replace that line.
 5. A result from a session that used restart-from-address is DIAGNOSTIC
    and never replaces the table entry.
-6. A transparent result never replaces the table entry and writes no
-   update stage. Its held bit comes from the read-back at grant (section
-   16.8). With held set it sets the applied flag of the entry, as an
-   ABORTED result with held set does.
+6. A transparent session writes no update stage, and its results never
+   change the table entry, not even its applied flag. Their held bit comes
+   from the read-back at grant (section 16.8).
 7. readback is set in a result when the controller compared
    ``tbus_rsp.repair`` with an entry during the grant, after a repair
    write or, in a transparent session, at grant. A DENIED result, a GRANT
@@ -1581,7 +1580,10 @@ its last write is issued, the controller drains the collar and sends the
 RESULT with verdict ABORTED and the reason of the first abort, within
 (RL + 2)n + 16 cycles of the sweep's first read on the test bus. An abort
 taken in a prediction pass, before the first operation of a test pass or
-after its last, needs no sweep and ends the collar as in section 8.
+after its last, needs no sweep and ends the collar as in section 8. A test
+pass cut off by an abort makes no signature compare and no signature
+record, also when the remaining operations of the interrupted address
+complete it.
 
 A core reset during a transparent run ends it without a sweep, so the
 content of the collar under test is then undefined.
@@ -1591,8 +1593,10 @@ Repair and results
 
 A transparent session writes no repair register, runs no verify pass and
 never replaces a repair table entry. In the cycle own_gnt is seen, the
-controller compares ``tbus_rsp.repair`` with the entry of the grant with
-applied set, and sets held when they are equal and readback in every case.
+controller compares ``tbus_rsp.repair`` with the entry of the grant as the
+table holds it, applied flag included, and sets held when they are equal
+and readback in every case. A collar without a fused repair therefore holds
+its entry with applied clear, as the power-up load left it.
 It then starts the first pair. The RESULT of a collar that was granted has
 transparent set, BIRA status NONE, error NONE, verdict FAIL when any of its
 pairs had a signature mismatch and PASS otherwise, pair_na when a pair was
