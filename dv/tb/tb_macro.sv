@@ -108,8 +108,10 @@ module tb_macro
         tb_top.port_repair_write(GIDX, req.red);
 `endif
 
-      if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX)))
+      if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX))) begin
+        sb.cycle = tb_top.cycle;
         sb.observe(GIDX, req, fn_a, fn_b);
+      end
 
 `ifndef SNO_TB_PORTS_ONLY
       // Repair register load from the test bus

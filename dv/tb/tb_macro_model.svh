@@ -649,6 +649,51 @@ class macro_model;
     end
   endfunction
 
+  // Stored cells and pins only, for a snapshot of the content
+  function void copy_contents(macro_model other);
+    words       = other.words;
+    spare_words = other.spare_words;
+    spare_bits  = other.spare_bits;
+    red         = other.red;
+  endfunction
+
+  function bit faulty();
+    return faults.size() != 0 || has_mask_fault();
+  endfunction
+
+  // Stored words that differ from another model: main words, spare row
+  // words, and spare column cells counted once per cell
+  function int unsigned content_diffs(macro_model other, output string first);
+    int unsigned total;
+    total = 0;
+    first = "";
+    foreach (words[i]) begin
+      if (words[i] != other.words[i]) begin
+        if (total == 0) first = $sformatf("word %0d is %h, was %h", i, words[i], other.words[i]);
+        total++;
+      end
+    end
+    foreach (spare_words[s, i]) begin
+      if (spare_words[s][i] != other.spare_words[s][i]) begin
+        if (total == 0) begin
+          first = $sformatf("spare row %0d position %0d is %h, was %h", s, i, spare_words[s][i],
+                            other.spare_words[s][i]);
+        end
+        total++;
+      end
+    end
+    foreach (spare_bits[s, i]) begin
+      if (spare_bits[s][i] != other.spare_bits[s][i]) begin
+        if (total == 0) begin
+          first = $sformatf("spare column %0d cell %0d is %b, was %b", s, i, spare_bits[s][i],
+                            other.spare_bits[s][i]);
+        end
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
   function void add_fault(fault_desc_t desc);
     fault_place_t where;
     where.site  = SITE_MAIN;

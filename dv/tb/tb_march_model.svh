@@ -120,6 +120,7 @@ class session_cfg;
   int unsigned ctrl;
   bit [15:0]   mask;
   bit          scramble = 1'b1;
+  bit          transparent = 1'b0;
   pair_cfg_t   pairs      [$];
   word_list_t  user_program;
 
@@ -215,6 +216,7 @@ typedef struct {
   int unsigned bg;
   bit          port_b;
   bit          intermittent;
+  bit          signature;
 } fail_rec_t;
 
 function automatic logic [63:0] fail_words(fail_rec_t rec);
@@ -234,15 +236,16 @@ function automatic logic [63:0] fail_words(fail_rec_t rec);
   high[25:23] = 3'(rec.bg);
   high[26]    = rec.port_b;
   high[27]    = rec.intermittent;
+  high[28]    = rec.signature;
   high[31]    = 1'b1;
   return {high, low};
 endfunction
 
 function automatic string fail_string(logic [63:0] words);
-  return $sformatf("row %0d col %0d bits %0d..%0d count %0d collar %0d elem %0d op %0d pair %0d bg %0d port %0d int %0d valid %0d",
+  return $sformatf("row %0d col %0d bits %0d..%0d count %0d collar %0d elem %0d op %0d pair %0d bg %0d port %0d int %0d sig %0d valid %0d",
                    words[11:0], words[15:12], words[23:16], words[31:24], words[39:32],
                    words[43:40], words[47:44], words[50:48], words[54:51], words[57:55],
-                   words[58], words[59], words[63]);
+                   words[58], words[59], words[60], words[63]);
 endfunction
 
 // Walks the pair list of one collar and yields its operations in issue order
@@ -402,3 +405,533 @@ class march_gen;
     return 1'b1;
   endfunction
 endclass
+
+// ============================================================================
+// Transparent form
+// ============================================================================
+
+// MATS+ with the trailing read, the listing a transparent session runs
+function automatic word_list_t mats_plus_listing();
+  word_list_t elements;
+  elements.push_back(march_word(DIR_EITHER, '{OP_W0}));
+  elements.push_back(march_word(DIR_UP, '{OP_R0, OP_W1}));
+  elements.push_back(march_word(DIR_DOWN, '{OP_R1, OP_W0}));
+  elements.push_back(march_word(DIR_EITHER, '{OP_R0}));
+  return elements;
+endfunction
+
+// Element list before the transform, element 0 included
+function automatic word_list_t transparent_source(sno_alg_e alg, word_list_t user_program);
+  case (alg)
+    ALG_USER:      return user_program;
+    ALG_MATS_PLUS: return mats_plus_listing();
+    default:       return builtin_elements(alg);
+  endcase
+endfunction
+
+function automatic bit is_march(logic [31:0] word);
+  return word[31:30] == ELEM_MARCH;
+endfunction
+
+function automatic bit op_is_write(logic [31:0] word, int unsigned op_index);
+  return word[2*op_index+1];
+endfunction
+
+// First transparent rule a committed program breaks, TRULE_NONE when it has a form
+function automatic sno_trule_e transparent_rule(word_list_t prog);
+  bit p0;
+  bit value;
+  bit reads;
+  int last_march;
+  if (prog.size() == 0 || !is_march(prog[0])) return TRULE_FIRST;
+  for (int i = 0; i <= int'(prog[0][22:20]); i++) if (!op_is_write(prog[0], i)) return TRULE_FIRST;
+  for (int e = 1; e < prog.size(); e++) begin
+    if (is_march(prog[e]) && op_is_write(prog[e], 0)) return TRULE_READ_FIRST;
+  end
+  foreach (prog[e]) if (is_march(prog[e]) && prog[e][27]) return TRULE_INTERACT;
+
+  p0    = element_leaves(prog[0], 1'b0);
+  value = p0;
+  for (int e = 1; e < prog.size(); e++) if (is_march(prog[e])) value = element_leaves(prog[e], value);
+  if (value != p0) return TRULE_RESTORE;
+
+  reads      = 1'b0;
+  last_march = 0;
+  for (int e = 1; e < prog.size(); e++) begin
+    if (!is_march(prog[e])) continue;
+    last_march = e;
+    for (int i = 0; i <= int'(prog[e][22:20]); i++) if (!op_is_write(prog[e], i)) reads = 1'b1;
+  end
+  if (!reads) return TRULE_READ_AFTER;
+  for (int i = 0; i <= int'(prog[last_march][22:20]); i++) begin
+    if (op_is_write(prog[last_march], i)) return TRULE_LAST_READS;
+  end
+  return TRULE_NONE;
+endfunction
+
+// Reads and operations per word of the form, pauses excluded
+function automatic int unsigned form_reads_per_word(word_list_t elements);
+  int unsigned total;
+  total = 0;
+  for (int e = 1; e < elements.size(); e++) begin
+    if (!is_march(elements[e])) continue;
+    for (int i = 0; i <= int'(elements[e][22:20]); i++) begin
+      if (!op_is_write(elements[e], i)) total += int'(elements[e][26:23]) + 1;
+    end
+  end
+  return total;
+endfunction
+
+function automatic int unsigned form_ops_per_word(word_list_t elements);
+  int unsigned total;
+  total = 0;
+  for (int e = 1; e < elements.size(); e++) begin
+    if (is_march(elements[e])) total += (int'(elements[e][22:20]) + 1) * (int'(elements[e][26:23]) + 1);
+  end
+  return total;
+endfunction
+
+// ============================================================================
+// Signature
+// ============================================================================
+
+typedef logic [MISR_MAX_W-1:0] sig_t;
+
+// Feedback taps below x^M
+function automatic sig_t misr_poly(int unsigned width);
+  sig_t poly;
+  int   tap;
+  case (width)
+    32:      tap = 22;
+    48:      tap = 28;
+    64:      tap = 11;
+    80:      tap = 54;
+    96:      tap = 19;
+    112:     tap = 63;
+    128:     tap = 7;
+    default: tap = 11;
+  endcase
+  poly      = '0;
+  poly[tap] = 1'b1;
+  poly[1]   = 1'b1;
+  poly[0]   = 1'b1;
+  if (width == 48) poly[3] = 1'b1;
+  else poly[2] = 1'b1;
+  return poly;
+endfunction
+
+function automatic sig_t sig_mask(int unsigned width);
+  sig_t mask;
+  mask = '0;
+  for (int b = 0; b < int'(width); b++) mask[b] = 1'b1;
+  return mask;
+endfunction
+
+function automatic sig_t misr_step(sig_t state, word_t data, int unsigned width, sig_t poly);
+  sig_t next;
+  next = (state << 1) & sig_mask(width);
+  if (state[width-1]) next ^= poly;
+  return next ^ (sig_t'(data) & sig_mask(width));
+endfunction
+
+// ============================================================================
+// Transparent operations
+// ============================================================================
+
+typedef struct {
+  sno_pass_e   pass;
+  bit          port_b;
+  bit          we;
+  int unsigned addr;
+  int unsigned row;
+  int unsigned position;
+  int unsigned sweep;
+  int unsigned step;
+  int unsigned element;
+  int unsigned op_index;
+  int unsigned repeat_index;
+  int unsigned pair;
+  int unsigned bg;
+  bit          flip;
+  word_t       pattern;
+  bit          origin;
+  bit          address_first;
+  bit          address_last;
+  int unsigned gap_before;
+} transp_op_t;
+
+// One reading of a transparent grant, either the pair list in issue order or
+// a restore sweep after an abort. It holds the origin register and the MISR,
+// so a copy can follow another reading of the same operations.
+class transp_gen;
+  macro_geometry geo;
+  session_cfg    session;
+  int unsigned   misr_w;
+  sig_t          poly;
+  bit            restore_kind;
+  string         label;
+
+  bit            pair_na;
+  bit            done;
+  int unsigned   pair_index;
+  pair_cfg_t     pair;
+  word_list_t    elements;
+  bit            p0;
+  word_t         flip_word;
+  bit            found_flip [MAX_ELEMENTS];
+  bit            left_flip  [MAX_ELEMENTS];
+
+  sno_pass_e     pass;
+  int unsigned   element_index;
+  int unsigned   step;
+  int unsigned   repeat_index;
+  int unsigned   op_index;
+  int unsigned   pending_gap;
+  int unsigned   pass_ops;
+
+  int unsigned   sweep_element;
+  bit            sweep_down;
+  int unsigned   sweep_done;
+  bit            sweep_write;
+  bit            sweep_complete;
+  longint        sweep_first_cycle;
+  longint        sweep_last_cycle;
+
+  word_t         origin;
+  longint        origin_cycle;
+  sig_t          state;
+  sig_t          predicted;
+
+  // Set by the step that ends a test pass
+  bit            test_end;
+  int unsigned   end_pair;
+  sig_t          end_predicted;
+  sig_t          end_seen;
+
+  function new(macro_geometry geo, session_cfg session, int unsigned misr_w);
+    this.geo     = geo;
+    this.session = session;
+    this.misr_w  = misr_w;
+    poly         = misr_poly(misr_w);
+    restore_kind = 1'b0;
+    label        = "pair list";
+    done         = 1'b0;
+    pair_na      = 1'b0;
+    pair_index   = 0;
+    origin       = '0;
+    origin_cycle = -1;
+    test_end     = 1'b0;
+    sweep_first_cycle = -1;
+    sweep_last_cycle  = -1;
+    open_pair();
+  endfunction
+
+  function transp_gen copy();
+    transp_gen other;
+    other = new(geo, session, misr_w);
+    other.restore_kind      = restore_kind;
+    other.label             = label;
+    other.pair_na           = pair_na;
+    other.done              = done;
+    other.pair_index        = pair_index;
+    other.pair              = pair;
+    other.elements          = elements;
+    other.p0                = p0;
+    other.flip_word         = flip_word;
+    other.found_flip        = found_flip;
+    other.left_flip         = left_flip;
+    other.pass              = pass;
+    other.element_index     = element_index;
+    other.step              = step;
+    other.repeat_index      = repeat_index;
+    other.op_index          = op_index;
+    other.pending_gap       = pending_gap;
+    other.pass_ops          = pass_ops;
+    other.sweep_element     = sweep_element;
+    other.sweep_down        = sweep_down;
+    other.sweep_done        = sweep_done;
+    other.sweep_write       = sweep_write;
+    other.sweep_complete    = sweep_complete;
+    other.sweep_first_cycle = sweep_first_cycle;
+    other.sweep_last_cycle  = sweep_last_cycle;
+    other.origin            = origin;
+    other.origin_cycle      = origin_cycle;
+    other.state             = state;
+    other.predicted         = predicted;
+    other.test_end          = 1'b0;
+    return other;
+  endfunction
+
+  // ==========================================================================
+  // Pair list
+  // ==========================================================================
+
+  // A pair is skipped on a single-port collar with main port B, or when its
+  // flip mask is zero on this width
+  function bit applicable(pair_cfg_t candidate);
+    if (candidate.main_b && geo.port_type == PORT_SP) return 1'b0;
+    return flip_mask(candidate.bg, 4'(candidate.intra_k), WIDTH_W'(geo.width)) != '0;
+  endfunction
+
+  function void open_pair();
+    bit value;
+    while (pair_index < session.pairs.size()) begin
+      pair = session.pairs[pair_index];
+      if (!applicable(pair)) begin
+        pair_na = 1'b1;
+        pair_index++;
+        continue;
+      end
+      flip_word = flip_mask(pair.bg, 4'(pair.intra_k), WIDTH_W'(geo.width));
+      elements  = transparent_source(pair.alg, session.user_program);
+      p0        = element_leaves(elements[0], 1'b0);
+      value     = p0;
+      for (int e = 1; e < elements.size(); e++) begin
+        found_flip[e] = value ^ p0;
+        if (is_march(elements[e])) value = element_leaves(elements[e], value);
+        left_flip[e] = value ^ p0;
+      end
+      pass = PASS_PREDICT;
+      start_pass();
+      return;
+    end
+    done = 1'b1;
+  endfunction
+
+  function void start_pass();
+    element_index = 1;
+    step          = 0;
+    repeat_index  = 0;
+    op_index      = 0;
+    pending_gap   = 0;
+    pass_ops      = 0;
+    state         = '0;
+    settle();
+  endfunction
+
+  function bit march_follows(int unsigned element);
+    for (int e = element + 1; e < elements.size(); e++) if (is_march(elements[e])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void step_forward();
+    logic [31:0] word;
+    word = elements[element_index];
+    op_index++;
+    if (op_index > int'(word[22:20])) begin
+      op_index = 0;
+      repeat_index++;
+      if (repeat_index > int'(word[26:23])) begin
+        repeat_index = 0;
+        step++;
+        if (step == geo.depth) begin
+          step = 0;
+          element_index++;
+        end
+      end
+    end
+  endfunction
+
+  // Moves to the next operation that issues: pauses become idle cycles of
+  // the test pass, and the prediction pass passes over writes
+  function void settle();
+    forever begin
+      if (element_index >= elements.size()) begin
+        if (pass == PASS_PREDICT) begin
+          predicted = state;
+          pass      = PASS_TEST;
+          start_pass();
+        end else begin
+          test_end      = 1'b1;
+          end_pair      = pair_index;
+          end_predicted = predicted;
+          end_seen      = state;
+          pair_index++;
+          open_pair();
+        end
+        return;
+      end
+      if (!is_march(elements[element_index])) begin
+        if (pass == PASS_TEST && march_follows(element_index)) begin
+          pending_gap += int'(elements[element_index][23:0]) + 1;
+        end
+        element_index++;
+        continue;
+      end
+      if (pass == PASS_PREDICT && op_is_write(elements[element_index], op_index)) begin
+        step_forward();
+        continue;
+      end
+      return;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Restore sweep
+  // ==========================================================================
+
+  // The first done steps of the element's sweep get the polarity it leaves,
+  // the others the polarity it finds
+  function void begin_restore(int unsigned element, int unsigned done_steps);
+    logic [31:0] word;
+    word              = elements[element];
+    restore_kind      = 1'b1;
+    pass              = PASS_RESTORE;
+    sweep_element     = element;
+    sweep_down        = is_march(word) && word[29:28] == DIR_DOWN;
+    sweep_done        = done_steps;
+    sweep_write       = 1'b0;
+    sweep_complete    = 1'b0;
+    step              = 0;
+    sweep_first_cycle = -1;
+    sweep_last_cycle  = -1;
+    label             = $sformatf("restore sweep of element %0d from step %0d", element, done_steps);
+  endfunction
+
+  // ==========================================================================
+  // Operations
+  // ==========================================================================
+
+  function void place(int unsigned index, output int unsigned row, output int unsigned position);
+    if (pair.col_fast) begin
+      row      = index / geo.mux;
+      position = index % geo.mux;
+    end else begin
+      row      = index % geo.rows;
+      position = index / geo.rows;
+    end
+  endfunction
+
+  function bit port_of(bit we);
+    case (geo.port_type)
+      PORT_SP: return 1'b0;
+      PORT_2P: return we;
+      default: return pair.main_b;
+    endcase
+  endfunction
+
+  function int first_write(logic [31:0] word);
+    for (int i = 0; i <= int'(word[22:20]); i++) if (op_is_write(word, i)) return i;
+    return -1;
+  endfunction
+
+  // Operation at the current position, without moving on
+  function void current(output transp_op_t op);
+    logic [31:0] word;
+    sno_op_e     code;
+    int          write_index;
+    op.pass = pass;
+    op.pair = pair_index;
+    op.bg   = pair.bg;
+    if (pass == PASS_RESTORE) begin
+      op.sweep         = sweep_down ? geo.depth - 1 - step : step;
+      op.step          = step;
+      op.element       = sweep_element;
+      op.op_index      = sweep_write;
+      op.repeat_index  = 0;
+      op.we            = sweep_write;
+      op.flip          = sweep_write ? 1'b0 :
+                         (step < sweep_done ? left_flip[sweep_element] : found_flip[sweep_element]);
+      op.origin        = 1'b1;
+      op.address_first = !sweep_write;
+      op.address_last  = sweep_write;
+      op.gap_before    = sweep_write ? geo.latency : 0;
+    end else begin
+      word             = elements[element_index];
+      code             = sno_op_e'(word[2*op_index+:2]);
+      op.sweep         = (word[29:28] == DIR_DOWN) ? geo.depth - 1 - step : step;
+      op.step          = step;
+      op.element       = element_index;
+      op.op_index      = op_index;
+      op.repeat_index  = repeat_index;
+      op.we            = code == OP_W0 || code == OP_W1;
+      op.address_first = repeat_index == 0 && op_index == 0;
+      op.address_last  = repeat_index == int'(word[26:23]) && op_index == int'(word[22:20]);
+      if (pass == PASS_PREDICT) begin
+        op.flip       = 1'b0;
+        op.origin     = 1'b0;
+        op.gap_before = 0;
+      end else begin
+        op.flip       = code[0] ^ p0;
+        op.origin     = op.we || op.address_first;
+        op.gap_before = pending_gap;
+        write_index   = first_write(word);
+        if (repeat_index == 0 && write_index >= 0 && op_index == write_index &&
+            int'(geo.latency) + 1 > write_index) begin
+          op.gap_before += int'(geo.latency) + 1 - write_index;
+        end
+      end
+    end
+    op.pattern = op.flip ? flip_word : '0;
+    op.port_b  = port_of(op.we);
+    place(op.sweep, op.row, op.position);
+    op.addr = geo.logical_row(op.row, session.scramble) * geo.mux + op.position;
+  endfunction
+
+  // Takes the current operation with the read data the macro returned
+  function void take(transp_op_t op, word_t data, longint cycle);
+    word_t seen;
+    test_end = 1'b0;
+    if (!op.we) begin
+      seen = (data & geo.width_mask) ^ op.pattern;
+      if (op.origin) begin
+        origin       = seen;
+        origin_cycle = cycle;
+      end
+      if (pass != PASS_RESTORE) state = misr_step(state, seen, misr_w, poly);
+    end
+    if (pass == PASS_RESTORE) begin
+      if (sweep_first_cycle < 0) sweep_first_cycle = cycle;
+      sweep_last_cycle = cycle;
+      if (!sweep_write) begin
+        sweep_write = 1'b1;
+      end else begin
+        sweep_write = 1'b0;
+        step++;
+        if (step == geo.depth) sweep_complete = 1'b1;
+      end
+      return;
+    end
+    pending_gap = 0;
+    pass_ops++;
+    step_forward();
+    settle();
+  endfunction
+
+  // Data an origin-relative write stores
+  function word_t write_data(transp_op_t op);
+    return (origin ^ op.pattern) & geo.width_mask;
+  endfunction
+
+  // Elements that may hold the interruption when an address of element
+  // 'element' has just completed at step 'last_step': that element with its
+  // steps so far done, and each later element up to the next March element
+  // of the pass with none done
+  function void interruptions(int unsigned element, int unsigned last_step, ref int unsigned where[$],
+                              ref int unsigned done_steps[$]);
+    where.push_back(element);
+    done_steps.push_back(last_step + 1);
+    if (last_step + 1 < geo.depth) return;
+    for (int e = element + 1; e < elements.size() && march_follows(e - 1); e++) begin
+      where.push_back(e);
+      done_steps.push_back(0);
+      if (is_march(elements[e])) break;
+    end
+  endfunction
+endclass
+
+// Operation counts of a transparent grant, prediction and test passes
+function automatic int unsigned transparent_ops(macro_geometry geo, session_cfg session);
+  int unsigned total;
+  word_list_t  elements;
+  pair_cfg_t   pair;
+  total = 0;
+  foreach (session.pairs[p]) begin
+    pair = session.pairs[p];
+    if (pair.main_b && geo.port_type == PORT_SP) continue;
+    if (flip_mask(pair.bg, 4'(pair.intra_k), WIDTH_W'(geo.width)) == '0) continue;
+    elements = transparent_source(pair.alg, session.user_program);
+    total += (form_reads_per_word(elements) + form_ops_per_word(elements)) * geo.depth;
+  end
+  return total;
+endfunction

@@ -328,6 +328,110 @@ class bira_model;
 endclass
 
 // ============================================================================
+// Transparent grant tracking
+// ============================================================================
+
+// Cycles from an ABORT or ABORT_COLLAR on the sideband to the last address
+// the controller may still start, from it to the first read of the restore
+// sweep, and from a PAUSE to the last operation it lets through
+localparam int unsigned ABORT_TAKE_MAX  = 8;
+localparam int unsigned SWEEP_START_MAX = 12;
+localparam int unsigned PAUSE_STOP_MAX  = 16;
+
+typedef struct {
+  bit          valid;
+  int unsigned collar;
+  int unsigned pair;
+  int unsigned bg;
+  sig_t        predicted;
+  sig_t        seen;
+} sig_record_t;
+
+class transp_track;
+  transp_gen          hyps          [$];
+  transp_gen          element_end;
+  bit                 pair_na;
+  bit                 pair_done     [MAX_PAIRS];
+  bit                 mismatched    [MAX_PAIRS];
+  sig_t               pred_sig      [MAX_PAIRS];
+  sig_t               seen_sig      [MAX_PAIRS];
+  fail_rec_t          records       [$];
+  fail_rec_t          pending       [$];
+  sig_record_t        pending_sig   [$];
+
+  bit                 readback_seen;
+  bit                 held_expected;
+  logic [CHAIN_W-1:0] stage_at_grant;
+  longint             own_cycle;
+  sno_red_t           pins;
+  bit                 pins_known;
+
+  bit                 abort_seen;
+  longint             abort_cycle;
+  sno_err_e           abort_reason;
+  bit                 op_after_abort;
+  bit                 paused;
+  longint             pause_cycle;
+  longint             resume_cycle;
+  bit                 pause_excuse;
+  bit                 op_after_resume;
+  int unsigned        pause_gaps;
+  bit                 stop_reported;
+
+  transp_op_t         last_op;
+  bit                 last_op_valid;
+  longint             address_first_cycle;
+  int unsigned        ops_by_pass   [4];
+  bit                 lost;
+
+  longint             sweep_first_cycle;
+  longint             sweep_last_cycle;
+  int unsigned        sweep_element;
+  int unsigned        sweep_done_addrs;
+  int unsigned        sweep_addresses;
+  bit                 swept;
+
+  function new();
+    foreach (pair_done[p]) begin
+      pair_done[p]  = 1'b0;
+      mismatched[p] = 1'b0;
+      pred_sig[p]   = '0;
+      seen_sig[p]   = '0;
+    end
+    readback_seen       = 1'b0;
+    held_expected       = 1'b0;
+    pins_known          = 1'b0;
+    abort_seen          = 1'b0;
+    abort_reason        = ERR_NONE;
+    op_after_abort      = 1'b0;
+    paused              = 1'b0;
+    pause_excuse        = 1'b0;
+    op_after_resume     = 1'b0;
+    pause_gaps          = 0;
+    stop_reported       = 1'b0;
+    last_op_valid       = 1'b0;
+    address_first_cycle = -1;
+    lost                = 1'b0;
+    sweep_first_cycle   = -1;
+    sweep_last_cycle    = -1;
+    sweep_addresses     = 0;
+    swept               = 1'b0;
+    foreach (ops_by_pass[i]) ops_by_pass[i] = 0;
+  endfunction
+
+  function sno_verdict_e verdict_expected();
+    foreach (mismatched[p]) if (mismatched[p]) return VERDICT_FAIL;
+    return VERDICT_PASS;
+  endfunction
+
+  // The reading that follows the pair list, while it still stands
+  function transp_gen main_reading();
+    foreach (hyps[i]) if (!hyps[i].restore_kind) return hyps[i];
+    return null;
+  endfunction
+endclass
+
+// ============================================================================
 // Per-collar tracking
 // ============================================================================
 
@@ -338,6 +442,8 @@ class collar_track;
   macro_geometry geo;
   macro_model    mem;
   macro_model    model_mem;
+  macro_model    grant_mem;
+  transp_track   tp;
   march_gen      gen;
   session_cfg    session;
 
@@ -384,6 +490,7 @@ class collar_track;
     local_index = gidx % collars_per_ctrl;
     geo         = new(cfg);
     model_mem   = new(geo);
+    grant_mem   = new(geo);
   endfunction
 endclass
 
@@ -397,6 +504,8 @@ class scoreboard;
   collar_track collars  [];
   session_cfg  sessions [MAX_CTRL];
   fail_rec_t   ctrl_fails[MAX_CTRL][$];
+  sig_record_t sig_first [MAX_CTRL];
+  int unsigned misr_w;
   longint      cycle;
   int unsigned mismatch_limit = 8;
   bit          verbose;
@@ -405,7 +514,9 @@ class scoreboard;
     this.cfg    = cfg;
     num_collars = int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl);
     collars     = new[num_collars];
+    misr_w      = misr_width(cfg);
     foreach (collars[i]) collars[i] = new(i, cfg.collar[i], int'(cfg.collars_per_ctrl));
+    foreach (sig_first[c]) sig_first[c].valid = 1'b0;
   endfunction
 
   function int unsigned gidx_of(int unsigned ctrl, int unsigned local_index);
@@ -429,6 +540,7 @@ class scoreboard;
   function void expect_session(session_cfg session);
     sessions[session.ctrl] = session;
     ctrl_fails[session.ctrl].delete();
+    sig_first[session.ctrl].valid = 1'b0;
     for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) begin
       collar_track track;
       track             = collars[gidx_of(session.ctrl, k)];
@@ -445,7 +557,14 @@ class scoreboard;
       track.cells.delete();
       track.turn_from.delete();
       track.turn_to.delete();
+      track.tp          = null;
     end
+  endfunction
+
+  // A transparent session refused at START admits no collar
+  function void expect_refusal(session_cfg session);
+    expect_session(session);
+    for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) collars[gidx_of(session.ctrl, k)].expected = 1'b0;
   endfunction
 
   // ==========================================================================
@@ -480,6 +599,26 @@ class scoreboard;
     track.gen            = new(track.geo, track.session, local_index);
     track.ops_expected   = ops_per_collar(track);
     track.pass_red       = entry_pins(entry, cfg);
+    track.tp             = null;
+    if (track.session.transparent) begin
+      transp_gen reading;
+      track.tp = new();
+      reading  = new(track.geo, track.session, misr_w);
+      track.tp.hyps.push_back(reading);
+      track.tp.pair_na   = transparent_pair_na(track);
+      track.ops_expected = transparent_ops(track.geo, track.session);
+      track.grant_mem.copy_contents(track.mem);
+    end
+  endfunction
+
+  function bit transparent_pair_na(collar_track track);
+    pair_cfg_t pair;
+    foreach (track.session.pairs[p]) begin
+      pair = track.session.pairs[p];
+      if (pair.main_b && track.geo.port_type == PORT_SP) return 1'b1;
+      if (flip_mask(pair.bg, 4'(pair.intra_k), WIDTH_W'(track.geo.width)) == '0) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // A repair_we on the test bus for the owned collar. The first one of a
@@ -494,6 +633,11 @@ class scoreboard;
       return;
     end
     track.repair_writes++;
+    if (track.session.transparent) begin
+      tb_fail($sformatf("collar %0d.%0d: repair write on the test bus during a transparent grant",
+                        track.ctrl, track.local_index));
+      return;
+    end
     if (track.repair_writes > 1) return;
     expected         = track.granted_entry;
     expected.applied = 1'b1;
@@ -541,6 +685,10 @@ class scoreboard;
     track.result_seen  = 1'b1;
     track.result       = result;
     track.result_cycle = cycle;
+    if (track.tp != null) begin
+      transparent_result(track, result);
+      return;
+    end
 
     // held tells whether the grant loaded the collar and the stage read back,
     // and a result that ran must have loaded it
@@ -628,6 +776,10 @@ class scoreboard;
     track  = collars[gidx];
     test_a = req.a.en && !fn_a;
     test_b = req.b.en && !fn_b;
+    if (track.session != null && track.session.transparent) begin
+      observe_transparent(track, req, test_a, test_b);
+      return;
+    end
 
     if (!test_a && !test_b) begin
       if (track.granted && track.in_pass && !track.stopped) begin
@@ -757,6 +909,452 @@ class scoreboard;
     collars[gidx].pause_cycles += collars[gidx].idle_since_op;
     collars[gidx].idle_since_op = 0;
     collars[gidx].stopped       = 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Transparent grants
+  // ==========================================================================
+
+  function string collar_name(collar_track track);
+    return $sformatf("collar %0d.%0d", track.ctrl, track.local_index);
+  endfunction
+
+  // Hub messages that name the granted collar of a controller
+  function void on_down(int unsigned ctrl, sno_sb_down_e kind, int unsigned local_index,
+                        sno_err_e reason, longint at);
+    collar_track track;
+    track = null;
+    if (kind == SB_ABORT) begin
+      for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) begin
+        if (collars[gidx_of(ctrl, k)].granted) track = collars[gidx_of(ctrl, k)];
+      end
+    end else if (kind inside {SB_PAUSE, SB_RESUME, SB_ABORT_COLLAR}) begin
+      track = collars[gidx_of(ctrl, local_index)];
+    end
+    if (track == null || !track.granted || track.tp == null) return;
+    case (kind)
+      SB_ABORT, SB_ABORT_COLLAR: note_abort(track, reason, at);
+      SB_PAUSE: begin
+        if (track.tp.abort_seen) return;
+        track.tp.paused          = 1'b1;
+        track.tp.pause_excuse    = 1'b1;
+        track.tp.op_after_resume = 1'b0;
+        track.tp.pause_cycle     = at;
+        track.tp.resume_cycle    = longint'(1) << 62;
+      end
+      SB_RESUME: begin
+        if (track.tp.abort_seen || !track.tp.paused) return;
+        track.tp.paused       = 1'b0;
+        track.tp.resume_cycle = at;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The first abort gives the reason. An address that completed before the
+  // abort may be where the controller took it, so its sweeps are opened now.
+  function void note_abort(collar_track track, sno_err_e reason, longint at);
+    transp_track tp;
+    transp_gen   start_point;
+    tp = track.tp;
+    if (tp.abort_seen) return;
+    tp.abort_seen   = 1'b1;
+    tp.abort_cycle  = at;
+    tp.abort_reason = reason;
+    start_point     = tp.main_reading();
+    if (start_point == null || !tp.last_op_valid) return;
+    if (tp.last_op.pass != PASS_TEST || !tp.last_op.address_last) return;
+    if (tp.last_op.step == track.geo.depth - 1) start_point = tp.element_end;
+    open_sweeps(track, start_point, tp.last_op);
+  endfunction
+
+  function void on_own_gnt(int unsigned ctrl, int unsigned local_index, logic [CHAIN_W-1:0] stage,
+                           longint at);
+    collar_track track;
+    sno_repair_t expected;
+    track = collars[gidx_of(ctrl, local_index)];
+    if (!track.granted || track.tp == null || track.tp.readback_seen) return;
+    expected                = track.granted_entry;
+    expected.applied        = 1'b1;
+    track.tp.readback_seen  = 1'b1;
+    track.tp.own_cycle      = at;
+    track.tp.stage_at_grant = stage;
+    track.tp.held_expected  = stage === CHAIN_W'(expected);
+  endfunction
+
+  // Restore sweeps for an interruption at the address just completed
+  function void open_sweeps(collar_track track, transp_gen start_point, transp_op_t op);
+    int unsigned where      [$];
+    int unsigned done_steps [$];
+    transp_gen   sweep;
+    bit          known;
+    start_point.interruptions(op.element, op.step, where, done_steps);
+    foreach (where[i]) begin
+      sweep = start_point.copy();
+      sweep.begin_restore(where[i], done_steps[i]);
+      known = 1'b0;
+      foreach (track.tp.hyps[j]) if (same_sweep(track.tp.hyps[j], sweep)) known = 1'b1;
+      if (!known) track.tp.hyps.push_back(sweep);
+    end
+  endfunction
+
+  function bit sweep_flip(transp_gen sweep, int unsigned step);
+    return step < sweep.sweep_done ? sweep.left_flip[sweep.sweep_element] :
+                                     sweep.found_flip[sweep.sweep_element];
+  endfunction
+
+  // Two sweeps that have not started and would issue the same operations
+  function bit same_sweep(transp_gen a, transp_gen b);
+    if (!a.restore_kind || !b.restore_kind) return 1'b0;
+    if (a.step != 0 || a.sweep_write || b.step != 0 || b.sweep_write) return 1'b0;
+    if (a.sweep_down != b.sweep_down) return 1'b0;
+    for (int step = 0; step < int'(a.geo.depth); step++) begin
+      if (sweep_flip(a, step) != sweep_flip(b, step)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function string op_text(transp_op_t op);
+    return $sformatf("%s %0d (pass %s pair %0d element %0d sweep %0d op %0d)",
+                     op.we ? "write" : "read", op.addr, op.pass.name(), op.pair, op.element,
+                     op.sweep, op.op_index);
+  endfunction
+
+  // Idle cycles ahead of an operation. The gaps that a PAUSE opens, up to
+  // the address after the RESUME, may take any length, but an
+  // origin-relative write keeps its distance from its origin read.
+  function string gap_error(collar_track track, transp_gen reading, transp_op_t op, longint gap);
+    transp_track tp;
+    bit          first_after_stop;
+    bit          paused_address;
+    longint      limit;
+    tp = track.tp;
+    if (track.ops_seen == 0) return "";
+    if (op.pass == PASS_RESTORE && op.step == 0 && !op.we) begin
+      limit = track.last_op_cycle + 1;
+      if (tp.abort_cycle + SWEEP_START_MAX > limit) limit = tp.abort_cycle + SWEEP_START_MAX;
+      if (cycle > limit) begin
+        return $sformatf("restore sweep starts %0d idle cycles after the last operation, %0d after the abort",
+                         gap, cycle - tp.abort_cycle);
+      end
+      return "";
+    end
+    first_after_stop = (tp.pause_excuse && !tp.op_after_resume) ||
+                       (tp.abort_seen && !tp.op_after_abort && tp.paused);
+    paused_address   = tp.pause_excuse && tp.op_after_resume && !op.address_first;
+    if (op.pass != PASS_RESTORE && (first_after_stop || paused_address)) begin
+      if (op.we && op.pass == PASS_TEST && cycle - reading.origin_cycle < track.geo.latency + 1) begin
+        return $sformatf("%s %0d cycles after its origin read, RL + 1 is %0d", op_text(op),
+                         cycle - reading.origin_cycle, track.geo.latency + 1);
+      end
+      if (!first_after_stop && gap > op.gap_before) begin
+        return $sformatf("%0d idle cycles before %s after a RESUME, at most %0d", gap, op_text(op),
+                         op.gap_before);
+      end
+      return "";
+    end
+    if (gap != op.gap_before) begin
+      return $sformatf("%0d idle cycles before %s, expected %0d", gap, op_text(op), op.gap_before);
+    end
+    return "";
+  endfunction
+
+  // Empty when the reading expects the operation seen
+  function string reading_error(collar_track track, transp_gen reading, bit port_b,
+                                sno_mem_port_t port, longint gap, output transp_op_t op);
+    transp_track tp;
+    word_t       mask;
+    word_t       data;
+    string       why;
+    tp   = track.tp;
+    mask = track.geo.width_mask;
+    if (!reading.restore_kind && reading.done) return "operation after the last one of the grant";
+    if (reading.restore_kind && reading.sweep_complete) return "operation after the restore sweep";
+    reading.current(op);
+    if (!reading.restore_kind && tp.abort_seen && cycle > tp.abort_cycle + ABORT_TAKE_MAX &&
+        (op.pass == PASS_PREDICT || op.address_first)) begin
+      return $sformatf("%s issued %0d cycles after the abort", op_text(op), cycle - tp.abort_cycle);
+    end
+    why = gap_error(track, reading, op, gap);
+    if (why != "") return why;
+    if (op.port_b != port_b) begin
+      return $sformatf("%s on port %s, expected port %s", port.we ? "write" : "read",
+                       port_b ? "b" : "a", op.port_b ? "b" : "a");
+    end
+    if (port.we !== op.we || int'(port.addr) != int'(op.addr)) begin
+      return $sformatf("%s %0d, expected %s", port.we ? "write" : "read", port.addr, op_text(op));
+    end
+    if (op.we) begin
+      data = reading.write_data(op);
+      if ((port.wdata & mask) !== data) begin
+        return $sformatf("write data %h at %0d, expected %h (%s)", port.wdata & mask, op.addr, data,
+                         op_text(op));
+      end
+      if ((port.bwe & mask) !== mask) begin
+        return $sformatf("write at %0d with bit enables %h, expected every bit", op.addr,
+                         port.bwe & mask);
+      end
+    end
+    return "";
+  endfunction
+
+  function void observe_transparent(collar_track track, sno_mem_req_t req, bit test_a, bit test_b);
+    transp_track   tp;
+    sno_mem_port_t port;
+    bit            port_b;
+    longint        gap;
+    string         why;
+    string         first_why;
+    transp_op_t    op;
+    transp_op_t    taken_ops [$];
+    transp_gen     kept      [$];
+    transp_gen     reading;
+    word_t         data;
+    word_t         mask;
+    bit            open_now;
+    transp_gen     start_point;
+    transp_op_t    origin_op;
+
+    tp = track.tp;
+    if (!test_a && !test_b) return;
+    if (!track.granted || tp == null) begin
+      tb_fail($sformatf("%s: test operation on the macro port without a GRANT", collar_name(track)));
+      return;
+    end
+    if (tp.lost || track.mismatches >= mismatch_limit) return;
+    if (test_a && test_b) begin
+      mismatch(track, "test operations on both ports in one cycle of a transparent grant");
+      tp.lost = 1'b1;
+      return;
+    end
+    port_b = test_b;
+    port   = port_b ? req.b : req.a;
+    mask   = track.geo.width_mask;
+    gap    = (track.ops_seen == 0) ? 0 : cycle - track.last_op_cycle - 1;
+
+    if (!tp.pins_known) begin
+      tp.pins       = req.red;
+      tp.pins_known = 1'b1;
+    end else if (req.red != tp.pins) begin
+      mismatch(track, $sformatf("redundancy pins changed from %h to %h during a transparent grant",
+                                tp.pins, req.red));
+    end
+    if (tp.paused && !tp.abort_seen && !tp.stop_reported && cycle > tp.pause_cycle + PAUSE_STOP_MAX) begin
+      mismatch(track, $sformatf("operation %0d cycles after a PAUSE with no RESUME",
+                                cycle - tp.pause_cycle));
+      tp.stop_reported = 1'b1;
+    end
+
+    // Readings that expect this operation
+    first_why = "";
+    open_now  = 1'b0;
+    start_point   = null;
+    foreach (tp.hyps[i]) begin
+      why = reading_error(track, tp.hyps[i], port_b, port, gap, op);
+      if (why == "") begin
+        kept.push_back(tp.hyps[i]);
+        taken_ops.push_back(op);
+      end else if (first_why == "") begin
+        first_why = (tp.hyps.size() > 1) ? {tp.hyps[i].label, ": ", why} : why;
+      end
+    end
+    if (kept.size() == 0) begin
+      mismatch(track, first_why);
+      tp.lost = 1'b1;
+      return;
+    end
+
+    // Macro model, once for every reading
+    track.model_mem.red = req.red;
+    data = '0;
+    if (port.we) track.model_mem.write(int'(port.addr), port.wdata & mask, port.bwe & mask, port_b);
+    else data = track.model_mem.read(int'(port.addr), port_b);
+
+    tp.hyps.delete();
+    foreach (kept[i]) begin
+      reading = kept[i];
+      op      = taken_ops[i];
+      if (!reading.restore_kind) begin
+        if (op.address_first) tp.address_first_cycle = cycle;
+
+        // A sweep may follow this address when the abort came while it ran
+        if (op.pass == PASS_TEST && op.address_last && op.step == track.geo.depth - 1) begin
+          tp.element_end = reading.copy();
+        end
+        if (tp.abort_seen && op.pass == PASS_TEST && op.address_last &&
+            tp.address_first_cycle <= tp.abort_cycle + ABORT_TAKE_MAX) begin
+          open_now   = 1'b1;
+          start_point    = reading.copy();
+          origin_op = op;
+        end
+        tp.last_op       = op;
+        tp.last_op_valid = 1'b1;
+      end
+      reading.take(op, data, cycle);
+      if (!reading.restore_kind && reading.test_end) pair_end(track, reading);
+      tp.hyps.push_back(reading);
+    end
+    if (open_now) open_sweeps(track, start_point, origin_op);
+
+    // Pause and abort bookkeeping
+    op = taken_ops[0];
+    if (gap > op.gap_before) tp.pause_gaps += gap - op.gap_before;
+    if (tp.pause_excuse && !tp.paused && cycle > tp.resume_cycle) begin
+      if (!tp.op_after_resume) begin
+        tp.op_after_resume = 1'b1;
+        if (op.address_first) tp.pause_excuse = 1'b0;
+      end else if (op.address_first) begin
+        tp.pause_excuse = 1'b0;
+      end
+    end
+    if (tp.abort_seen && cycle > tp.abort_cycle) tp.op_after_abort = 1'b1;
+    tp.ops_by_pass[op.pass]++;
+    if (track.ops_seen == 0) track.first_op_cycle = cycle;
+    track.idle_cycles  += int'(gap);
+    track.ops_seen++;
+    track.last_op_cycle = cycle;
+  endfunction
+
+  // Signatures of a finished test pass, and its record on a mismatch. After
+  // an abort the record waits for the result, because a sweep that follows
+  // means the pass was interrupted.
+  function void pair_end(collar_track track, transp_gen reading);
+    transp_track tp;
+    int unsigned pair;
+    fail_rec_t   rec;
+    sig_record_t sig;
+    tp                 = track.tp;
+    pair               = reading.end_pair;
+    tp.pair_done[pair] = 1'b1;
+    tp.pred_sig[pair]  = reading.end_predicted;
+    tp.seen_sig[pair]  = reading.end_seen;
+    tp.mismatched[pair] = reading.end_predicted != reading.end_seen;
+    if (!tp.mismatched[pair]) return;
+    rec           = '{default: 0};
+    rec.collar    = track.local_index;
+    rec.pair      = pair;
+    rec.bg        = track.session.pairs[pair].bg;
+    rec.port_b    = track.geo.port_type == PORT_DP && track.session.pairs[pair].main_b;
+    rec.signature = 1'b1;
+    sig.valid     = 1'b1;
+    sig.collar    = track.local_index;
+    sig.pair      = pair;
+    sig.bg        = rec.bg;
+    sig.predicted = reading.end_predicted;
+    sig.seen      = reading.end_seen;
+    if (tp.abort_seen) begin
+      tp.pending.push_back(rec);
+      tp.pending_sig.push_back(sig);
+    end else begin
+      commit_record(track, rec, sig);
+    end
+  endfunction
+
+  function void commit_record(collar_track track, fail_rec_t rec, sig_record_t sig);
+    track.tp.records.push_back(rec);
+    ctrl_fails[track.ctrl].push_back(rec);
+    if (!sig_first[track.ctrl].valid) sig_first[track.ctrl] = sig;
+  endfunction
+
+  function void transparent_result(collar_track track, sno_result_t result);
+    transp_track tp;
+    transp_gen   reading;
+    transp_gen   sweep;
+    string       name;
+    string       first;
+    int unsigned diffs;
+    longint      limit;
+    tp   = track.tp;
+    name = collar_name(track);
+
+    if (!result.transparent) tb_fail($sformatf("%s: transparent RESULT without transparent set", name));
+    if (result.readback !== tp.readback_seen) begin
+      tb_fail($sformatf("%s: RESULT readback %b, own_gnt %s seen", name, result.readback,
+                        tp.readback_seen ? "was" : "was not"));
+    end
+    if (result.held !== (tp.readback_seen && tp.held_expected)) begin
+      sno_repair_t expected;
+      expected         = track.granted_entry;
+      expected.applied = 1'b1;
+      tb_fail($sformatf("%s: RESULT held %b, update stage %h at own_gnt, granted entry with applied set %h",
+                        name, result.held, tp.stage_at_grant, CHAIN_W'(expected)));
+    end
+    if (result.repair != track.granted_entry) begin
+      tb_fail($sformatf("%s: RESULT entry %h, granted entry %h", name, result.repair,
+                        track.granted_entry));
+    end
+    track.table_entry = track.granted_entry;
+    if (result.held) track.table_entry.applied = 1'b1;
+
+    // Where the grant ended
+    if (!tp.lost) begin
+      reading = tp.main_reading();
+      sweep   = null;
+      foreach (tp.hyps[i]) if (tp.hyps[i].restore_kind && tp.hyps[i].sweep_complete) sweep = tp.hyps[i];
+      if (result.verdict inside {VERDICT_PASS, VERDICT_FAIL}) begin
+        if (reading == null || !reading.done) begin
+          tb_fail($sformatf("%s: %s RESULT after %0d of %0d operations", name, result.verdict.name(),
+                            track.ops_seen, track.ops_expected));
+        end else begin
+          foreach (tp.pending[i]) commit_record(track, tp.pending[i], tp.pending_sig[i]);
+          if (result.verdict != tp.verdict_expected()) begin
+            tb_fail($sformatf("%s: verdict %s, the signatures give %s", name, result.verdict.name(),
+                              tp.verdict_expected().name()));
+          end
+        end
+      end else if (result.verdict == VERDICT_ABORTED) begin
+        if (!tp.abort_seen) begin
+          tb_fail($sformatf("%s: ABORTED RESULT without an ABORT or ABORT_COLLAR", name));
+        end else if (result.error != tp.abort_reason) begin
+          tb_fail($sformatf("%s: ABORTED RESULT with error %s, the first abort gave %s", name,
+                            result.error.name(), tp.abort_reason.name()));
+        end
+        if (sweep != null) begin
+          tp.swept             = 1'b1;
+          tp.sweep_first_cycle = sweep.sweep_first_cycle;
+          tp.sweep_last_cycle  = sweep.sweep_last_cycle;
+          tp.sweep_element     = sweep.sweep_element;
+          tp.sweep_done_addrs  = sweep.sweep_done;
+          tp.sweep_addresses   = track.geo.depth;
+          $display("INFO: %s ABORTED, abort at cycle %0d, restore sweep of element %0d with %0d steps done from +%0d to +%0d, RESULT at +%0d",
+                   name, tp.abort_cycle, tp.sweep_element, tp.sweep_done_addrs,
+                   tp.sweep_first_cycle - tp.abort_cycle, tp.sweep_last_cycle - tp.abort_cycle,
+                   cycle - tp.abort_cycle);
+          limit = (track.geo.latency + 2) * track.geo.depth + 16;
+          if (cycle - (tp.sweep_first_cycle - 1) > limit) begin
+            tb_fail($sformatf("%s: RESULT %0d cycles after the first sweep read on the test bus, at most (RL + 2)n + 16 = %0d",
+                              name, cycle - (tp.sweep_first_cycle - 1), limit));
+          end
+        end else if (reading != null &&
+                     (reading.done || reading.pass != PASS_TEST || reading.pass_ops == 0)) begin
+          $display("INFO: %s ABORTED without a sweep, abort at cycle %0d, last operation at +%0d in the %s pass of pair %0d, RESULT at +%0d",
+                   name, tp.abort_cycle, track.last_op_cycle - tp.abort_cycle,
+                   reading.done ? "last" : reading.pass.name(), reading.pair_index,
+                   cycle - tp.abort_cycle);
+          foreach (tp.pending[i]) commit_record(track, tp.pending[i], tp.pending_sig[i]);
+        end else begin
+          tb_fail($sformatf("%s: ABORTED RESULT inside a test pass with no complete restore sweep (%0d operations, %0d readings open)",
+                            name, track.ops_seen, tp.hyps.size()));
+        end
+      end else begin
+        tb_fail($sformatf("%s: RESULT verdict %s after a GRANT", name, result.verdict.name()));
+      end
+    end
+
+    // A fault-free memory holds what it held at the grant
+    if (!track.mem.faulty()) begin
+      diffs = track.mem.content_diffs(track.grant_mem, first);
+      if (diffs != 0) begin
+        tb_fail($sformatf("%s: content changed in %0d places by a transparent %s grant, first %s",
+                          name, diffs, result.verdict.name(), first));
+      end
+    end
+  endfunction
+
+  // Stored cells that differ from the content at the grant
+  function int unsigned content_diffs(int unsigned gidx);
+    string first;
+    return collars[gidx].mem.content_diffs(collars[gidx].grant_mem, first);
   endfunction
 
   // ==========================================================================

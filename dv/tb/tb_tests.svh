@@ -59,7 +59,7 @@ task automatic configure(reg_layer regs, session_cfg session);
   logic [31:0] data;
   ctrl = session.ctrl;
   regs.write(ctrl_reg(ctrl, CTRL_MASK), 32'(session.mask));
-  regs.write(ctrl_reg(ctrl, CTRL_SESSION), 32'(session.scramble));
+  regs.write(ctrl_reg(ctrl, CTRL_SESSION), {30'h0, session.transparent, session.scramble});
   regs.write(ctrl_reg(ctrl, CTRL_PAIR_COUNT), session.pairs.size());
   foreach (session.pairs[p]) begin
     regs.write(ctrl_reg(ctrl, CTRL_PAIR_BASE + 12'(4 * p)), pair_word(session.pairs[p]));
@@ -122,6 +122,10 @@ task automatic check_results(reg_layer regs, session_cfg session);
   int unsigned gidx;
   collar_track track;
   sno_result_t result;
+  if (session.transparent) begin
+    check_transparent_results(regs, session);
+    return;
+  end
   for (int k = 0; k < PER_CTRL; k++) begin
     if (!session.mask[k]) continue;
     gidx  = sb.gidx_of(session.ctrl, k);
@@ -282,6 +286,7 @@ task automatic check_fifo(reg_layer regs, int unsigned ctrl);
   regs.read(ctrl_reg(ctrl, CTRL_FIFO_HIGH), high);
   tb_check(low == 0 && high == 0, $sformatf("controller %0d pop of an empty FIFO gave %h %h", ctrl,
                                             high, low));
+  if (sb.sessions[ctrl] != null && sb.sessions[ctrl].transparent) check_signatures(regs, ctrl);
   regs.read(ctrl_reg(ctrl, CTRL_FIFO_COUNT), count);
   regs.read(ctrl_reg(ctrl, CTRL_POP_COUNT), pops);
   regs.read(ctrl_reg(ctrl, CTRL_FAIL_COUNT), fails);
@@ -309,6 +314,119 @@ task automatic run_and_check(reg_layer regs, session_cfg session, longint max_cy
   run_sessions(regs, list, max_cycles);
   check_results(regs, session);
   check_fifo(regs, session.ctrl);
+endtask
+
+// ============================================================================
+// Transparent sessions
+// ============================================================================
+
+function automatic session_cfg one_transparent(int unsigned ctrl, int unsigned local_index,
+                                               pair_cfg_t pairs[$], bit scramble = 1'b1);
+  session_cfg session;
+  session             = one_collar(ctrl, local_index, pairs, scramble);
+  session.transparent = 1'b1;
+  return session;
+endfunction
+
+function automatic pair_cfg_t intra_pair(sno_alg_e alg, int unsigned k, bit col_fast = 1'b0,
+                                         bit main_b = 1'b0);
+  return make_pair(alg, BG_INTRA, col_fast, main_b, k);
+endfunction
+
+// RESULT of every collar of a transparent session against the scoreboard.
+// A granted collar reads its update stage back, keeps its table entry and
+// gets its verdict from the signatures.
+task automatic check_transparent_results(reg_layer regs, session_cfg session);
+  logic [31:0]  data;
+  logic [31:0]  words[4];
+  int unsigned  gidx;
+  collar_track  track;
+  sno_result_t  result;
+  sno_verdict_e verdict;
+  string        name;
+  for (int k = 0; k < PER_CTRL; k++) begin
+    if (!session.mask[k]) continue;
+    gidx  = sb.gidx_of(session.ctrl, k);
+    track = sb.collars[gidx];
+    name  = $sformatf("collar %0d.%0d", session.ctrl, k);
+    regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
+    verdict = sno_verdict_e'(data[2:0]);
+    tb_check(data[13], $sformatf("%s: RESULT %h of a transparent session without transparent", name,
+                                 data));
+    if (track.denied) begin
+      tb_check(verdict == VERDICT_DENIED && data[8:5] == track.deny_reason && !data[12] && !data[14],
+               $sformatf("%s: RESULT %h after a DENY with %s", name, data, track.deny_reason.name()));
+      continue;
+    end
+    if (!track.result_seen || track.tp == null) begin
+      tb_fail($sformatf("%s: no RESULT on the sideband", name));
+      continue;
+    end
+    result = track.result;
+    $display("INFO: %s transparent verdict %s, %0d of %0d operations, %0d records, held %0d, grant to result %0d cycles",
+             name, result.verdict.name(), track.ops_seen, track.ops_expected, track.tp.records.size(),
+             result.held, result_cycle[gidx] - grant_cycle[gidx]);
+    tb_check(data[14:0] == {result.readback, result.transparent, result.held, result.diagnostic,
+                            result.interact_na, result.pair_na, result.error, result.bira,
+                            result.verdict},
+             $sformatf("%s: RESULT register %h differs from the sideband result", name, data));
+    tb_check(data[4:3] == BIRA_NONE, $sformatf("%s: transparent RESULT with BIRA status %0d", name,
+                                               data[4:3]));
+    tb_check(!data[10] && !data[11], $sformatf("%s: transparent RESULT %h with interact_na or diagnostic",
+                                              name, data));
+    tb_check(data[9] == track.tp.pair_na, $sformatf("%s: pair_na %0d, the model gives %0d", name,
+                                                    data[9], track.tp.pair_na));
+    tb_check(data[14] == track.tp.readback_seen,
+             $sformatf("%s: readback %0d, own_gnt %s seen", name, data[14],
+                       track.tp.readback_seen ? "was" : "was not"));
+    tb_check(data[12] == (track.tp.readback_seen && track.tp.held_expected),
+             $sformatf("%s: held %0d, the update stage read back %s the granted entry", name, data[12],
+                       track.tp.held_expected ? "equal to" : "different from"));
+    if (verdict == VERDICT_ABORTED) begin
+      tb_check(data[8:5] == track.tp.abort_reason,
+               $sformatf("%s: ABORTED with error %0d, first abort reason %s", name, data[8:5],
+                         track.tp.abort_reason.name()));
+    end else begin
+      tb_check(verdict == track.tp.verdict_expected() && data[8:5] == ERR_NONE,
+               $sformatf("%s: verdict %s error %0d, the model gives %s", name, verdict.name(),
+                         data[8:5], track.tp.verdict_expected().name()));
+    end
+
+    // No write-back, so the table entry only gains applied with held
+    check_table_entry(regs, track);
+    regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (gidx / 32))), data);
+    tb_check(data[gidx%32] == result.held,
+             $sformatf("%s: REPAIR_HELD bit %0d after a transparent RESULT with held %0d", name,
+                       data[gidx%32], result.held));
+  end
+endtask
+
+// SIG_INFO, SIG_PRED and SIG_SEEN hold the first mismatching pair since START
+task automatic check_signatures(reg_layer regs, int unsigned ctrl);
+  logic [31:0]             data;
+  logic [31:0]             expected;
+  logic [32*SIG_WORDS-1:0] predicted;
+  logic [32*SIG_WORDS-1:0] seen;
+  sig_record_t             first;
+  first     = sb.sig_first[ctrl];
+  predicted = first.valid ? first.predicted : '0;
+  seen      = first.valid ? first.seen : '0;
+  expected = 32'(sb.misr_w) << 16;
+  if (first.valid) begin
+    expected[0]     = 1'b1;
+    expected[7:4]   = 4'(first.collar);
+    expected[11:8]  = 4'(first.pair);
+    expected[14:12] = 3'(first.bg);
+  end
+  regs.read_check(ctrl_reg(ctrl, CTRL_SIG_INFO), expected, $sformatf("controller %0d SIG_INFO", ctrl));
+  for (int w = 0; w < int'(SIG_WORDS); w++) begin
+    regs.read_check(ctrl_reg(ctrl, CTRL_SIG_PRED_BASE + 12'(4 * w)),
+                    predicted[32*w+:32],
+                    $sformatf("controller %0d SIG_PRED[%0d]", ctrl, w));
+    regs.read_check(ctrl_reg(ctrl, CTRL_SIG_SEEN_BASE + 12'(4 * w)),
+                    seen[32*w+:32],
+                    $sformatf("controller %0d SIG_SEEN[%0d]", ctrl, w));
+  end
 endtask
 
 function automatic fault_desc_t fault_at(fault_kind_e kind, int unsigned row, int unsigned column);

@@ -319,8 +319,19 @@ module tb_top;
               last_deny[gidx] = dut.sb_down[c].reason;
               if (sb != null) sb.on_deny(c, local_index, dut.sb_down[c].reason);
             end
+            SB_PAUSE, SB_RESUME, SB_ABORT_COLLAR: begin
+              if (sb != null) sb.on_down(c, dut.sb_down[c].kind, local_index, dut.sb_down[c].reason, cycle);
+            end
             default: ;
           endcase
+          if (dut.sb_down[c].kind == SB_ABORT && sb != null) begin
+            sb.on_down(c, SB_ABORT, local_index, dut.sb_down[c].reason, cycle);
+          end
+        end
+
+        // Update stage the controller reads back when the collar grants
+        if (dut.tbus_req[c].own && dut.tbus_rsp[c].own_gnt && sb != null) begin
+          sb.on_own_gnt(c, int'(dut.tbus_req[c].collar), dut.tbus_rsp[c].repair, cycle);
         end
       end
       if (sb != null) sb.cycle = cycle;
