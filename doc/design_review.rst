@@ -151,3 +151,36 @@ The cycle budget of the plan was recomputed through the pipeline stages.
 top_cycles_16k measures March C- at 10n + 24 and March SS at 22n + 24 from
 grant to result on the 16,384-word collar at read latency 2, with the repair
 write of every grant included.
+
+Transparent March and in-field runs
+===================================
+
+The plan for transparent March and in-field runs was reviewed the same way
+before design work, against the pipeline timing of the built design. Writing
+the specification from the fixed plan gave case TR-06. The cases, their fixes
+and the tests that cover them are listed below.
+
+===== ======== ====================================================== ====================================================== ==============================
+Id    Severity Failing case                                           Fix                                                    Covered by
+===== ======== ====================================================== ====================================================== ==============================
+TR-01 high     An origin register loaded from the collar's read-data  The origin register loads from the macro's read data   collar_unit, formal collar,
+               register holds a read's data one cycle too late, so    on the same edge as the read-data register, so the     top_transparent_single_port,
+               the write issued RL + 1 cycles after it stores the     RL + 1 spacing is exact.                               top_transparent_two_port,
+               previous address's word and scrambles the memory.                                                             top_transparent_dual_port
+TR-02 high     Transparent 5n MATS+ ends on a write that is never     Rule T6: the last March element only reads. The        top_transparent_falling_transition,
+               read. A falling transition fault passes and the        transparent MATS+ is the listing with the trailing     seq_transp,
+               client's word is left corrupted.                       read, 12n at RL 2.                                     top_transp_programs
+TR-03 medium   The next period starts before the handler has read a   A period is skipped and counted while INT_STATUS       top_period_fail_hold,
+               failing in-field run, and START clears its results.    TRANSP_FAIL, RUN_ERROR or WATCHDOG is set.             top_period_skips
+TR-04 medium   An intra-word mask that is zero within an 8-bit collar A mask zero within the width makes the pair not        top_transp_narrow,
+               makes the pair pass without testing anything.          applicable (pair_na). Stuck-at and transition faults   top_transparent_single_port,
+                                                                      are credited to solid pairs only.                      seq_transp; the credit rule is
+                                                                                                                             not yet measured (known issues)
+TR-05 medium   An abort crossing a GRANT in an in-field run clears    A RESULT says whether the update stage was read back,  top_held_infield_abort,
+               REPAIR_HELD and drops repair_ready_o in mission mode   and only such a RESULT changes REPAIR_HELD.            top_held_abort_before_grant
+               although no repair register was touched.
+TR-06 medium   A collar without a fused repair holds its entry with   The read-back compares with the table entry as it is,  top_transparent_unrepaired_held,
+               applied clear after the power-up load. A read-back     applied flag included, and a transparent result never  top_transp_repair_grant
+               against the entry with applied set gives held clear,   changes the table.
+               so a transparent run drops repair_ready_o.
+===== ======== ====================================================== ====================================================== ==============================

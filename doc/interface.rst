@@ -1195,7 +1195,9 @@ below govern how an entry changes.
    ``tbus_rsp.repair`` with an entry during the grant, after a repair
    write or, in a transparent session, at grant. A DENIED result, a GRANT
    answered at once after ABORT and a collar aborted before own_gnt have
-   readback clear.
+   readback clear. A collar is aborted before own_gnt when an ABORT or
+   ABORT_COLLAR sent in cycle m is followed by the first cycle of own_gnt
+   after cycle m + 1.
 
 Redundancy analysis and verify pass
 -----------------------------------
@@ -1595,7 +1597,8 @@ A transparent session writes no repair register, runs no verify pass and
 never replaces a repair table entry. In the cycle own_gnt is seen, the
 controller compares ``tbus_rsp.repair`` with the entry of the grant as the
 table holds it, applied flag included, and sets held when they are equal
-and readback in every case. A collar without a fused repair therefore holds
+and readback in every case. A collar aborted before own_gnt (rule 7 of
+section 12.1) ends without a read-back. A collar without a fused repair therefore holds
 its entry with applied clear, as the power-up load left it.
 It then starts the first pair. The RESULT of a collar that was granted has
 transparent set, BIRA status NONE, error NONE, verdict FAIL when any of its
