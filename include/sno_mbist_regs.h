@@ -41,6 +41,10 @@
 #define SNO_HUB_FUSE_WARN            0x068u
 #define SNO_HUB_FUSE_CHAIN           0x06Cu
 #define SNO_HUB_REPAIR_HELD(j)       (0x070u + 4u * (uint32_t)(j))
+#define SNO_HUB_PERIOD_MASK          0x080u
+#define SNO_HUB_PERIOD               0x084u
+#define SNO_HUB_PERIOD_STARTED       0x088u
+#define SNO_HUB_PERIOD_SKIPPED       0x08Cu
 #define SNO_HUB_REPAIR(i, word)      (0x400u + 16u * (uint32_t)(i) + 4u * (uint32_t)(word))
 
 #define SNO_HUB_ID_VALUE             0x534E4F01u
@@ -60,6 +64,10 @@
 #define SNO_OWNER_FREE               0u
 #define SNO_OWNER_JTAG               1u
 #define SNO_OWNER_APB                2u
+
+/* RUN_START fields */
+#define SNO_RUN_MASK(mask)           ((uint32_t)(mask) & 0xFFu)
+#define SNO_RUN_INFIELD              (1u << 8)
 
 /* RUN_STATUS fields */
 #define SNO_RUN_RUNNING(v)           ((v) & 0xFFu)
@@ -81,6 +89,12 @@
 #define SNO_CHAIN_MISMATCH(v)        (((v) >> 8) & 1u)
 #define SNO_CHAIN_BROKEN(v)          (((v) >> 9) & 1u)
 
+/* PERIOD_MASK and PERIOD, in units of 1,024 clk cycles */
+#define SNO_PERIOD_MASK(mask)        ((uint32_t)(mask) & 0xFFu)
+#define SNO_PERIOD_UNITS(v)          ((uint32_t)(v) & 0xFFFFFFu)
+#define SNO_PERIOD_UNIT              1024u
+#define SNO_PERIOD_OFF               0u
+
 /* REPAIR_HELD: word and bit of collar i */
 #define SNO_HELD_WORD(i)             ((uint32_t)(i) / 32u)
 #define SNO_HELD_BIT(i)              (1u << ((uint32_t)(i) % 32u))
@@ -93,6 +107,10 @@
 #define SNO_INT_RUN_DONE             (1u << 4)
 #define SNO_INT_RUN_ERROR            (1u << 5)
 #define SNO_INT_CHAIN                (1u << 6)
+#define SNO_INT_TRANSP_FAIL          (1u << 7)
+#define SNO_INT_PERIOD_SKIP          (1u << 8)
+#define SNO_INT_ERRORS               (SNO_INT_LINK | SNO_INT_WATCHDOG | SNO_INT_FUSE | \
+                                      SNO_INT_RUN_ERROR | SNO_INT_CHAIN | SNO_INT_TRANSP_FAIL)
 
 /* ==========================================================================
  * Controller window
@@ -256,5 +274,7 @@
 #define SNO_ERR_PROGRAM_VERIFY       8u
 #define SNO_ERR_OTP_FULL             9u
 #define SNO_ERR_CHAIN                10u
+#define SNO_ERR_NOT_APPLICABLE       11u
+#define SNO_ERR_NOT_TRANSPARENT      12u
 
 #endif

@@ -24,7 +24,7 @@ module sno_collar #(
     output logic      chain_o,
     input  logic      chain_shift_i,
     input  logic      chain_update_i,
-    input  logic      chain_capture_i = 1'b0
+    input  logic      chain_capture_i
 );
 
   import sno_pkg::*;

@@ -151,6 +151,12 @@ module sno_ctrl_run
 
   assign refused = (needs_program_i && prog_state_i != PROG_COMMITTED) || refusal != REFUSE_NONE;
 
+  // An in-field START ends a session that is not transparent at once. This
+  // check comes ahead of the program checks.
+  logic not_transparent;
+
+  assign not_transparent = down_q.infield && !transparent_i;
+
   // ==========================================================================
   // Incoming messages
   // ==========================================================================
@@ -361,7 +367,10 @@ module sno_ctrl_run
             session_error_q <= ERR_NONE;
             cmp_clear_q     <= 1'b1;
             refusal_q       <= refusal;
-            if (refused) begin
+            if (not_transparent) begin
+              session_error_q <= ERR_NOT_TRANSPARENT;
+              pending_q       <= '0;
+            end else if (refused) begin
               session_error_q <= ERR_ILLEGAL_PROGRAM;
               pending_q       <= '0;
             end
@@ -512,6 +521,8 @@ module sno_ctrl_run
   // Collar result
   // ==========================================================================
 
+  // A transparent grant writes nothing, so the read-back at grant compares
+  // the collar with the table entry as it came, applied flag included.
   sno_ctrl_result u_result (
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
@@ -519,7 +530,7 @@ module sno_ctrl_run
       .diagnostic_i    (diagnostic_q),
       .grant_i         (take_grant),
       .grant_check_i   (grant_check),
-      .granted_i       (granted[CHAIN_W-1:0]),
+      .granted_i       (entry_q[CHAIN_W-1:0]),
       .repair_we_i     (repair_we_q),
       .repair_i        (repair_o[CHAIN_W-1:0]),
       .repair_back_i   (repair_back_i),
@@ -663,6 +674,16 @@ module sno_ctrl_run
                    restore_i |-> own_q && state_q == RUN_DRAIN &&
                                  !(up_q.valid && up_q.kind == SB_RESULT))
   else $error("sno_ctrl_run: RESULT or release during a restore sweep");
+
+  // An in-field START of a session that is not transparent admits nothing
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   msg_start && not_transparent && (state_q == RUN_IDLE || state_q == RUN_DONE)
+                   |=> pending_q == '0 && session_error_q == ERR_NOT_TRANSPARENT)
+  else $error("sno_ctrl_run: in-field START of a session that is not transparent went on");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   up_q.valid && up_q.kind == SB_ADMIT |-> session_error_q != ERR_NOT_TRANSPARENT)
+  else $error("sno_ctrl_run: ADMIT in a session refused as not transparent");
 
   // SESSION is configuration and holds through a run
   assert property (@(posedge clk_i) disable iff (!rst_n_i) running_o && $past(

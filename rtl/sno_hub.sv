@@ -97,9 +97,13 @@ module sno_hub #(
       .lock_forced_o   (lock_forced)
   );
 
-  // Lock state is checked inside the access unit
-  logic unused_owner;
-  assign unused_owner = ^lock_owner;
+  // Register accesses are checked against the locks inside the access unit.
+  // The period timer reads them here, as an APB write of RUN_START would.
+  logic [NUM_CTRL-1:0] lock_apb;
+
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CTRL); c++) lock_apb[c] = lock_owner[c] == OWNER_APB;
+  end
 
   // ==========================================================================
   // Request router
@@ -217,6 +221,7 @@ module sno_hub #(
 
   logic                          run_start;
   logic        [   NUM_CTRL-1:0] run_start_mask;
+  logic                          run_start_infield;
   logic                          run_abort;
   logic        [   NUM_CTRL-1:0] run_abort_mask;
   logic        [   BUDGET_W-1:0] budget;
@@ -248,6 +253,15 @@ module sno_hub #(
   logic        [    COUNT_W-1:0] fuse_warn;
   logic                          fuse_event;
   logic                          chain_event;
+  logic        [   NUM_CTRL-1:0] period_mask;
+  logic        [   PERIOD_W-1:0] period;
+  logic                          period_restart;
+  logic                          period_hold;
+  logic        [   NUM_CTRL-1:0] period_start;
+  logic        [    COUNT_W-1:0] period_started;
+  logic        [    COUNT_W-1:0] period_skipped;
+  logic                          period_skip_event;
+  logic                          transp_fail_event;
 
   sno_hub_regs #(
       .CFG      (CFG),
@@ -255,53 +269,63 @@ module sno_hub #(
       .acc_rsp_t(sno_acc_rsp_t),
       .HAS_FUSE (1'b1)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_n_i          (rst_n_i),
-      .req_valid_i      (regs_valid),
-      .req_i            (core_req),
-      .rsp_valid_o      (regs_rsp_valid),
-      .rsp_o            (regs_rsp),
-      .run_start_o      (run_start),
-      .run_start_mask_o (run_start_mask),
-      .run_abort_o      (run_abort),
-      .run_abort_mask_o (run_abort_mask),
-      .budget_o         (budget),
-      .quiesce_timeout_o(quiesce_timeout),
-      .watchdog_o       (watchdog),
-      .running_i        (running),
-      .done_i           (run_done),
-      .error_i          (run_error),
-      .weight_sum_i     (weight_sum),
-      .watchdog_event_i (watchdog_event),
-      .run_done_event_i (run_done_event),
-      .run_error_event_i(run_error_event),
-      .retry_count_i    (net_retry_count),
-      .link_count_i     (net_link_count),
-      .drop_count_i     (net_drop_count),
-      .link_error_i     (net_link_error),
-      .lock_forced_i    (lock_forced),
-      .table_req_o      (regs_table_req),
-      .table_raddr_o    (regs_table_raddr),
-      .table_gnt_i      (regs_table_gnt),
-      .table_rvalid_i   (regs_table_rvalid),
-      .table_rdata_i    (regs_table_rdata),
-      .fuse_program_o   (fuse_program),
-      .fuse_readback_o  (fuse_readback),
-      .fuse_reload_o    (fuse_reload),
-      .fuse_error_i     (fuse_error),
-      .fuse_busy_i      (fuse_busy),
-      .fuse_chain_busy_i(fuse_chain_busy),
-      .fuse_loaded_i    (fuse_loaded),
-      .fuse_warn_i      (fuse_warn),
-      .fuse_event_i     (fuse_event),
-      .chain_event_i    (chain_event),
-      .chain_first_i    (chain_first),
-      .chain_mismatch_i (chain_mismatch),
-      .chain_broken_i   (chain_broken),
-      .repair_held_i    (repair_held),
-      .irq_o            (irq_o),
-      .error_o          (error_o),
-      .repair_ready_o   (repair_ready_o)
+      .clk_i              (clk_i),
+      .rst_n_i            (rst_n_i),
+      .req_valid_i        (regs_valid),
+      .req_i              (core_req),
+      .rsp_valid_o        (regs_rsp_valid),
+      .rsp_o              (regs_rsp),
+      .run_start_o        (run_start),
+      .run_start_mask_o   (run_start_mask),
+      .run_start_infield_o(run_start_infield),
+      .run_abort_o        (run_abort),
+      .run_abort_mask_o   (run_abort_mask),
+      .budget_o           (budget),
+      .quiesce_timeout_o  (quiesce_timeout),
+      .watchdog_o         (watchdog),
+      .running_i          (running),
+      .done_i             (run_done),
+      .error_i            (run_error),
+      .weight_sum_i       (weight_sum),
+      .watchdog_event_i   (watchdog_event),
+      .run_done_event_i   (run_done_event),
+      .run_error_event_i  (run_error_event),
+      .retry_count_i      (net_retry_count),
+      .link_count_i       (net_link_count),
+      .drop_count_i       (net_drop_count),
+      .link_error_i       (net_link_error),
+      .lock_forced_i      (lock_forced),
+      .table_req_o        (regs_table_req),
+      .table_raddr_o      (regs_table_raddr),
+      .table_gnt_i        (regs_table_gnt),
+      .table_rvalid_i     (regs_table_rvalid),
+      .table_rdata_i      (regs_table_rdata),
+      .fuse_program_o     (fuse_program),
+      .fuse_readback_o    (fuse_readback),
+      .fuse_reload_o      (fuse_reload),
+      .fuse_error_i       (fuse_error),
+      .fuse_busy_i        (fuse_busy),
+      .fuse_chain_busy_i  (fuse_chain_busy),
+      .fuse_loaded_i      (fuse_loaded),
+      .fuse_warn_i        (fuse_warn),
+      .fuse_event_i       (fuse_event),
+      .chain_event_i      (chain_event),
+      .chain_first_i      (chain_first),
+      .chain_mismatch_i   (chain_mismatch),
+      .chain_broken_i     (chain_broken),
+      .repair_held_i      (repair_held),
+      .period_mask_o      (period_mask),
+      .period_o           (period),
+      .period_restart_o   (period_restart),
+      .period_hold_o      (period_hold),
+      .period_start_i     (period_start),
+      .period_started_i   (period_started),
+      .period_skipped_i   (period_skipped),
+      .period_skip_event_i(period_skip_event),
+      .transp_fail_event_i(transp_fail_event),
+      .irq_o              (irq_o),
+      .error_o            (error_o),
+      .repair_ready_o     (repair_ready_o)
   );
 
   // ==========================================================================
@@ -322,36 +346,47 @@ module sno_hub #(
       .sb_down_t(sb_down_t),
       .sb_up_t  (sb_up_t)
   ) u_sched (
-      .clk_i            (clk_i),
-      .rst_n_i          (rst_n_i),
-      .run_start_i      (run_start),
-      .run_start_mask_i (run_start_mask),
-      .run_abort_i      (run_abort),
-      .run_abort_mask_i (run_abort_mask),
-      .budget_i         (budget),
-      .quiesce_timeout_i(quiesce_timeout),
-      .watchdog_i       (watchdog),
-      .por_run_i        (por_run_i),
-      .repair_ready_i   (fuse_loaded),
-      .running_o        (running),
-      .done_o           (run_done),
-      .error_o          (run_error),
-      .weight_sum_o     (weight_sum),
-      .watchdog_event_o (watchdog_event),
-      .run_done_event_o (run_done_event),
-      .run_error_event_o(run_error_event),
-      .sb_down_o        (sb_down_o),
-      .sb_down_ready_i  (sb_down_ready_i),
-      .sb_up_i          (sb_up_i),
-      .sb_up_ready_o    (sb_up_ready_o),
-      .quiesce_req_o    (quiesce_req_o),
-      .quiesce_ack_i    (quiesce_ack_i),
-      .table_re_o       (sched_table_re),
-      .table_raddr_o    (sched_table_raddr),
-      .table_rdata_i    (sched_table_rdata),
-      .table_we_o       (table_we),
-      .table_waddr_o    (table_waddr),
-      .table_wdata_o    (table_wdata)
+      .clk_i              (clk_i),
+      .rst_n_i            (rst_n_i),
+      .run_start_i        (run_start),
+      .run_start_mask_i   (run_start_mask),
+      .run_start_infield_i(run_start_infield),
+      .run_abort_i        (run_abort),
+      .run_abort_mask_i   (run_abort_mask),
+      .budget_i           (budget),
+      .quiesce_timeout_i  (quiesce_timeout),
+      .watchdog_i         (watchdog),
+      .por_run_i          (por_run_i),
+      .repair_ready_i     (fuse_loaded),
+      .period_i           (period),
+      .period_restart_i   (period_restart),
+      .period_mask_i      (period_mask),
+      .period_hold_i      (period_hold),
+      .lock_apb_i         (lock_apb),
+      .period_start_o     (period_start),
+      .period_started_o   (period_started),
+      .period_skipped_o   (period_skipped),
+      .period_skip_event_o(period_skip_event),
+      .running_o          (running),
+      .done_o             (run_done),
+      .error_o            (run_error),
+      .weight_sum_o       (weight_sum),
+      .watchdog_event_o   (watchdog_event),
+      .run_done_event_o   (run_done_event),
+      .run_error_event_o  (run_error_event),
+      .transp_fail_event_o(transp_fail_event),
+      .sb_down_o          (sb_down_o),
+      .sb_down_ready_i    (sb_down_ready_i),
+      .sb_up_i            (sb_up_i),
+      .sb_up_ready_o      (sb_up_ready_o),
+      .quiesce_req_o      (quiesce_req_o),
+      .quiesce_ack_i      (quiesce_ack_i),
+      .table_re_o         (sched_table_re),
+      .table_raddr_o      (sched_table_raddr),
+      .table_rdata_i      (sched_table_rdata),
+      .table_we_o         (table_we),
+      .table_waddr_o      (table_waddr),
+      .table_wdata_o      (table_wdata)
   );
 
   assign busy_o = (running != '0);
@@ -360,13 +395,12 @@ module sno_hub #(
   // Held results
   // ==========================================================================
 
-  // A RESULT with held set means the collar now holds its granted entry with
-  // applied set. A transparent RESULT reports a read-back of the granted
-  // entry and never replaces it. A RESULT with held clear comes from a collar
-  // whose repair write did not read back or that was never written. Its held
-  // bit is cleared in both cases, because the hub cannot tell them apart. The
-  // events are registered before they reach the held bits and the table
-  // flags, because the sideband arrives late in the cycle.
+  // Only a RESULT with readback set, whose controller compared the update
+  // stage with its entry, sets or clears the REPAIR_HELD bit of its collar. A
+  // collar that was never read, such as one aborted before own_gnt, keeps the
+  // bit it had. The events are registered before they reach the held bits and
+  // the table flags, because the sideband arrives late in the cycle.
+  logic [NUM_COLLARS-1:0] unread_result;
   logic [NUM_COLLARS-1:0] held_event;
   logic [NUM_COLLARS-1:0] held_lost;
   logic [NUM_COLLARS-1:0] applied_event;
@@ -375,6 +409,7 @@ module sno_hub #(
   logic [NUM_COLLARS-1:0] applied_event_q;
 
   always_comb begin
+    unread_result = '0;
     held_event    = '0;
     held_lost     = '0;
     applied_event = '0;
@@ -382,11 +417,13 @@ module sno_hub #(
       for (int k = 0; k < CPC; k++) begin
         if (sb_up_i[c].valid && sb_up_ready_o[c] && (sb_up_i[c].kind == SB_RESULT)
             && (sb_up_i[c].collar == COLLAR_W'(k))) begin
-          if (sb_up_i[c].result.held) begin
+          if (!sb_up_i[c].result.readback) begin
+            unread_result[c*CPC+k] = 1'b1;
+          end else if (sb_up_i[c].result.held) begin
             held_event[c*CPC+k] = 1'b1;
-            applied_event[c*CPC+k] = (sb_up_i[c].result.verdict == VERDICT_ABORTED)
-                                     || sb_up_i[c].result.diagnostic
-                                     || sb_up_i[c].result.transparent;
+            applied_event[c*CPC+k] = !sb_up_i[c].result.transparent
+                                     && ((sb_up_i[c].result.verdict == VERDICT_ABORTED)
+                                         || sb_up_i[c].result.diagnostic);
           end else begin
             held_lost[c*CPC+k] = 1'b1;
           end
@@ -527,6 +564,24 @@ module sno_hub #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       (running != '0) |-> !chain_shift_o && !chain_update_o && !chain_capture_o)
   else $error("repair chain moved while a controller runs");
+
+  a_unread_result_keeps_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      unread_result != '0 |=> ##1 ((repair_held ^ $past(
+      repair_held
+  )) & $past(
+      unread_result, 2
+  )) == '0)
+  else $error("RESULT without a read-back changed a REPAIR_HELD bit");
+
+  a_held_events_read_back :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      ((held_event | held_lost | applied_event) & unread_result) == '0)
+  else $error("held or applied event from a RESULT without a read-back");
+
+  a_period_start_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) (period_start & ~lock_apb) == '0)
+  else $error("period run started on a controller APB does not own");
 
   a_held_result_applied :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

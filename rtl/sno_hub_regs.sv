@@ -11,7 +11,8 @@ module sno_hub_regs #(
     localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl),
     localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? sno_pkg::clog2(NUM_COLLARS) : 1,
     localparam int unsigned TIMEOUT_W = 16,
-    localparam int unsigned WATCHDOG_W = 32
+    localparam int unsigned WATCHDOG_W = 32,
+    localparam int unsigned PERIOD_W = sno_pkg::PERIOD_W
 ) (
     input logic clk_i,
     input logic rst_n_i,
@@ -25,6 +26,7 @@ module sno_hub_regs #(
     // Scheduler
     output logic                         run_start_o,
     output logic [         NUM_CTRL-1:0] run_start_mask_o,
+    output logic                         run_start_infield_o,
     output logic                         run_abort_o,
     output logic [         NUM_CTRL-1:0] run_abort_mask_o,
     output logic [sno_pkg::BUDGET_W-1:0] budget_o,
@@ -69,6 +71,17 @@ module sno_hub_regs #(
     input  logic                                       chain_broken_i = 1'b0,
     input  logic              [       NUM_COLLARS-1:0] repair_held_i = '1,
 
+    // Period timer and transparent fails
+    output logic [        NUM_CTRL-1:0] period_mask_o,
+    output logic [        PERIOD_W-1:0] period_o,
+    output logic                        period_restart_o,
+    output logic                        period_hold_o,
+    input  logic [        NUM_CTRL-1:0] period_start_i,
+    input  logic [sno_pkg::COUNT_W-1:0] period_started_i,
+    input  logic [sno_pkg::COUNT_W-1:0] period_skipped_i,
+    input  logic                        period_skip_event_i,
+    input  logic                        transp_fail_event_i,
+
     // Status
     output logic irq_o,
     output logic error_o,
@@ -87,7 +100,9 @@ module sno_hub_regs #(
   });
   localparam logic [INT_W-1:0] INT_ERROR_MASK =
       INT_W'((1 << INT_LINK) | (1 << INT_WATCHDOG) | (1 << INT_FUSE) | (1 << INT_RUN_ERROR)
-             | (1 << INT_CHAIN));
+             | (1 << INT_CHAIN) | (1 << INT_TRANSP_FAIL));
+  localparam logic [INT_W-1:0] INT_PERIOD_HOLD =
+      INT_W'((1 << INT_TRANSP_FAIL) | (1 << INT_RUN_ERROR) | (1 << INT_WATCHDOG));
   localparam logic [MAX_CTRL-1:0] CTRL_PRESENT = MAX_CTRL'((1 << NUM_CTRL) - 1);
   localparam int unsigned HELD_WORDS = 4;
   localparam int unsigned HELD_W = HELD_WORDS * REG_DATA_W;
@@ -115,12 +130,16 @@ module sno_hub_regs #(
   logic        [     INT_W-1:0] int_enable_q;
   logic                         start_q;
   logic        [  NUM_CTRL-1:0] start_mask_q;
+  logic                         start_infield_q;
   logic                         abort_q;
   logic        [  NUM_CTRL-1:0] abort_mask_q;
   logic                         program_q;
   logic                         readback_q;
   logic                         reload_q;
   logic                         loaded_before_q;
+  logic        [  NUM_CTRL-1:0] period_mask_q;
+  logic        [  PERIOD_W-1:0] period_q;
+  logic                         period_restart_q;
 
   // ==========================================================================
   // Decode
@@ -139,11 +158,13 @@ module sno_hub_regs #(
   logic do_start, do_abort, do_budget, do_timeout, do_watchdog;
   logic do_int_clear, do_int_enable;
   logic do_program, do_readback, do_reload;
-  logic              fuse_command_busy;
-  logic [HELD_W-1:0] held_padded;
+  logic do_period_mask, do_period;
+  logic [NUM_CTRL-1:0] active;
+  logic                fuse_command_busy;
+  logic [  HELD_W-1:0] held_padded;
 
   // The page is decoded by the router and the source by the lock checks
-  logic              unused_request;
+  logic                unused_request;
   assign unused_request = ^{req_i.addr[REG_ADDR_W-1:12], req_i.addr[1:0], req_i.source};
 
   assign offset = {req_i.addr[11:2], 2'b00};
@@ -155,25 +176,31 @@ module sno_hub_regs #(
   assign repair_in_range = (int'(repair_row) < NUM_COLLARS);
   assign held_padded = HELD_W'(repair_held_i);
 
+  // A run the period timer starts in this cycle is not yet in running_i, so
+  // it is added here to keep every BUSY rule exact.
+  assign active = running_i | period_start_i;
+
   // A readback or reload may not meet a run. The power-on run starts in the
   // cycle loaded rises, before running shows it, so the commands also wait
   // one cycle after loaded.
-  assign fuse_command_busy = fuse_busy_i || !fuse_loaded_i || !loaded_before_q || (running_i != '0);
+  assign fuse_command_busy = fuse_busy_i || !fuse_loaded_i || !loaded_before_q || (active != '0);
 
   always_comb begin
-    status        = ST_OK;
-    rdata         = '0;
-    take_table    = 1'b0;
-    do_start      = 1'b0;
-    do_abort      = 1'b0;
-    do_budget     = 1'b0;
-    do_timeout    = 1'b0;
-    do_watchdog   = 1'b0;
-    do_int_clear  = 1'b0;
-    do_int_enable = 1'b0;
-    do_program    = 1'b0;
-    do_readback   = 1'b0;
-    do_reload     = 1'b0;
+    status         = ST_OK;
+    rdata          = '0;
+    take_table     = 1'b0;
+    do_start       = 1'b0;
+    do_abort       = 1'b0;
+    do_budget      = 1'b0;
+    do_timeout     = 1'b0;
+    do_watchdog    = 1'b0;
+    do_int_clear   = 1'b0;
+    do_int_enable  = 1'b0;
+    do_program     = 1'b0;
+    do_readback    = 1'b0;
+    do_reload      = 1'b0;
+    do_period_mask = 1'b0;
+    do_period      = 1'b0;
 
     if (is_repair) begin
       if (!repair_in_range) status = ST_DECODE;
@@ -194,7 +221,7 @@ module sno_hub_regs #(
         HUB_RUN_START: begin
           if (write) begin
             if ((wmask & ~CTRL_PRESENT) != '0) status = ST_ILLEGAL;
-            else if ((NUM_CTRL'(wmask) & running_i) != '0) status = ST_BUSY;
+            else if ((NUM_CTRL'(wmask) & active) != '0) status = ST_BUSY;
             else if (!fuse_loaded_i || fuse_chain_busy_i) status = ST_BUSY;
             else do_start = 1'b1;
           end
@@ -217,7 +244,7 @@ module sno_hub_regs #(
         HUB_BUDGET: begin
           rdata = REG_DATA_W'(budget_q);
           if (write) begin
-            if (running_i != '0) status = ST_BUSY;
+            if (active != '0) status = ST_BUSY;
             else do_budget = 1'b1;
           end
         end
@@ -300,6 +327,32 @@ module sno_hub_regs #(
         HUB_REPAIR_HELD_BASE, HUB_REPAIR_HELD_BASE + 12'h4, HUB_REPAIR_HELD_BASE + 12'h8,
             HUB_REPAIR_HELD_BASE + 12'hC: begin
           rdata = held_padded[offset[3:2]*REG_DATA_W+:REG_DATA_W];
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_PERIOD_MASK: begin
+          rdata[NUM_CTRL-1:0] = period_mask_q;
+          if (write) begin
+            if ((wdata & ~REG_DATA_W'(CTRL_PRESENT)) != '0) status = ST_ILLEGAL;
+            else do_period_mask = 1'b1;
+          end
+        end
+
+        HUB_PERIOD: begin
+          rdata[PERIOD_W-1:0] = period_q;
+          if (write) begin
+            if (wdata[REG_DATA_W-1:PERIOD_W] != '0) status = ST_ILLEGAL;
+            else do_period = 1'b1;
+          end
+        end
+
+        HUB_PERIOD_STARTED: begin
+          rdata = period_started_i;
+          if (write) status = ST_ILLEGAL;
+        end
+
+        HUB_PERIOD_SKIPPED: begin
+          rdata = period_skipped_i;
           if (write) status = ST_ILLEGAL;
         end
 
@@ -399,7 +452,15 @@ module sno_hub_regs #(
     int_set[INT_RUN_ERROR]   = run_error_event_i;
     int_set[INT_FUSE]        = fuse_event_i;
     int_set[INT_CHAIN]       = chain_event_i;
+    int_set[INT_TRANSP_FAIL] = transp_fail_event_i;
+    int_set[INT_PERIOD_SKIP] = period_skip_event_i;
   end
+
+  // A fuse command still on its way to the fuse unit holds the period timer
+  // back, so the chain never moves under a run the timer starts.
+  logic period_fuse_hold;
+
+  assign period_fuse_hold = !fuse_loaded_i || fuse_busy_i || program_q || readback_q || reload_q;
 
   // A source that fires in the cycle of a W1C write stays set
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -411,26 +472,32 @@ module sno_hub_regs #(
       int_enable_q      <= '0;
       start_q           <= 1'b0;
       start_mask_q      <= '0;
+      start_infield_q   <= 1'b0;
       abort_q           <= 1'b0;
       abort_mask_q      <= '0;
       program_q         <= 1'b0;
       readback_q        <= 1'b0;
       reload_q          <= 1'b0;
       loaded_before_q   <= 1'b0;
+      period_mask_q     <= '0;
+      period_q          <= '0;
+      period_restart_q  <= 1'b0;
     end else begin
-      start_q         <= 1'b0;
-      abort_q         <= 1'b0;
-      program_q       <= 1'b0;
-      readback_q      <= 1'b0;
-      reload_q        <= 1'b0;
-      loaded_before_q <= fuse_loaded_i;
+      start_q          <= 1'b0;
+      period_restart_q <= 1'b0;
+      abort_q          <= 1'b0;
+      program_q        <= 1'b0;
+      readback_q       <= 1'b0;
+      reload_q         <= 1'b0;
+      loaded_before_q  <= fuse_loaded_i;
       if (req_valid_i && (state_q == REGS_IDLE)) begin
         if (do_program) program_q <= 1'b1;
         if (do_readback) readback_q <= 1'b1;
         if (do_reload) reload_q <= 1'b1;
         if (do_start) begin
-          start_q      <= 1'b1;
-          start_mask_q <= NUM_CTRL'(wmask);
+          start_q         <= 1'b1;
+          start_mask_q    <= NUM_CTRL'(wmask);
+          start_infield_q <= wdata[RUN_START_INFIELD];
         end
         if (do_abort) begin
           abort_q      <= 1'b1;
@@ -440,6 +507,11 @@ module sno_hub_regs #(
         if (do_timeout) quiesce_timeout_q <= wdata[TIMEOUT_W-1:0];
         if (do_watchdog) watchdog_q <= wdata;
         if (do_int_enable) int_enable_q <= wdata[INT_W-1:0];
+        if (do_period_mask) period_mask_q <= wdata[NUM_CTRL-1:0];
+        if (do_period) begin
+          period_q         <= wdata[PERIOD_W-1:0];
+          period_restart_q <= 1'b1;
+        end
       end
 
       int_status_q <= (int_status_q
@@ -453,21 +525,26 @@ module sno_hub_regs #(
   // Outputs
   // ==========================================================================
 
-  assign rsp_valid_o       = rsp_valid_q;
-  assign rsp_o             = rsp_q;
-  assign run_start_o       = start_q;
-  assign run_start_mask_o  = start_mask_q;
-  assign run_abort_o       = abort_q;
-  assign run_abort_mask_o  = abort_mask_q;
-  assign budget_o          = budget_q;
-  assign quiesce_timeout_o = quiesce_timeout_q;
-  assign watchdog_o        = watchdog_q;
-  assign fuse_program_o    = program_q;
-  assign fuse_readback_o   = readback_q;
-  assign fuse_reload_o     = reload_q;
-  assign repair_ready_o    = &repair_held_i;
-  assign irq_o             = |(int_status_q & int_enable_q);
-  assign error_o           = |(int_status_q & INT_ERROR_MASK);
+  assign rsp_valid_o         = rsp_valid_q;
+  assign rsp_o               = rsp_q;
+  assign run_start_o         = start_q;
+  assign run_start_mask_o    = start_mask_q;
+  assign run_start_infield_o = start_infield_q;
+  assign run_abort_o         = abort_q;
+  assign run_abort_mask_o    = abort_mask_q;
+  assign budget_o            = budget_q;
+  assign quiesce_timeout_o   = quiesce_timeout_q;
+  assign watchdog_o          = watchdog_q;
+  assign fuse_program_o      = program_q;
+  assign fuse_readback_o     = readback_q;
+  assign fuse_reload_o       = reload_q;
+  assign repair_ready_o      = &repair_held_i;
+  assign irq_o               = |(int_status_q & int_enable_q);
+  assign error_o             = |(int_status_q & INT_ERROR_MASK);
+  assign period_mask_o       = period_mask_q;
+  assign period_o            = period_q;
+  assign period_restart_o    = period_restart_q;
+  assign period_hold_o       = period_fuse_hold || ((int_status_q & INT_PERIOD_HOLD) != '0);
 
   // ==========================================================================
   // Assertions
@@ -492,6 +569,24 @@ module sno_hub_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       start_q |-> !fuse_chain_busy_i && fuse_loaded_i)
   else $error("run started while the repair chain moves");
+
+  a_period_start_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      period_start_i != '0 |-> fuse_loaded_i && !fuse_busy_i && !readback_q && !reload_q &&
+                               ((int_status_q & INT_PERIOD_HOLD) == '0) &&
+                               (period_start_i == period_mask_q))
+  else $error("period run started while the fuse unit or an interrupt forbids it");
+
+  a_period_start_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      period_start_i != '0 |-> !(start_q && ((start_mask_q & period_start_i) != '0)))
+  else $error("period run started on a controller of the RUN_START just executed");
+
+  a_period_restart_only_by_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !period_restart_q |-> period_q == $past(
+      period_q
+  ))
+  else $error("PERIOD changed without a write");
 `endif
 
 endmodule

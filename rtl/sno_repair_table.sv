@@ -41,7 +41,7 @@ module sno_repair_table #(
     input sno_pkg::sno_repair_t                fuse_wdata_i = '0,
 
     // Applied flags to set, one per collar
-    input logic [NUM_COLLARS-1:0] applied_set_i = '0
+    input logic [NUM_COLLARS-1:0] applied_set_i
 );
 
   import sno_pkg::*;

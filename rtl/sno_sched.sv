@@ -10,7 +10,8 @@ module sno_sched #(
     localparam int unsigned NUM_COLLARS = int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl),
     localparam int unsigned TABLE_AW = (NUM_COLLARS > 1) ? sno_pkg::clog2(NUM_COLLARS) : 1,
     localparam int unsigned TIMEOUT_W = 16,
-    localparam int unsigned WATCHDOG_W = 32
+    localparam int unsigned WATCHDOG_W = 32,
+    localparam int unsigned PERIOD_W = sno_pkg::PERIOD_W
 ) (
     input logic clk_i,
     input logic rst_n_i,
@@ -18,6 +19,7 @@ module sno_sched #(
     // Run commands and settings
     input logic                         run_start_i,
     input logic [         NUM_CTRL-1:0] run_start_mask_i,
+    input logic                         run_start_infield_i,
     input logic                         run_abort_i,
     input logic [         NUM_CTRL-1:0] run_abort_mask_i,
     input logic [sno_pkg::BUDGET_W-1:0] budget_i,
@@ -25,6 +27,17 @@ module sno_sched #(
     input logic [       WATCHDOG_W-1:0] watchdog_i,
     input logic                         por_run_i,
     input logic                         repair_ready_i,
+
+    // Period timer
+    input  logic [        PERIOD_W-1:0] period_i,
+    input  logic                        period_restart_i,
+    input  logic [        NUM_CTRL-1:0] period_mask_i,
+    input  logic                        period_hold_i,
+    input  logic [        NUM_CTRL-1:0] lock_apb_i,
+    output logic [        NUM_CTRL-1:0] period_start_o,
+    output logic [sno_pkg::COUNT_W-1:0] period_started_o,
+    output logic [sno_pkg::COUNT_W-1:0] period_skipped_o,
+    output logic                        period_skip_event_o,
 
     // Run status
     output logic [         NUM_CTRL-1:0] running_o,
@@ -34,6 +47,7 @@ module sno_sched #(
     output logic                         watchdog_event_o,
     output logic                         run_done_event_o,
     output logic                         run_error_event_o,
+    output logic                         transp_fail_event_o,
 
     // Sideband
     output sb_down_t [NUM_CTRL-1:0] sb_down_o,
@@ -99,9 +113,13 @@ module sno_sched #(
   logic [NUM_CTRL-1:0] start_now, abort_now;
   logic abort_watchdog;
   logic [NUM_CTRL-1:0] done_error;
+  logic por_owed;
+  logic [NUM_CTRL-1:0] period_start;
+  logic [NUM_CTRL-1:0] start_infield;
 
   // Run messages owed to each controller
   logic [NUM_CTRL-1:0] start_owed_q;
+  logic [NUM_CTRL-1:0] start_infield_q;
   logic [NUM_CTRL-1:0] abort_owed_q;
   sno_err_e [NUM_CTRL-1:0] abort_reason_q;
 
@@ -216,6 +234,7 @@ module sno_sched #(
       .run_start_mask_i (run_start_mask_i),
       .run_abort_i      (run_abort_i),
       .run_abort_mask_i (run_abort_mask_i),
+      .period_start_i   (period_start),
       .watchdog_i       (watchdog_i),
       .por_run_i        (por_run_i),
       .repair_ready_i   (repair_ready_i),
@@ -228,22 +247,64 @@ module sno_sched #(
       .start_now_o      (start_now),
       .abort_now_o      (abort_now),
       .abort_watchdog_o (abort_watchdog),
+      .por_owed_o       (por_owed),
       .watchdog_event_o (watchdog_event_o),
       .run_done_event_o (run_done_event_o),
       .run_error_event_o(run_error_event_o)
   );
 
+  // ==========================================================================
+  // Period timer
+  // ==========================================================================
+
+  // A controller named by the RUN_START of this cycle, or owed the power-on
+  // run, counts as running for the timer, because the write or the strap
+  // came first.
+  logic [NUM_CTRL-1:0] period_busy;
+
+  assign period_busy = running | (run_start_i ? run_start_mask_i : '0) | (por_owed ? '1 : '0);
+
+  sno_sched_period #(
+      .NUM_CTRL(NUM_CTRL),
+      .PERIOD_W(PERIOD_W),
+      .COUNT_W (COUNT_W)
+  ) u_period (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .period_i    (period_i),
+      .restart_i   (period_restart_i),
+      .mask_i      (period_mask_i),
+      .busy_i      (period_busy),
+      .lock_apb_i  (lock_apb_i),
+      .hold_i      (period_hold_i),
+      .start_o     (period_start),
+      .started_o   (period_started_o),
+      .skipped_o   (period_skipped_o),
+      .skip_event_o(period_skip_event_o)
+  );
+
+  assign start_infield = period_start | ((run_start_i && run_start_infield_i) ? run_start_mask_i : '0);
+
+  // ==========================================================================
+  // Run messages
+  // ==========================================================================
+
   // A DONE that ends the run clears an ABORT still owed, because the
   // controller has nothing left to stop.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      start_owed_q   <= '0;
-      abort_owed_q   <= '0;
-      abort_reason_q <= '{default: ERR_NONE};
+      start_owed_q    <= '0;
+      start_infield_q <= '0;
+      abort_owed_q    <= '0;
+      abort_reason_q  <= '{default: ERR_NONE};
     end else begin
       for (int c = 0; c < NUM_CTRL; c++) begin
-        if (start_now[c]) start_owed_q[c] <= 1'b1;
-        else if (take_start[c]) start_owed_q[c] <= 1'b0;
+        if (start_now[c]) begin
+          start_owed_q[c]    <= 1'b1;
+          start_infield_q[c] <= start_infield[c];
+        end else if (take_start[c]) begin
+          start_owed_q[c] <= 1'b0;
+        end
 
         if (abort_now[c]) begin
           abort_owed_q[c]   <= 1'b1;
@@ -452,8 +513,9 @@ module sno_sched #(
         if (down_free[c]) begin
           down_q[c] <= '0;
           if (take_start[c]) begin
-            down_q[c].valid <= 1'b1;
-            down_q[c].kind  <= SB_START;
+            down_q[c].valid   <= 1'b1;
+            down_q[c].kind    <= SB_START;
+            down_q[c].infield <= start_infield_q[c];
           end else if (take_abort[c]) begin
             down_q[c].valid  <= 1'b1;
             down_q[c].kind   <= SB_ABORT;
@@ -476,12 +538,37 @@ module sno_sched #(
   end
 
   // ==========================================================================
+  // Transparent fails
+  // ==========================================================================
+
+  logic transp_fail;
+
+  always_comb begin
+    transp_fail = 1'b0;
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      if (result[c] && sb_up_i[c].result.transparent
+          && (sb_up_i[c].result.verdict == VERDICT_FAIL)) begin
+        transp_fail = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      transp_fail_event_o <= 1'b0;
+    end else begin
+      transp_fail_event_o <= transp_fail;
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign sb_down_o     = down_q;
-  assign sb_up_ready_o = up_ready_q;
-  assign running_o     = running;
+  assign sb_down_o      = down_q;
+  assign sb_up_ready_o  = up_ready_q;
+  assign running_o      = running;
+  assign period_start_o = period_start;
 
   // ==========================================================================
   // Assertions
@@ -526,7 +613,21 @@ module sno_sched #(
     a_write_single :
     assert property (@(posedge clk_i) disable iff (!rst_n_i) record_repair[c] |-> !write_owed_q[c])
     else $error("repair write of controller %0d overwritten", c);
+
+    a_start_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+        start_now[c] |=> start_infield_q[c] == $past(
+        period_start[c] || (run_start_i && run_start_infield_i && run_start_mask_i[c])
+    ))
+    else $error("START of controller %0d keeps the wrong in-field flag", c);
   end
+
+  a_period_start_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      period_start != '0 |-> (period_start == period_mask_i) && !period_hold_i &&
+                             ((period_mask_i & (running | ~lock_apb_i)) == '0) && !por_owed &&
+                             !(run_start_i && ((run_start_mask_i & period_mask_i) != '0)))
+  else $error("period timer started a run that a condition forbids");
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ module sno_sched_run #(
     input logic [  NUM_CTRL-1:0] run_start_mask_i,
     input logic                  run_abort_i,
     input logic [  NUM_CTRL-1:0] run_abort_mask_i,
+    input logic [  NUM_CTRL-1:0] period_start_i,
     input logic [WATCHDOG_W-1:0] watchdog_i,
     input logic                  por_run_i,
     input logic                  repair_ready_i,
@@ -30,6 +31,7 @@ module sno_sched_run #(
     output logic [NUM_CTRL-1:0] start_now_o,
     output logic [NUM_CTRL-1:0] abort_now_o,
     output logic                abort_watchdog_o,
+    output logic                por_owed_o,
     output logic                watchdog_event_o,
     output logic                run_done_event_o,
     output logic                run_error_event_o
@@ -66,10 +68,13 @@ module sno_sched_run #(
   assign watchdog_expire = watchdog_armed_q && (running_q != '0) && (watchdog_i != '0)
                            && (watchdog_count_q >= watchdog_i);
 
+  // The period timer starts only controllers that are idle and not named by
+  // the RUN_START of this cycle, so its mask simply joins the others.
   always_comb begin
     start_now = '0;
     if (run_start_i) start_now = run_start_mask_i & ~running_q;
     else if (por_start) start_now = all_ctrl & ~running_q;
+    start_now = start_now | period_start_i;
 
     abort_now = '0;
     if (watchdog_expire) abort_now = running_q & ~aborting_q & ~done_msg_i;
@@ -167,5 +172,18 @@ module sno_sched_run #(
   assign start_now_o      = start_now;
   assign abort_now_o      = abort_now;
   assign abort_watchdog_o = watchdog_expire;
+  assign por_owed_o       = por_owed_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_period_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      period_start_i != '0 |-> ((period_start_i & running_q) == '0) && !por_start &&
+                               !(run_start_i && ((period_start_i & run_start_mask_i) != '0)))
+  else $error("period start meets a running or starting controller");
+`endif
 
 endmodule

@@ -69,8 +69,9 @@ module sno_fv_collar #(
       .tbus_rsp_o    (tbus_rsp),
       .chain_i       (chain_i),
       .chain_o       (chain_out),
-      .chain_shift_i (chain_shift_i),
-      .chain_update_i(chain_update_i)
+      .chain_shift_i  (chain_shift_i),
+      .chain_update_i (chain_update_i),
+      .chain_capture_i(1'b0)
   );
 
   // ==========================================================================

@@ -5,6 +5,7 @@ rtl/sno_sched_admit.sv
 rtl/sno_sched_quiesce.sv
 rtl/sno_sched_run.sv
 rtl/sno_sched_serve.sv
+rtl/sno_sched_period.sv
 rtl/sno_sched.sv
 rtl/sno_hub_regs.sv
 rtl/sno_repair_table.sv

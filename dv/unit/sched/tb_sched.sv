@@ -75,78 +75,116 @@ module tb_sched;
   logic                          irq;
   logic                          error;
   logic                          repair_ready;
+  logic                          run_start_infield;
+  logic         [   TB_CTRL-1:0] period_mask;
+  logic         [  PERIOD_W-1:0] period;
+  logic                          period_restart;
+  logic                          period_hold;
+  logic         [   TB_CTRL-1:0] period_start;
+  logic         [   COUNT_W-1:0] period_started;
+  logic         [   COUNT_W-1:0] period_skipped;
+  logic                          period_skip_event;
+  logic                          transp_fail_event;
+
+  // Fuse status and lock owners, which the hub would supply
+  logic                          fuse_loaded = 1'b1;
+  logic                          fuse_busy = 1'b0;
+  logic         [   TB_CTRL-1:0] lock_apb = '1;
 
   sno_hub_regs #(
       .CFG(TB_CFG)
   ) u_regs (
-      .clk_i            (clk),
-      .rst_n_i          (rst_n),
-      .req_valid_i      (reg_valid),
-      .req_i            (reg_req),
-      .rsp_valid_o      (reg_rsp_valid),
-      .rsp_o            (reg_rsp),
-      .run_start_o      (run_start),
-      .run_start_mask_o (run_start_mask),
-      .run_abort_o      (run_abort),
-      .run_abort_mask_o (run_abort_mask),
-      .budget_o         (budget),
-      .quiesce_timeout_o(quiesce_timeout),
-      .watchdog_o       (watchdog),
-      .running_i        (running),
-      .done_i           (run_done),
-      .error_i          (run_error),
-      .weight_sum_i     (weight_sum),
-      .watchdog_event_i (watchdog_event),
-      .run_done_event_i (run_done_event),
-      .run_error_event_i(run_error_event),
-      .retry_count_i    ('0),
-      .link_count_i     ('0),
-      .drop_count_i     ('0),
-      .link_error_i     (1'b0),
-      .lock_forced_i    ('0),
-      .table_req_o      (regs_table_req),
-      .table_raddr_o    (regs_table_raddr),
-      .table_gnt_i      (regs_table_gnt),
-      .table_rvalid_i   (regs_table_rvalid),
-      .table_rdata_i    (regs_table_rdata),
-      .irq_o            (irq),
-      .error_o          (error),
-      .repair_ready_o   (repair_ready)
+      .clk_i              (clk),
+      .rst_n_i            (rst_n),
+      .req_valid_i        (reg_valid),
+      .req_i              (reg_req),
+      .rsp_valid_o        (reg_rsp_valid),
+      .rsp_o              (reg_rsp),
+      .run_start_o        (run_start),
+      .run_start_mask_o   (run_start_mask),
+      .run_start_infield_o(run_start_infield),
+      .run_abort_o        (run_abort),
+      .run_abort_mask_o   (run_abort_mask),
+      .budget_o           (budget),
+      .quiesce_timeout_o  (quiesce_timeout),
+      .watchdog_o         (watchdog),
+      .running_i          (running),
+      .done_i             (run_done),
+      .error_i            (run_error),
+      .weight_sum_i       (weight_sum),
+      .watchdog_event_i   (watchdog_event),
+      .run_done_event_i   (run_done_event),
+      .run_error_event_i  (run_error_event),
+      .retry_count_i      ('0),
+      .link_count_i       ('0),
+      .drop_count_i       ('0),
+      .link_error_i       (1'b0),
+      .lock_forced_i      ('0),
+      .table_req_o        (regs_table_req),
+      .table_raddr_o      (regs_table_raddr),
+      .table_gnt_i        (regs_table_gnt),
+      .table_rvalid_i     (regs_table_rvalid),
+      .table_rdata_i      (regs_table_rdata),
+      .fuse_busy_i        (fuse_busy),
+      .fuse_loaded_i      (fuse_loaded),
+      .period_mask_o      (period_mask),
+      .period_o           (period),
+      .period_restart_o   (period_restart),
+      .period_hold_o      (period_hold),
+      .period_start_i     (period_start),
+      .period_started_i   (period_started),
+      .period_skipped_i   (period_skipped),
+      .period_skip_event_i(period_skip_event),
+      .transp_fail_event_i(transp_fail_event),
+      .irq_o              (irq),
+      .error_o            (error),
+      .repair_ready_o     (repair_ready)
   );
 
   sno_sched #(
       .CFG(TB_CFG)
   ) u_sched (
-      .clk_i            (clk),
-      .rst_n_i          (rst_n),
-      .run_start_i      (run_start),
-      .run_start_mask_i (run_start_mask),
-      .run_abort_i      (run_abort),
-      .run_abort_mask_i (run_abort_mask),
-      .budget_i         (budget),
-      .quiesce_timeout_i(quiesce_timeout),
-      .watchdog_i       (watchdog),
-      .por_run_i        (por_run),
-      .repair_ready_i   (repair_ready),
-      .running_o        (running),
-      .done_o           (run_done),
-      .error_o          (run_error),
-      .weight_sum_o     (weight_sum),
-      .watchdog_event_o (watchdog_event),
-      .run_done_event_o (run_done_event),
-      .run_error_event_o(run_error_event),
-      .sb_down_o        (sb.sb_down),
-      .sb_down_ready_i  (sb.sb_down_ready),
-      .sb_up_i          (sb.sb_up),
-      .sb_up_ready_o    (sb.sb_up_ready),
-      .quiesce_req_o    (quiesce_req),
-      .quiesce_ack_i    (quiesce_ack),
-      .table_re_o       (sched_table_re),
-      .table_raddr_o    (sched_table_raddr),
-      .table_rdata_i    (sched_table_rdata),
-      .table_we_o       (table_we),
-      .table_waddr_o    (table_waddr),
-      .table_wdata_o    (table_wdata)
+      .clk_i              (clk),
+      .rst_n_i            (rst_n),
+      .run_start_i        (run_start),
+      .run_start_mask_i   (run_start_mask),
+      .run_start_infield_i(run_start_infield),
+      .run_abort_i        (run_abort),
+      .run_abort_mask_i   (run_abort_mask),
+      .budget_i           (budget),
+      .quiesce_timeout_i  (quiesce_timeout),
+      .watchdog_i         (watchdog),
+      .por_run_i          (por_run),
+      .repair_ready_i     (repair_ready),
+      .period_i           (period),
+      .period_restart_i   (period_restart),
+      .period_mask_i      (period_mask),
+      .period_hold_i      (period_hold),
+      .lock_apb_i         (lock_apb),
+      .period_start_o     (period_start),
+      .period_started_o   (period_started),
+      .period_skipped_o   (period_skipped),
+      .period_skip_event_o(period_skip_event),
+      .running_o          (running),
+      .done_o             (run_done),
+      .error_o            (run_error),
+      .weight_sum_o       (weight_sum),
+      .watchdog_event_o   (watchdog_event),
+      .run_done_event_o   (run_done_event),
+      .run_error_event_o  (run_error_event),
+      .transp_fail_event_o(transp_fail_event),
+      .sb_down_o          (sb.sb_down),
+      .sb_down_ready_i    (sb.sb_down_ready),
+      .sb_up_i            (sb.sb_up),
+      .sb_up_ready_o      (sb.sb_up_ready),
+      .quiesce_req_o      (quiesce_req),
+      .quiesce_ack_i      (quiesce_ack),
+      .table_re_o         (sched_table_re),
+      .table_raddr_o      (sched_table_raddr),
+      .table_rdata_i      (sched_table_rdata),
+      .table_we_o         (table_we),
+      .table_waddr_o      (table_waddr),
+      .table_wdata_o      (table_wdata)
   );
 
   sno_repair_table #(
@@ -164,7 +202,8 @@ module tb_sched;
       .regs_rdata_o (regs_table_rdata),
       .we_i         (table_we),
       .waddr_i      (table_waddr),
-      .wdata_i      (table_wdata)
+      .wdata_i      (table_wdata),
+      .applied_set_i('0)
   );
 
   // ==========================================================================
@@ -295,10 +334,12 @@ module tb_sched;
   int unsigned quiesce_length[TB_COLLARS];
   int unsigned deny_count[sno_err_e];
   int unsigned ack_fall[TB_COLLARS];
+  int unsigned start_count[TB_CTRL];
   int unsigned collar_abort_delay;
   logic [TB_COLLARS-1:0] ack_prev;
 
   function automatic void checker_clear();
+    for (int c = 0; c < TB_CTRL; c++) start_count[c] = 0;
     queue.delete();
     write_owed.delete();
     deny_count.delete();
@@ -470,7 +511,10 @@ module tb_sched;
         if (down.valid && sb.sb_down_ready[c] && down.kind == SB_GRANT && abort_mark[c]) begin
           cross_grant++;
         end
-        if (down.valid && sb.sb_down_ready[c] && down.kind == SB_START) queue_drop(c);
+        if (down.valid && sb.sb_down_ready[c] && down.kind == SB_START) begin
+          queue_drop(c);
+          start_count[c]++;
+        end
         down_seen[c] = down.valid && !sb.sb_down_ready[c];
 
         // Controller to hub
@@ -493,7 +537,7 @@ module tb_sched;
               if (abort_mark[c] && !abort_sent[c]) cross_result++;
               grant_open[c] = 0;
               if (up.result.verdict inside {VERDICT_PASS, VERDICT_FAIL}
-                  && !up.result.diagnostic) begin
+                  && !up.result.diagnostic && !up.result.transparent) begin
                 model_table[g] = up.result.repair;
                 write_owed[g]  = up.result.repair;
               end
@@ -518,12 +562,66 @@ module tb_sched;
   end
 
   // ==========================================================================
+  // Period timer observer
+  // ==========================================================================
+
+  // Every expiry moves PERIOD_STARTED or PERIOD_SKIPPED by exactly one. The
+  // cycle it shows in and its kind are kept for the scenarios. While a
+  // scenario forces a counter, the observer only follows it.
+  typedef struct {
+    longint unsigned cycle;
+    bit              started;
+  } expiry_t;
+
+  expiry_t               expiries            [$];
+  logic    [COUNT_W-1:0] started_seen;
+  logic    [COUNT_W-1:0] skipped_seen;
+  bit                    counters_forced = 0;
+
+  function automatic void expiry_clear();
+    expiries.delete();
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_seen <= '0;
+      skipped_seen <= '0;
+    end else begin
+      bit started_step;
+      bit skipped_step;
+      started_step = period_started != started_seen;
+      skipped_step = period_skipped != skipped_seen;
+      if (!counters_forced && (started_step || skipped_step)) begin
+        if (started_step && skipped_step) fail("PERIOD_STARTED and PERIOD_SKIPPED moved together");
+        if (started_step && period_started != started_seen + 1'b1) begin
+          fail($sformatf("PERIOD_STARTED went from %0d to %0d", started_seen, period_started));
+        end
+        if (skipped_step && period_skipped != skipped_seen + 1'b1) begin
+          fail($sformatf("PERIOD_SKIPPED went from %0d to %0d", skipped_seen, period_skipped));
+        end
+        expiries.push_back('{cycle, started_step});
+      end
+      started_seen <= period_started;
+      skipped_seen <= period_skipped;
+    end
+  end
+
+  // ==========================================================================
   // Register access
   // ==========================================================================
 
+  // The access is executed on the clock edge at which the observers read
+  // cycle as access_cycle. A nonzero when holds it back until that edge is
+  // the one at cycle == when.
+  longint unsigned access_cycle = 0;
+
   task automatic reg_access(bit write, logic [11:0] offset, logic [31:0] wdata,
-                            output sno_status_e status, output logic [31:0] rdata);
+                            output sno_status_e status, output logic [31:0] rdata,
+                            input longint unsigned when = 0);
     @(negedge clk);
+    if (when != 0 && cycle > when) fail($sformatf("access planned for cycle %0d is late", when));
+    while (cycle < when) @(negedge clk);
+    access_cycle   = cycle;
     reg_valid      = 1'b1;
     reg_req.addr   = REG_ADDR_W'(offset);
     reg_req.write  = write;
@@ -578,8 +676,14 @@ module tb_sched;
       stub[c].test_min           = 5;
       stub[c].test_max           = 40;
       stub[c].diagnostic_percent = 10;
+      stub[c].transparent        = 0;
+      stub[c].verdict            = VERDICT_NONE;
       sessions_done[c]           = 0;
     end
+    fuse_loaded = 1'b1;
+    fuse_busy   = 1'b0;
+    lock_apb    = '1;
+    expiry_clear();
     checker_clear();
     cross_grant  = 0;
     cross_result = 0;
@@ -661,7 +765,8 @@ module tb_sched;
   endfunction
 
   function automatic void scenario_done(string name);
-    $display("scenario %s: done, %0d failed checks so far", name, failures + stub_failures);
+    $display("scenario %s: done at cycle %0d, %0d failed checks so far", name, cycle,
+             failures + stub_failures);
   endfunction
 
   // ==========================================================================
@@ -677,6 +782,11 @@ module tb_sched;
     wait_sessions('1, 20_000);
     if (total("sessions") != TB_CTRL || total("grants") != 2 * TB_CTRL) begin
       fail($sformatf("power-on run: %0d sessions, %0d grants", total("sessions"), total("grants")));
+    end
+    for (int c = 0; c < TB_CTRL; c++) begin
+      if (stub[c].start_infield.size() != 1 || stub[c].start_infield[0] != 0) begin
+        fail($sformatf("power-on run: START of ctrl %0d not a single ordinary START", c));
+      end
     end
     check_idle('1);
     reg_expect(HUB_INT_STATUS, 32'(1 << INT_RUN_DONE), 32'(1 << INT_RUN_DONE));
@@ -930,6 +1040,541 @@ module tb_sched;
   endtask
 
   // ==========================================================================
+  // Period timer scenarios
+  // ==========================================================================
+
+  localparam int unsigned UNIT = PERIOD_UNIT;
+
+  // Cycles from the edge that executes a PERIOD write to the first expiry
+  // beyond PERIOD x 1,024. The specification leaves it open, so it is
+  // measured once per scenario and then held to.
+  localparam int unsigned LATENCY_MAX = 8;
+
+  task automatic launch_series(int unsigned ctrl, int unsigned count);
+    fork
+      begin
+        repeat (count) begin
+          stub[ctrl].session();
+          sessions_done[ctrl]++;
+        end
+      end
+    join_none
+  endtask
+
+  // Starts a run with sessions counted from zero, so wait_sessions waits for
+  // this run and not an earlier one
+  task automatic start_fresh(logic [TB_CTRL-1:0] mask, logic [31:0] wdata);
+    for (int c = 0; c < TB_CTRL; c++) begin
+      if (mask[c]) begin
+        sessions_done[c] = 0;
+        launch(c);
+      end
+    end
+    reg_write(HUB_RUN_START, wdata, ST_OK);
+  endtask
+
+  task automatic wait_expiries(int unsigned count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (expiries.size() < count) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        $fatal(1, "FAIL: %0d expiries after %0d cycles, expected %0d", expiries.size(), limit,
+               count);
+      end
+    end
+  endtask
+
+  // Waits for the next expiry and checks its kind. A skip must raise
+  // INT_PERIOD_SKIP, which is then cleared.
+  task automatic expect_expiry(bit started, string cause);
+    logic [31:0] rdata;
+    int unsigned seen_before;
+    seen_before = expiries.size();
+    wait_expiries(seen_before + 1, 2 * UNIT * 4);
+    if (expiries[seen_before].started != started) begin
+      fail($sformatf(
+           "%s: period %s, expected %s",
+           cause,
+           expiries[seen_before].started ? "started" : "skipped",
+           started ? "started" : "skipped"
+           ));
+    end
+    repeat (4) @(negedge clk);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (rdata[INT_PERIOD_SKIP] != !started) begin
+      fail($sformatf("%s: INT_STATUS PERIOD_SKIP %b", cause, rdata[INT_PERIOD_SKIP]));
+    end
+    if (!started) reg_write(HUB_INT_STATUS, 32'(1 << INT_PERIOD_SKIP), ST_OK);
+  endtask
+
+  function automatic void expect_starts(int unsigned ctrl, int unsigned count, bit infield,
+                                        string cause);
+    if (start_count[ctrl] != count) begin
+      fail($sformatf(
+           "%s: ctrl %0d got %0d START, expected %0d", cause, ctrl, start_count[ctrl], count));
+    end
+    foreach (stub[ctrl].start_infield[i]) begin
+      if (stub[ctrl].start_infield[i] != infield) begin
+        fail(
+            $sformatf(
+            "%s: START %0d of ctrl %0d has in-field %b", cause, i, ctrl, stub[ctrl].start_infield[i]
+            ));
+      end
+    end
+  endfunction
+
+  // Periodic runs on two controllers, each START in-field, exact spacing
+  task automatic scenario_period_runs();
+    longint unsigned written;
+    logic [31:0] rdata;
+    reset_dut(1'b0);
+    for (int c = 0; c < 2; c++) begin
+      plan(c, '{c + 1, c + 3});
+      stub[c].test_max = 20;
+      launch_series(c, 4);
+    end
+    reg_write(HUB_PERIOD_MASK, 32'b0011, ST_OK);
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    written = access_cycle;
+    wait_expiries(4, 6 * UNIT);
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    repeat (3 * UNIT) @(negedge clk);
+
+    if (expiries.size() != 4) fail($sformatf("%0d expiries, expected 4", expiries.size()));
+    if (expiries[0].cycle - written < UNIT || expiries[0].cycle - written > UNIT + LATENCY_MAX) begin
+      fail($sformatf("first expiry %0d cycles after the PERIOD write", expiries[0].cycle - written
+           ));
+    end
+    for (int i = 0; i < expiries.size(); i++) begin
+      if (!expiries[i].started) fail($sformatf("period %0d skipped", i));
+      if (i > 0 && expiries[i].cycle - expiries[i-1].cycle != UNIT) begin
+        fail($sformatf(
+             "periods %0d and %0d are %0d cycles apart",
+             i - 1,
+             i,
+             expiries[i].cycle - expiries[i-1].cycle
+             ));
+      end
+    end
+    for (int c = 0; c < TB_CTRL; c++) expect_starts(c, (c < 2) ? 4 : 0, 1'b1, "periodic runs");
+    if (sessions_done[0] != 4 || sessions_done[1] != 4) begin
+      fail($sformatf("periodic runs: %0d and %0d sessions", sessions_done[0], sessions_done[1]));
+    end
+    reg_expect(HUB_PERIOD_STARTED, 4, '1);
+    reg_expect(HUB_PERIOD_SKIPPED, 0, '1);
+    reg_expect(HUB_PERIOD_MASK, 32'b0011, '1);
+    reg_expect(HUB_PERIOD, 0, '1);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (!rdata[INT_RUN_DONE] || rdata[INT_PERIOD_SKIP] || error) begin
+      fail($sformatf("periodic runs: INT_STATUS 0x%03h, error %b", rdata, error));
+    end
+    check_idle(4'b0011);
+    scenario_done("periodic runs");
+  endtask
+
+  // Every cause of a skip in turn, then a period that starts
+  task automatic scenario_period_skips();
+    logic [31:0] rdata;
+    reset_dut(1'b0);
+    reg_write(HUB_INT_ENABLE, 32'(1 << INT_PERIOD_SKIP), ST_OK);
+    reg_write(HUB_QUIESCE_TIMEOUT, 40, ST_OK);
+    reg_write(HUB_PERIOD, 1, ST_OK);
+
+    expect_expiry(1'b0, "empty PERIOD_MASK");
+    if (irq || error) fail($sformatf("skip alone: irq %b error %b after the clear", irq, error));
+    reg_write(HUB_PERIOD_MASK, 32'b0011, ST_OK);
+
+    lock_apb[1] = 1'b0;
+    expect_expiry(1'b0, "controller 1 not locked by APB");
+    lock_apb = '1;
+
+    fuse_loaded = 1'b0;
+    expect_expiry(1'b0, "power-up load not ended");
+    fuse_loaded = 1'b1;
+
+    fuse_busy   = 1'b1;
+    expect_expiry(1'b0, "readback running");
+    fuse_busy = 1'b0;
+
+    // Controller 1 runs, and the mask may still be written meanwhile
+    plan(1, '{2});
+    stub[1].test_min = UNIT + 76;
+    stub[1].test_max = UNIT + 76;
+    stub[1].diagnostic_percent = 0;
+    start_fresh(4'b0010, 32'b0010);
+    reg_write(HUB_PERIOD_MASK, 32'b0011, ST_OK);
+    expect_expiry(1'b0, "controller 1 running");
+    wait_sessions(4'b0010, 4 * UNIT);
+    stub[1].test_min = 5;
+    stub[1].test_max = 40;
+
+    // Transparent FAIL on controller 2, outside the mask
+    plan(2, '{1});
+    stub[2].transparent = 1;
+    stub[2].verdict     = VERDICT_FAIL;
+    start_fresh(4'b0100, 32'b0100);
+    wait_sessions(4'b0100, 2 * UNIT);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (!rdata[INT_TRANSP_FAIL] || !error) begin
+      fail($sformatf("transparent FAIL: INT_STATUS 0x%03h, error %b", rdata, error));
+    end
+    expect_expiry(1'b0, "TRANSP_FAIL set");
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_TRANSP_FAIL), ST_OK);
+    stub[2].transparent   = 0;
+    stub[2].verdict       = VERDICT_NONE;
+
+    // Denied collar, so the session ends with an error
+    ack_never[2*TB_CPC+1] = 1;
+    start_fresh(4'b0100, 32'b0100);
+    wait_sessions(4'b0100, 2 * UNIT);
+    ack_never[2*TB_CPC+1] = 0;
+    reg_read(HUB_INT_STATUS, rdata);
+    if (!rdata[INT_RUN_ERROR]) fail($sformatf("denied collar: INT_STATUS 0x%03h", rdata));
+    expect_expiry(1'b0, "RUN_ERROR set");
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_RUN_ERROR), ST_OK);
+
+    // Watchdog, with RUN_ERROR cleared again so only WATCHDOG holds
+    stub[2].test_min = 400;
+    stub[2].test_max = 400;
+    reg_write(HUB_WATCHDOG, 100, ST_OK);
+    start_fresh(4'b0100, 32'b0100);
+    wait_sessions(4'b0100, 2 * UNIT);
+    reg_write(HUB_WATCHDOG, 0, ST_OK);
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_RUN_ERROR), ST_OK);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (!rdata[INT_WATCHDOG] || rdata[INT_RUN_ERROR]) begin
+      fail($sformatf("watchdog: INT_STATUS 0x%03h", rdata));
+    end
+    expect_expiry(1'b0, "WATCHDOG set");
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_WATCHDOG), ST_OK);
+
+    // Nothing holds the next period back
+    for (int c = 0; c < 2; c++) begin
+      plan(c, '{0});
+      sessions_done[c] = 0;
+      launch_series(c, 1);
+    end
+    expect_expiry(1'b1, "all conditions met");
+    wait_sessions(4'b0011, 2 * UNIT);
+    reg_write(HUB_PERIOD, 0, ST_OK);
+
+    expect_starts(0, 1, 1'b1, "skips");
+    if (start_count[1] != 2 || stub[1].start_infield.size() != 2 ||
+        stub[1].start_infield[0] != 0 || stub[1].start_infield[1] != 1) begin
+      fail($sformatf("skips: controller 1 START flags %p", stub[1].start_infield));
+    end
+    expect_starts(2, 3, 1'b0, "skips");
+    expect_starts(3, 0, 1'b0, "skips");
+    reg_expect(HUB_PERIOD_STARTED, 1, '1);
+    reg_expect(HUB_PERIOD_SKIPPED, 8, '1);
+    check_idle(4'b0111);
+    scenario_done("period skips");
+  endtask
+
+  // A PERIOD write restarts the count, and zero stops it
+  task automatic scenario_period_write();
+    longint unsigned written;
+    longint unsigned latency;
+    int unsigned     seen;
+    reset_dut(1'b0);
+    reg_write(HUB_PERIOD, 2, ST_OK);
+    written = access_cycle;
+    wait_expiries(1, 3 * UNIT);
+    latency = expiries[0].cycle - written - 2 * UNIT;
+    if (latency > LATENCY_MAX) fail($sformatf("first expiry %0d cycles late", latency));
+
+    // Shorter period written mid-count
+    repeat (700) @(negedge clk);
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    written = access_cycle;
+    wait_expiries(3, 3 * UNIT);
+    if (expiries[1].cycle - written != UNIT + latency) begin
+      fail($sformatf(
+           "PERIOD 1 written mid-count: expiry after %0d cycles", expiries[1].cycle - written));
+    end
+    if (expiries[2].cycle - expiries[1].cycle != UNIT) fail("PERIOD 1: spacing");
+
+    // Longer period written mid-count
+    repeat (300) @(negedge clk);
+    reg_write(HUB_PERIOD, 3, ST_OK);
+    written = access_cycle;
+    wait_expiries(5, 7 * UNIT);
+    if (expiries[3].cycle - written != 3 * UNIT + latency) begin
+      fail($sformatf(
+           "PERIOD 3 written mid-count: expiry after %0d cycles", expiries[3].cycle - written));
+    end
+    if (expiries[4].cycle - expiries[3].cycle != 3 * UNIT) fail("PERIOD 3: spacing");
+
+    // Zero stops the timer, and a write of the same value restarts it
+    repeat (1000) @(negedge clk);
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    seen = expiries.size();
+    repeat (4 * UNIT) @(negedge clk);
+    if (expiries.size() != seen) fail("expiry while PERIOD is zero");
+    reg_write(HUB_PERIOD, 3, ST_OK);
+    repeat (UNIT) @(negedge clk);
+    reg_write(HUB_PERIOD, 3, ST_OK);
+    written = access_cycle;
+    wait_expiries(seen + 1, 4 * UNIT);
+    if (expiries[seen].cycle - written != 3 * UNIT + latency) begin
+      fail($sformatf("PERIOD rewritten: expiry after %0d cycles", expiries[seen].cycle - written));
+    end
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    reg_expect(HUB_PERIOD_SKIPPED, 32'(seen + 1), '1);
+    reg_expect(HUB_PERIOD_STARTED, 0, '1);
+    scenario_done("PERIOD writes");
+  endtask
+
+  // RUN_START writes executed around an expiry. Early writes go first and
+  // the period is skipped, later ones find the period's run and are BUSY.
+  // Exactly one of the two starts controller 0 in every round.
+  task automatic scenario_period_race();
+    longint unsigned        next;
+    sno_status_e            status;
+    logic            [31:0] rdata;
+    int                     boundary;
+    int unsigned            seen_before;
+    bit                     write_first;
+    reset_dut(1'b0);
+    plan(0, '{0});
+    plan(1, '{0});
+    stub[0].test_max = 20;
+    stub[1].test_max = 20;
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    wait_expiries(1, 2 * UNIT);
+    reg_write(HUB_PERIOD_MASK, 32'b0001, ST_OK);
+    next = expiries[0].cycle + UNIT;
+    boundary = 0;
+
+    for (int offset = -6; offset <= 2; offset++) begin
+      seen_before = start_count[0];
+      launch(0);
+      reg_access(1'b1, HUB_RUN_START, 32'b0001, status, rdata, next + longint'(offset));
+      wait_expiries(int'(next - expiries[0].cycle) / UNIT + 1, 2 * UNIT);
+      wait_sessions(4'b0001, UNIT / 2);
+      sessions_done[0] = 0;
+      write_first = status == ST_OK;
+      if (!(status inside {ST_OK, ST_BUSY}))
+        fail($sformatf("race %0d: status %s", offset, status.name()));
+      if (expiries[$].started == write_first) begin
+        fail($sformatf(
+             "race %0d: write %s and period %s",
+             offset,
+             status.name(),
+             expiries[$].started ? "started" : "skipped"
+             ));
+      end
+      if (start_count[0] != seen_before + 1)
+        fail($sformatf("race %0d: %0d START", offset, start_count[0] - seen_before));
+      if (stub[0].start_infield[$] == write_first) begin
+        fail($sformatf(
+             "race %0d: START in-field %b after write %s",
+             offset,
+             stub[0].start_infield[$],
+             status.name()
+             ));
+      end
+      if (write_first && boundary != 0)
+        fail($sformatf("race %0d: write first after a BUSY", offset));
+      if (!write_first && boundary == 0) boundary = offset;
+      $display("race offset %0d: write %s, period %s", offset, status.name(),
+               expiries[$].started ? "started" : "skipped");
+      next += UNIT;
+    end
+    if (boundary == 0 || boundary == -6) fail("race: the sweep did not cross the expiry");
+
+    // A controller outside the mask starts beside the period at either side
+    for (int offset = boundary - 1; offset <= boundary; offset++) begin
+      launch(0);
+      launch(1);
+      reg_access(1'b1, HUB_RUN_START, 32'b0010, status, rdata, next + longint'(offset));
+      wait_expiries(int'(next - expiries[0].cycle) / UNIT + 1, 2 * UNIT);
+      wait_sessions(4'b0011, UNIT / 2);
+      sessions_done[0] = 0;
+      sessions_done[1] = 0;
+      if (status != ST_OK || !expiries[$].started) begin
+        fail($sformatf(
+             "disjoint race %0d: write %s, period %s",
+             offset,
+             status.name(),
+             expiries[$].started ? "started" : "skipped"
+             ));
+      end
+      if (stub[0].start_infield[$] != 1 || stub[1].start_infield[$] != 0) begin
+        fail($sformatf(
+             "disjoint race %0d: START flags %b %b",
+             offset,
+             stub[0].start_infield[$],
+             stub[1].start_infield[$]
+             ));
+      end
+      next += UNIT;
+    end
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    check_idle(4'b0011);
+    scenario_done("RUN_START at an expiry");
+  endtask
+
+  // Counters stop at 2^32 - 1. They are forced close to it, because a real
+  // run would take 2^42 cycles. Expiries past saturation no longer show in
+  // the counters, so they are awaited by their known spacing.
+  task automatic scenario_period_saturate();
+    logic            [31:0] rdata;
+    longint unsigned        first;
+    reset_dut(1'b0);
+    // The timer's own counter checks are killed while the values are forced
+    // in, because a force is no expiry.
+    @(negedge clk);
+    counters_forced = 1;
+    $assertkill(0, u_sched.u_period);
+    force u_sched.u_period.skipped_q = 32'hFFFF_FFFE;
+    force u_sched.u_period.started_q = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release u_sched.u_period.skipped_q;
+    release u_sched.u_period.started_q;
+    repeat (2) @(negedge clk);
+    $asserton(0, u_sched.u_period);
+    counters_forced = 0;
+
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    wait_expiries(1, 2 * UNIT);
+    first = expiries[0].cycle;
+    for (int i = 0; i < 3; i++) begin
+      while (cycle < first + i * UNIT + 16) @(negedge clk);
+      reg_read(HUB_INT_STATUS, rdata);
+      if (!rdata[INT_PERIOD_SKIP]) fail($sformatf("saturation: skip %0d not signalled", i));
+      reg_write(HUB_INT_STATUS, 32'(1 << INT_PERIOD_SKIP), ST_OK);
+      reg_expect(HUB_PERIOD_SKIPPED, 32'hFFFF_FFFF, '1);
+    end
+    reg_expect(HUB_PERIOD_STARTED, 32'hFFFF_FFFE, '1);
+
+    plan(0, '{0});
+    stub[0].test_max = 20;
+    sessions_done[0] = 0;
+    launch_series(0, 3);
+    reg_write(HUB_PERIOD_MASK, 32'b0001, ST_OK);
+    for (int i = 3; i < 6; i++) begin
+      while (cycle < first + i * UNIT + 16) @(negedge clk);
+      reg_read(HUB_INT_STATUS, rdata);
+      if (rdata[INT_PERIOD_SKIP]) fail($sformatf("saturation: start %0d skipped", i - 3));
+      reg_expect(HUB_PERIOD_STARTED, 32'hFFFF_FFFF, '1);
+    end
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    wait_sessions(4'b0001, UNIT);
+    if (start_count[0] != 3) fail($sformatf("saturation: %0d START, expected 3", start_count[0]));
+    if (expiries.size() != 2) fail($sformatf("saturation: %0d counter steps", expiries.size()));
+    reg_expect(HUB_PERIOD_SKIPPED, 32'hFFFF_FFFF, '1);
+    check_idle(4'b0001);
+    scenario_done("counter saturation");
+  endtask
+
+  // Core reset in the middle of a count clears the timer and its counters
+  task automatic scenario_period_reset();
+    longint unsigned written;
+    int unsigned     seen;
+    reset_dut(1'b0);
+    reg_write(HUB_PERIOD_MASK, 32'b0001, ST_OK);
+    lock_apb[0] = 1'b0;
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    wait_expiries(2, 3 * UNIT);
+    reg_expect(HUB_PERIOD_SKIPPED, 2, '1);
+    repeat (500) @(negedge clk);
+    reset_dut(1'b0);
+    reg_expect(HUB_PERIOD, 0, '1);
+    reg_expect(HUB_PERIOD_MASK, 0, '1);
+    reg_expect(HUB_PERIOD_SKIPPED, 0, '1);
+    reg_expect(HUB_PERIOD_STARTED, 0, '1);
+    reg_expect(HUB_INT_STATUS, 0, '1);
+    repeat (3 * UNIT) @(negedge clk);
+    if (expiries.size() != 0) fail("expiry after a core reset with PERIOD at its reset value");
+
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    written = access_cycle;
+    wait_expiries(1, 2 * UNIT);
+    if (expiries[0].cycle - written < UNIT || expiries[0].cycle - written > UNIT + LATENCY_MAX) begin
+      fail($sformatf(
+           "after reset: first expiry %0d cycles after the write", expiries[0].cycle - written));
+    end
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    seen = expiries.size();
+    reg_expect(HUB_PERIOD_SKIPPED, 32'(seen), '1);
+    scenario_done("core reset mid-count");
+  endtask
+
+  // Register rules of the new fields, in-field RUN_START and TRANSP_FAIL
+  task automatic scenario_infield_regs();
+    logic [31:0] rdata;
+    reset_dut(1'b0);
+    reg_write(HUB_PERIOD_MASK, 32'h100, ST_ILLEGAL);
+    reg_write(HUB_PERIOD_MASK, 32'(1 << TB_CTRL), ST_ILLEGAL);
+    reg_write(HUB_PERIOD, 32'h0100_0000, ST_ILLEGAL);
+    reg_write(HUB_PERIOD_STARTED, 0, ST_ILLEGAL);
+    reg_write(HUB_PERIOD_SKIPPED, 0, ST_ILLEGAL);
+    reg_expect(HUB_PERIOD_MASK, 0, '1);
+    reg_expect(HUB_PERIOD, 0, '1);
+    reg_write(HUB_PERIOD_MASK, 32'((1 << TB_CTRL) - 1), ST_OK);
+    reg_expect(HUB_PERIOD_MASK, 32'((1 << TB_CTRL) - 1), '1);
+
+    // In-field RUN_START with a transparent FAIL. The period registers
+    // take writes during the run.
+    plan(0, '{0, 1});
+    stub[0].transparent = 1;
+    stub[0].verdict     = VERDICT_FAIL;
+    stub[0].test_min    = 200;
+    stub[0].test_max    = 200;
+    start_fresh(4'b0001, 32'h0000_0101);
+    repeat (20) @(negedge clk);
+    reg_write(HUB_PERIOD_MASK, 0, ST_OK);
+    reg_write(HUB_PERIOD, 32'hFF_FFFF, ST_OK);
+    reg_expect(HUB_PERIOD, 32'hFF_FFFF, '1);
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    wait_sessions(4'b0001, 4 * UNIT);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (!rdata[INT_TRANSP_FAIL] || !error) begin
+      fail($sformatf("transparent FAIL: INT_STATUS 0x%03h, error %b", rdata, error));
+    end
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_TRANSP_FAIL), ST_OK);
+    if (error) fail("error_o high after TRANSP_FAIL was cleared");
+
+    // Ordinary RUN_START on two others, in-field with a transparent PASS
+    plan(1, '{3});
+    plan(2, '{4});
+    start_fresh(4'b0110, 32'h0000_0006);
+    wait_sessions(4'b0110, 4 * UNIT);
+    stub[0].verdict = VERDICT_PASS;
+    start_fresh(4'b0001, 32'h0000_0101);
+    wait_sessions(4'b0001, 4 * UNIT);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (rdata[INT_TRANSP_FAIL] || error) begin
+      fail($sformatf("transparent PASS: INT_STATUS 0x%03h, error %b", rdata, error));
+    end
+
+    // An ordinary FAIL raises no TRANSP_FAIL, and an empty mask starts none
+    stub[0].transparent = 0;
+    stub[0].verdict     = VERDICT_FAIL;
+    start_fresh(4'b0001, 32'h0000_0001);
+    wait_sessions(4'b0001, 4 * UNIT);
+    reg_read(HUB_INT_STATUS, rdata);
+    if (rdata[INT_TRANSP_FAIL] || error) begin
+      fail($sformatf("ordinary FAIL: INT_STATUS 0x%03h, error %b", rdata, error));
+    end
+    reg_write(HUB_RUN_START, 32'h0000_0100, ST_OK);
+    repeat (20) @(negedge clk);
+
+    if (stub[0].start_infield.size() != 3 || stub[0].start_infield[0] != 1 ||
+        stub[0].start_infield[1] != 1 || stub[0].start_infield[2] != 0) begin
+      fail($sformatf("RUN_START bit 8: flags of controller 0 are %p", stub[0].start_infield));
+    end
+    expect_starts(1, 1, 1'b0, "ordinary RUN_START");
+    expect_starts(2, 1, 1'b0, "ordinary RUN_START");
+    expect_starts(3, 0, 1'b0, "ordinary RUN_START");
+    check_idle(4'b0111);
+    scenario_done("in-field registers");
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -943,6 +1588,13 @@ module tb_sched;
     scenario_abort(12);
     scenario_watchdog();
     scenario_busy();
+    scenario_infield_regs();
+    scenario_period_runs();
+    scenario_period_skips();
+    scenario_period_write();
+    scenario_period_race();
+    scenario_period_saturate();
+    scenario_period_reset();
     scenario_random(rounds);
     if (failures == 0 && stub_failures == 0) $display("PASS tb_sched");
     else $fatal(1, "FAIL tb_sched: %0d checks failed", failures + stub_failures);

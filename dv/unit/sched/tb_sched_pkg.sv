@@ -55,9 +55,12 @@ package tb_sched_pkg;
     int unsigned test_max = 40;
     int unsigned diagnostic_percent = 10;
     int unsigned collars[$];
+    bit transparent = 0;
+    sno_verdict_e verdict = VERDICT_NONE;
 
     // Observed
     sno_sb_down_t rx_q[$];
+    bit start_infield[$];
     int unsigned sessions;
     int unsigned grants, denies, results, aborted_results;
     int unsigned pauses, resumes, collar_aborts, aborts;
@@ -74,6 +77,7 @@ package tb_sched_pkg;
     function void clear();
       rx_q.delete();
       deny_reasons.delete();
+      start_infield.delete();
       sessions        = 0;
       grants          = 0;
       denies          = 0;
@@ -126,7 +130,10 @@ package tb_sched_pkg;
       empty = '0;
       forever begin
         next_message(message);
-        if (message.kind == SB_START) return;
+        if (message.kind == SB_START) begin
+          start_infield.push_back(message.infield);
+          return;
+        end
         if (message.kind == SB_ABORT) begin
           send(SB_DONE, 0, empty);
         end else if (!(message.kind inside {SB_PAUSE, SB_RESUME, SB_ABORT_COLLAR})) begin
@@ -172,6 +179,7 @@ package tb_sched_pkg;
               if (!granted) begin
                 denies++;
                 deny_reasons.push_back(message.reason);
+                if (session_error == ERR_NONE) session_error = message.reason;
               end
             end
             SB_ABORT: begin
@@ -243,6 +251,12 @@ package tb_sched_pkg;
               result.bira       = BIRA_REPAIRABLE;
               result.repair     = random_repair();
               result.diagnostic = ($urandom_range(99) < diagnostic_percent);
+              if (verdict != VERDICT_NONE) result.verdict = verdict;
+              if (transparent) begin
+                result.transparent = 1'b1;
+                result.bira        = BIRA_NONE;
+                result.diagnostic  = 1'b0;
+              end
             end
           end
         end
