@@ -74,9 +74,10 @@ chain_event_o    out   logic           Pulse when a chain check or readback
 chain_first_o    out   7               FUSE_CHAIN first mismatching collar
 chain_mismatch_o out   logic           FUSE_CHAIN mismatch
 chain_broken_o   out   logic           FUSE_CHAIN broken
-held_set_i       in    N               Set held bits, from results with held
+held_set_i       in    N               Set held bits, from results with
+                                       readback and held
 held_clear_i     in    N               Clear held bits, from results with
-                                       held clear
+                                       readback and held clear
 held_o           out   N               Held bits (REPAIR_HELD)
 ================ ===== =============== ==========================================
 
@@ -267,12 +268,13 @@ After a CHAIN error the steps below are taken.
 
 A test run also restores one collar. At each grant the controller writes the
 granted entry, with applied set, into the collar's update stage and reads
-it back over the test bus. A RESULT with held set sets that collar's held
-bit (held_set_i). A RESULT with held clear means that the last repair
-write of the grant did not read back, or that an abort released the collar
-before it was written, and it clears the held bit (held_clear_i). The hub
-cannot tell the two apart, so the bit is cleared in both cases and never
-claims a repair that was not read back.
+it back over the test bus. A transparent run writes nothing and only reads
+the update stage back at the grant. A RESULT with readback and held set sets
+that collar's held bit (held_set_i). A RESULT with readback set and held
+clear means that the update stage did not read back equal, and it clears
+the held bit (held_clear_i). A RESULT with readback clear comes from a
+collar that an abort released before it was read, so its update stage did
+not change and the held bit stays as it was.
 
 Programming
 ===========
