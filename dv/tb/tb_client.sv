@@ -44,6 +44,29 @@ module tb_client
   bit          direct_valid;
   sno_fn_req_t direct_req;
 
+  // Own-data mode
+  typedef enum int {
+    OWN_OFF   = 0,
+    OWN_FILL  = 1,
+    OWN_RUN   = 2,
+    OWN_CHECK = 3
+  } own_mode_e;
+
+  own_mode_e   own_mode;
+  word_t       own_data     [];
+  int unsigned own_cursor;
+  bit          own_done;
+  int unsigned own_errors;
+  int unsigned own_reads;
+  int unsigned own_writes;
+  int unsigned own_refused;
+  bit          own_due_a    [4];
+  bit          own_due_b    [4];
+  word_t       own_expect_a [4];
+  word_t       own_expect_b [4];
+  int unsigned own_addr_a   [4];
+  int unsigned own_addr_b   [4];
+
   initial begin
     fn_req      = '0;
     direct_valid = 1'b0;
@@ -56,7 +79,17 @@ module tb_client
     foreach (read_due_a[i]) begin
       read_due_a[i] = 1'b0;
       read_due_b[i] = 1'b0;
+      own_due_a[i]  = 1'b0;
+      own_due_b[i]  = 1'b0;
     end
+    own_mode    = OWN_OFF;
+    own_data    = new[DEPTH];
+    own_cursor  = 0;
+    own_done    = 1'b0;
+    own_errors  = 0;
+    own_reads   = 0;
+    own_writes  = 0;
+    own_refused = 0;
   end
 
   function automatic word_t random_word();
@@ -84,8 +117,11 @@ module tb_client
       foreach (read_due_a[i]) begin
         read_due_a[i] <= 1'b0;
         read_due_b[i] <= 1'b0;
+        own_due_a[i]  = 1'b0;
+        own_due_b[i]  = 1'b0;
       end
     end else begin
+      own_track();
       if (read_due_a[0] && ((fn_rsp.rdata_a ^ mem_rsp.rdata_a) & mask) != '0) begin
         tb_fail($sformatf("collar %0d.%0d: functional read data on a differs from the macro", CTRL, LOCAL));
       end
@@ -163,6 +199,136 @@ module tb_client
     end
   end
 
+  // ==========================================================================
+  // Own-data mode
+  // ==========================================================================
+
+  // FILL writes every word once with all enables. RUN requests on every port
+  // in every cycle, reads and writes to distinct addresses, whatever the
+  // quiesce and repair state. CHECK reads every word back on port a. Granted
+  // writes update own_data, and every granted read must return it.
+  task automatic own_data_mode(int mode);
+    own_mode   = own_mode_e'(mode);
+    own_cursor = 0;
+    own_done   = 1'b0;
+    if (own_mode == OWN_FILL) begin
+      own_errors  = 0;
+      own_reads   = 0;
+      own_writes  = 0;
+      own_refused = 0;
+    end
+  endtask
+
+  function automatic int unsigned other_addr(int unsigned addr);
+    int unsigned other;
+    other = $urandom_range(DEPTH - 1);
+    if (other == addr) other = (addr + 1) % DEPTH;
+    return other;
+  endfunction
+
+  function automatic sno_fn_port_t own_port(bit write, int unsigned addr, bit all_bits);
+    sno_fn_port_t port;
+    port.req   = 1'b1;
+    port.we    = write;
+    port.addr  = ADDR_W'(addr);
+    port.wdata = write ? random_word() : '0;
+    port.bwe   = write ? (all_bits ? mask : random_word()) : '0;
+    return port;
+  endfunction
+
+  function automatic sno_fn_req_t own_request();
+    sno_fn_req_t next;
+    int unsigned addr;
+    next = '0;
+    case (own_mode)
+      OWN_FILL: begin
+        if (own_cursor < DEPTH) begin
+          if (COLLAR.port_type == PORT_2P) next.b = own_port(1'b1, own_cursor, 1'b1);
+          else next.a = own_port(1'b1, own_cursor, 1'b1);
+        end
+      end
+      OWN_RUN: begin
+        addr = $urandom_range(DEPTH - 1);
+        case (COLLAR.port_type)
+          PORT_SP: next.a = own_port(1'($urandom_range(1)), addr, 1'b0);
+          PORT_2P: begin
+            next.a = own_port(1'b0, addr, 1'b0);
+            next.b = own_port(1'b1, other_addr(addr), 1'b0);
+          end
+          default: begin
+            next.a = own_port(1'($urandom_range(1)), addr, 1'b0);
+            next.b = own_port(1'($urandom_range(1)), other_addr(addr), 1'b0);
+          end
+        endcase
+      end
+      OWN_CHECK: if (own_cursor < DEPTH) next.a = own_port(1'b0, own_cursor, 1'b0);
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  // The first few mismatches of a collar are reported, the test checks the count
+  function automatic void own_compare(bit port_b, int unsigned addr, word_t seen, word_t expected);
+    own_errors++;
+    if (own_errors <= 4) begin
+      tb_fail($sformatf("collar %0d.%0d: functional read on %s of word %0d gave %h, the client wrote %h",
+                        CTRL, LOCAL, port_b ? "b" : "a", addr, seen & mask, expected));
+    end
+  endfunction
+
+  // Called at each clk edge out of reset, before the grant rules. Read data
+  // is compared LATENCY edges after its grant, as for direct_access.
+  function automatic void own_track();
+    if (own_due_a[0] && (fn_rsp.rdata_a & mask) != own_expect_a[0])
+      own_compare(1'b0, own_addr_a[0], fn_rsp.rdata_a, own_expect_a[0]);
+    if (own_due_b[0] && (fn_rsp.rdata_b & mask) != own_expect_b[0])
+      own_compare(1'b1, own_addr_b[0], fn_rsp.rdata_b, own_expect_b[0]);
+    for (int i = 0; i < 3; i++) begin
+      own_due_a[i]    = own_due_a[i+1];
+      own_due_b[i]    = own_due_b[i+1];
+      own_expect_a[i] = own_expect_a[i+1];
+      own_expect_b[i] = own_expect_b[i+1];
+      own_addr_a[i]   = own_addr_a[i+1];
+      own_addr_b[i]   = own_addr_b[i+1];
+    end
+    own_due_a[3] = 1'b0;
+    own_due_b[3] = 1'b0;
+    if (own_mode == OWN_OFF) return;
+
+    // Reads take the word before the writes of the same edge, which never
+    // share its address
+    if (fn_req.a.req && fn_rsp.gnt_a && !fn_req.a.we) begin
+      own_due_a[LATENCY-1]    = 1'b1;
+      own_expect_a[LATENCY-1] = own_data[fn_req.a.addr];
+      own_addr_a[LATENCY-1]   = int'(fn_req.a.addr);
+      own_reads++;
+    end
+    if (fn_req.b.req && fn_rsp.gnt_b && !fn_req.b.we) begin
+      own_due_b[LATENCY-1]    = 1'b1;
+      own_expect_b[LATENCY-1] = own_data[fn_req.b.addr];
+      own_addr_b[LATENCY-1]   = int'(fn_req.b.addr);
+      own_reads++;
+    end
+    if (fn_req.a.req && fn_rsp.gnt_a && fn_req.a.we) begin
+      own_data[fn_req.a.addr] = ((own_data[fn_req.a.addr] & ~fn_req.a.bwe) |
+                                 (fn_req.a.wdata & fn_req.a.bwe)) & mask;
+      own_writes++;
+    end
+    if (fn_req.b.req && fn_rsp.gnt_b && fn_req.b.we) begin
+      own_data[fn_req.b.addr] = ((own_data[fn_req.b.addr] & ~fn_req.b.bwe) |
+                                 (fn_req.b.wdata & fn_req.b.bwe)) & mask;
+      own_writes++;
+    end
+    if ((fn_req.a.req && !fn_rsp.gnt_a) || (fn_req.b.req && !fn_rsp.gnt_b)) own_refused++;
+
+    // Cursor of the fill and the read-back
+    if (own_mode == OWN_FILL || own_mode == OWN_CHECK) begin
+      if ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b)) own_cursor++;
+      own_done = own_cursor >= DEPTH;
+      foreach (own_due_a[i]) if (own_due_a[i] || own_due_b[i]) own_done = 1'b0;
+    end
+  endfunction
+
   // One access on port a from a test, made whatever the repair and quiesce
   // state. Read data is taken LATENCY edges after the grant.
   task automatic direct_access(bit write, int unsigned addr, word_t wdata, output word_t rdata);
@@ -200,6 +366,7 @@ module tb_client
         end
       endcase
     end
+    if (rst_n && own_mode != OWN_OFF) next = own_request();
     if (direct_valid) next = direct_req;
     fn_req = next;
   end
