@@ -661,15 +661,17 @@ class macro_model;
     return faults.size() != 0 || has_mask_fault();
   endfunction
 
-  // Stored words that differ from another model: main words, spare row
-  // words, and spare column cells counted once per cell
+  // Words that differ from another model as the ports see them, then spare
+  // row words and spare column cells counted once per cell. A main cell
+  // behind an enabled spare is left out, because writes still reach it and
+  // no read returns it.
   function int unsigned content_diffs(macro_model other, output string first);
     int unsigned total;
     total = 0;
     first = "";
     foreach (words[i]) begin
-      if (words[i] != other.words[i]) begin
-        if (total == 0) first = $sformatf("word %0d is %h, was %h", i, words[i], other.words[i]);
+      if (peek(i) != other.peek(i)) begin
+        if (total == 0) first = $sformatf("word %0d is %h, was %h", i, peek(i), other.peek(i));
         total++;
       end
     end

@@ -602,7 +602,8 @@ class transp_gen;
   sig_t          state;
   sig_t          predicted;
 
-  // Set by the step that ends a test pass
+  // Set by the step that ends a test pass, unless an abort cut it off
+  bit            cut;
   bit            test_end;
   int unsigned   end_pair;
   sig_t          end_predicted;
@@ -620,6 +621,7 @@ class transp_gen;
     pair_index   = 0;
     origin       = '0;
     origin_cycle = -1;
+    cut          = 1'b0;
     test_end     = 1'b0;
     sweep_first_cycle = -1;
     sweep_last_cycle  = -1;
@@ -658,6 +660,7 @@ class transp_gen;
     other.origin_cycle      = origin_cycle;
     other.state             = state;
     other.predicted         = predicted;
+    other.cut               = cut;
     other.test_end          = 1'b0;
     return other;
   endfunction
@@ -742,7 +745,7 @@ class transp_gen;
           pass      = PASS_TEST;
           start_pass();
         end else begin
-          test_end      = 1'b1;
+          test_end      = !cut;
           end_pair      = pair_index;
           end_predicted = predicted;
           end_seen      = state;
@@ -901,22 +904,6 @@ class transp_gen;
   // Data an origin-relative write stores
   function word_t write_data(transp_op_t op);
     return (origin ^ op.pattern) & geo.width_mask;
-  endfunction
-
-  // Elements that may hold the interruption when an address of element
-  // 'element' has just completed at step 'last_step': that element with its
-  // steps so far done, and each later element up to the next March element
-  // of the pass with none done
-  function void interruptions(int unsigned element, int unsigned last_step, ref int unsigned where[$],
-                              ref int unsigned done_steps[$]);
-    where.push_back(element);
-    done_steps.push_back(last_step + 1);
-    if (last_step + 1 < geo.depth) return;
-    for (int e = element + 1; e < elements.size() && march_follows(e - 1); e++) begin
-      where.push_back(e);
-      done_steps.push_back(0);
-      if (is_march(elements[e])) break;
-    end
   endfunction
 endclass
 

@@ -331,12 +331,12 @@ endclass
 // Transparent grant tracking
 // ============================================================================
 
-// Cycles from an ABORT or ABORT_COLLAR on the sideband to the last address
-// the controller may still start, from it to the first read of the restore
-// sweep, and from a PAUSE to the last operation it lets through
-localparam int unsigned ABORT_TAKE_MAX  = 8;
-localparam int unsigned SWEEP_START_MAX = 12;
-localparam int unsigned PAUSE_STOP_MAX  = 16;
+// Test bus cycles after a hub message in cycle m, and the macro port delay
+localparam int unsigned PAUSE_HOLD_AFTER = 4;
+localparam int unsigned RESUME_OP_AFTER  = 4;
+localparam int unsigned ABORT_LAST_AFTER = 4;
+localparam int unsigned BUS_TO_MACRO     = 1;
+localparam longint      NEVER            = longint'(1) << 62;
 
 typedef struct {
   bit          valid;
@@ -349,38 +349,39 @@ typedef struct {
 
 class transp_track;
   transp_gen          hyps          [$];
-  transp_gen          element_end;
+  transp_gen          sweeps        [$];
   bit                 pair_na;
   bit                 pair_done     [MAX_PAIRS];
   bit                 mismatched    [MAX_PAIRS];
   sig_t               pred_sig      [MAX_PAIRS];
   sig_t               seen_sig      [MAX_PAIRS];
   fail_rec_t          records       [$];
-  fail_rec_t          pending       [$];
-  sig_record_t        pending_sig   [$];
 
   bit                 readback_seen;
+  bit                 readback_either;
   bit                 held_expected;
   logic [CHAIN_W-1:0] stage_at_grant;
   longint             own_cycle;
   sno_red_t           pins;
   bit                 pins_known;
 
+  // PAUSE holds in macro port cycles, from the first held cycle up to the
+  // cycle its RESUME gives, NEVER while none came
+  longint             hold_from     [$];
+  longint             hold_until    [$];
+  bit                 paused;
+  int unsigned        pause_gaps;
+
+  // Abort and the cut it makes in the stream
   bit                 abort_seen;
   longint             abort_cycle;
+  longint             abort_last;
   sno_err_e           abort_reason;
-  bit                 op_after_abort;
-  bit                 paused;
-  longint             pause_cycle;
-  longint             resume_cycle;
-  bit                 pause_excuse;
-  bit                 op_after_resume;
-  int unsigned        pause_gaps;
-  bit                 stop_reported;
+  bit                 cut_decided;
+  bit                 cut_sweep;
+  bit                 cut_whole;
+  bit                 ended;
 
-  transp_op_t         last_op;
-  bit                 last_op_valid;
-  longint             address_first_cycle;
   int unsigned        ops_by_pass   [4];
   bit                 lost;
 
@@ -398,25 +399,30 @@ class transp_track;
       pred_sig[p]   = '0;
       seen_sig[p]   = '0;
     end
-    readback_seen       = 1'b0;
-    held_expected       = 1'b0;
-    pins_known          = 1'b0;
-    abort_seen          = 1'b0;
-    abort_reason        = ERR_NONE;
-    op_after_abort      = 1'b0;
-    paused              = 1'b0;
-    pause_excuse        = 1'b0;
-    op_after_resume     = 1'b0;
-    pause_gaps          = 0;
-    stop_reported       = 1'b0;
-    last_op_valid       = 1'b0;
-    address_first_cycle = -1;
-    lost                = 1'b0;
-    sweep_first_cycle   = -1;
-    sweep_last_cycle    = -1;
-    sweep_addresses     = 0;
-    swept               = 1'b0;
+    readback_seen     = 1'b0;
+    readback_either   = 1'b0;
+    own_cycle         = -1;
+    held_expected     = 1'b0;
+    pins_known        = 1'b0;
+    paused            = 1'b0;
+    pause_gaps        = 0;
+    abort_seen        = 1'b0;
+    abort_reason      = ERR_NONE;
+    cut_decided       = 1'b0;
+    cut_sweep         = 1'b0;
+    cut_whole         = 1'b0;
+    ended             = 1'b0;
+    lost              = 1'b0;
+    sweep_first_cycle = -1;
+    sweep_last_cycle  = -1;
+    sweep_addresses   = 0;
+    swept             = 1'b0;
     foreach (ops_by_pass[i]) ops_by_pass[i] = 0;
+  endfunction
+
+  // readback of the RESULT against the read-back at grant
+  function bit readback_fits(bit readback);
+    return readback_either || readback == readback_seen;
   endfunction
 
   function sno_verdict_e verdict_expected();
@@ -430,7 +436,6 @@ class transp_track;
     return null;
   endfunction
 endclass
-
 // ============================================================================
 // Per-collar tracking
 // ============================================================================
@@ -919,10 +924,12 @@ class scoreboard;
     return $sformatf("collar %0d.%0d", track.ctrl, track.local_index);
   endfunction
 
-  // Hub messages that name the granted collar of a controller
+  // Hub messages that name the granted collar of a controller. The first
+  // abort is final, so later PAUSE and RESUME messages change nothing.
   function void on_down(int unsigned ctrl, sno_sb_down_e kind, int unsigned local_index,
                         sno_err_e reason, longint at);
     collar_track track;
+    transp_track tp;
     track = null;
     if (kind == SB_ABORT) begin
       for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) begin
@@ -932,69 +939,52 @@ class scoreboard;
       track = collars[gidx_of(ctrl, local_index)];
     end
     if (track == null || !track.granted || track.tp == null) return;
+    tp = track.tp;
+    if (tp.abort_seen) return;
     case (kind)
-      SB_ABORT, SB_ABORT_COLLAR: note_abort(track, reason, at);
+      SB_ABORT, SB_ABORT_COLLAR: begin
+        tp.abort_seen   = 1'b1;
+        tp.abort_cycle  = at;
+        tp.abort_reason = reason;
+        tp.abort_last   = at + ABORT_LAST_AFTER + BUS_TO_MACRO;
+      end
       SB_PAUSE: begin
-        if (track.tp.abort_seen) return;
-        track.tp.paused          = 1'b1;
-        track.tp.pause_excuse    = 1'b1;
-        track.tp.op_after_resume = 1'b0;
-        track.tp.pause_cycle     = at;
-        track.tp.resume_cycle    = longint'(1) << 62;
+        if (tp.paused) return;
+        tp.paused = 1'b1;
+        tp.hold_from.push_back(at + PAUSE_HOLD_AFTER + BUS_TO_MACRO);
+        tp.hold_until.push_back(NEVER);
       end
       SB_RESUME: begin
-        if (track.tp.abort_seen || !track.tp.paused) return;
-        track.tp.paused       = 1'b0;
-        track.tp.resume_cycle = at;
+        if (!tp.paused) return;
+        tp.paused = 1'b0;
+        tp.hold_until[tp.hold_until.size()-1] = at + RESUME_OP_AFTER + BUS_TO_MACRO;
       end
       default: ;
     endcase
   endfunction
 
-  // The first abort gives the reason. An address that completed before the
-  // abort may be where the controller took it, so its sweeps are opened now.
-  function void note_abort(collar_track track, sno_err_e reason, longint at);
-    transp_track tp;
-    transp_gen   start_point;
-    tp = track.tp;
-    if (tp.abort_seen) return;
-    tp.abort_seen   = 1'b1;
-    tp.abort_cycle  = at;
-    tp.abort_reason = reason;
-    start_point     = tp.main_reading();
-    if (start_point == null || !tp.last_op_valid) return;
-    if (tp.last_op.pass != PASS_TEST || !tp.last_op.address_last) return;
-    if (tp.last_op.step == track.geo.depth - 1) start_point = tp.element_end;
-    open_sweeps(track, start_point, tp.last_op);
-  endfunction
-
+  // The read-back at grant compares with the entry as the table holds it,
+  // applied flag included. Client writes may land until own_gnt, so the
+  // model copies of the memory are taken again here.
   function void on_own_gnt(int unsigned ctrl, int unsigned local_index, logic [CHAIN_W-1:0] stage,
                            longint at);
     collar_track track;
-    sno_repair_t expected;
+    transp_track tp;
     track = collars[gidx_of(ctrl, local_index)];
-    if (!track.granted || track.tp == null || track.tp.readback_seen) return;
-    expected                = track.granted_entry;
-    expected.applied        = 1'b1;
-    track.tp.readback_seen  = 1'b1;
-    track.tp.own_cycle      = at;
-    track.tp.stage_at_grant = stage;
-    track.tp.held_expected  = stage === CHAIN_W'(expected);
-  endfunction
+    tp    = track.tp;
+    if (!track.granted || tp == null || tp.own_cycle >= 0) return;
+    tp.own_cycle      = at;
+    tp.stage_at_grant = stage;
+    tp.held_expected  = stage === CHAIN_W'(track.granted_entry);
 
-  // Restore sweeps for an interruption at the address just completed
-  function void open_sweeps(collar_track track, transp_gen start_point, transp_op_t op);
-    int unsigned where      [$];
-    int unsigned done_steps [$];
-    transp_gen   sweep;
-    bit          known;
-    start_point.interruptions(op.element, op.step, where, done_steps);
-    foreach (where[i]) begin
-      sweep = start_point.copy();
-      sweep.begin_restore(where[i], done_steps[i]);
-      known = 1'b0;
-      foreach (track.tp.hyps[j]) if (same_sweep(track.tp.hyps[j], sweep)) known = 1'b1;
-      if (!known) track.tp.hyps.push_back(sweep);
+    // An abort taken before own_gnt leaves readback clear. The controller
+    // takes it in the cycle after the message, and when own_gnt comes in
+    // that same cycle the order is not given, so either result stands.
+    tp.readback_seen   = !tp.abort_seen || at <= tp.abort_cycle + 1;
+    tp.readback_either = tp.abort_seen && at == tp.abort_cycle + 1;
+    if (track.ops_seen == 0) begin
+      track.model_mem.copy_from(track.mem);
+      track.grant_mem.copy_contents(track.mem);
     end
   endfunction
 
@@ -1020,63 +1010,113 @@ class scoreboard;
                      op.sweep, op.op_index);
   endfunction
 
-  // Idle cycles ahead of an operation. The gaps that a PAUSE opens, up to
-  // the address after the RESUME, may take any length, but an
-  // origin-relative write keeps its distance from its origin read.
-  function string gap_error(collar_track track, transp_gen reading, transp_op_t op, longint gap);
+  // The first operation not issued by the last cycle an abort allows names
+  // the interrupted address. Inside a test pass the rest of that address and
+  // the restore sweep follow, and the pass makes no signature compare.
+  function void decide_cut(collar_track track);
     transp_track tp;
-    bit          first_after_stop;
-    bit          paused_address;
-    longint      limit;
-    tp = track.tp;
-    if (track.ops_seen == 0) return "";
-    if (op.pass == PASS_RESTORE && op.step == 0 && !op.we) begin
-      limit = track.last_op_cycle + 1;
-      if (tp.abort_cycle + SWEEP_START_MAX > limit) limit = tp.abort_cycle + SWEEP_START_MAX;
-      if (cycle > limit) begin
-        return $sformatf("restore sweep starts %0d idle cycles after the last operation, %0d after the abort",
-                         gap, cycle - tp.abort_cycle);
+    transp_gen   reading;
+    transp_gen   sweep;
+    transp_op_t  op;
+    bit          known;
+    tp             = track.tp;
+    tp.cut_decided = 1'b1;
+    reading        = tp.main_reading();
+    if (reading == null || reading.done) begin
+      tp.ended = 1'b1;
+      return;
+    end
+    reading.current(op);
+    if (op.pass != PASS_TEST || reading.pass_ops == 0) begin
+      tp.ended = 1'b1;
+      return;
+    end
+    tp.cut_sweep = 1'b1;
+    tp.cut_whole = op.address_first;
+    reading.cut  = 1'b1;
+    sweep        = reading.copy();
+    sweep.begin_restore(op.element, op.address_first ? op.step : op.step + 1);
+    tp.sweeps.push_back(sweep);
+
+    // A pause element just ahead may hold the interruption instead, and
+    // its sweep runs up
+    if (op.address_first && op.step == 0) begin
+      for (int e = int'(op.element) - 1; e >= 1 && !is_march(reading.elements[e]); e--) begin
+        sweep = reading.copy();
+        sweep.begin_restore(e, 0);
+        known = 1'b0;
+        foreach (tp.sweeps[i]) if (same_sweep(tp.sweeps[i], sweep)) known = 1'b1;
+        if (!known) tp.sweeps.push_back(sweep);
+      end
+    end
+    if (tp.cut_whole) tp.hyps = tp.sweeps;
+  endfunction
+
+  // Empty when the operation comes in the exact cycle the schedule gives.
+  // A PAUSE hold moves it to the cycle of its RESUME, after the abort the
+  // cut decides, and an origin-relative write keeps its distance from the
+  // origin read throughout.
+  function string timing_error(collar_track track, transp_gen reading, transp_op_t op,
+                               output longint natural);
+    transp_track tp;
+    longint      base;
+    longint      spacing;
+    longint      due;
+    string       detail;
+    tp      = track.tp;
+    spacing = reading.origin_cycle + track.geo.latency + 1;
+    natural = cycle;
+
+    // First operation of the grant, whose start no rule fixes
+    if (track.ops_seen == 0) begin
+      while (tp.hold_from.size() != 0 && tp.hold_from[0] <= cycle) begin
+        if (cycle < tp.hold_until[0]) begin
+          return $sformatf("%s in cycle %0d, a PAUSE holds issue from cycle %0d", op_text(op),
+                           cycle, tp.hold_from[0]);
+        end
+        void'(tp.hold_from.pop_front());
+        void'(tp.hold_until.pop_front());
       end
       return "";
     end
-    first_after_stop = (tp.pause_excuse && !tp.op_after_resume) ||
-                       (tp.abort_seen && !tp.op_after_abort && tp.paused);
-    paused_address   = tp.pause_excuse && tp.op_after_resume && !op.address_first;
-    if (op.pass != PASS_RESTORE && (first_after_stop || paused_address)) begin
-      if (op.we && op.pass == PASS_TEST && cycle - reading.origin_cycle < track.geo.latency + 1) begin
-        return $sformatf("%s %0d cycles after its origin read, RL + 1 is %0d", op_text(op),
-                         cycle - reading.origin_cycle, track.geo.latency + 1);
+
+    base = track.last_op_cycle + 1;
+    if (tp.cut_decided && base <= tp.abort_last) base = tp.abort_last + 1;
+    if (tp.cut_whole && op.pass == PASS_RESTORE && op.step == 0 && !op.we) base = tp.abort_last + 2;
+    due     = op.we ? ((spacing > base) ? spacing : base) : base + op.gap_before;
+    natural = due;
+    detail  = "";
+
+    // Holds of a PAUSE, which the abort overrides. A read held inside a
+    // pause element waits the whole pause again, because the resume point
+    // names the pause element.
+    while (!tp.cut_decided && tp.hold_from.size() != 0 && due >= tp.hold_from[0]) begin
+      if (tp.hold_until[0] == NEVER) begin
+        return $sformatf("%s in cycle %0d, a PAUSE holds issue from cycle %0d", op_text(op),
+                         cycle, tp.hold_from[0]);
       end
-      if (!first_after_stop && gap > op.gap_before) begin
-        return $sformatf("%0d idle cycles before %s after a RESUME, at most %0d", gap, op_text(op),
-                         op.gap_before);
-      end
-      return "";
+      base    = tp.hold_until[0];
+      due     = op.we ? ((spacing > base) ? spacing : base) : base + op.gap_before;
+      detail  = $sformatf(", the RESUME allows cycle %0d", base);
+      void'(tp.hold_from.pop_front());
+      void'(tp.hold_until.pop_front());
     end
-    if (gap != op.gap_before) begin
-      return $sformatf("%0d idle cycles before %s, expected %0d", gap, op_text(op), op.gap_before);
+    if (tp.abort_seen) detail = {detail, $sformatf(", abort sent in cycle %0d", tp.abort_cycle)};
+    if (cycle != due) begin
+      return $sformatf("%s in cycle %0d, expected in cycle %0d%s", op_text(op), cycle, due, detail);
     end
     return "";
   endfunction
 
   // Empty when the reading expects the operation seen
-  function string reading_error(collar_track track, transp_gen reading, bit port_b,
-                                sno_mem_port_t port, longint gap, output transp_op_t op);
-    transp_track tp;
-    word_t       mask;
-    word_t       data;
-    string       why;
-    tp   = track.tp;
+  function string op_error(collar_track track, transp_gen reading, bit port_b, sno_mem_port_t port,
+                           output transp_op_t op);
+    word_t mask;
+    word_t data;
     mask = track.geo.width_mask;
     if (!reading.restore_kind && reading.done) return "operation after the last one of the grant";
     if (reading.restore_kind && reading.sweep_complete) return "operation after the restore sweep";
     reading.current(op);
-    if (!reading.restore_kind && tp.abort_seen && cycle > tp.abort_cycle + ABORT_TAKE_MAX &&
-        (op.pass == PASS_PREDICT || op.address_first)) begin
-      return $sformatf("%s issued %0d cycles after the abort", op_text(op), cycle - tp.abort_cycle);
-    end
-    why = gap_error(track, reading, op, gap);
-    if (why != "") return why;
     if (op.port_b != port_b) begin
       return $sformatf("%s on port %s, expected port %s", port.we ? "write" : "read",
                        port_b ? "b" : "a", op.port_b ? "b" : "a");
@@ -1102,7 +1142,9 @@ class scoreboard;
     transp_track   tp;
     sno_mem_port_t port;
     bit            port_b;
+    bit            to_sweep;
     longint        gap;
+    longint        natural;
     string         why;
     string         first_why;
     transp_op_t    op;
@@ -1111,9 +1153,6 @@ class scoreboard;
     transp_gen     reading;
     word_t         data;
     word_t         mask;
-    bit            open_now;
-    transp_gen     start_point;
-    transp_op_t    origin_op;
 
     tp = track.tp;
     if (!test_a && !test_b) return;
@@ -1139,18 +1178,20 @@ class scoreboard;
       mismatch(track, $sformatf("redundancy pins changed from %h to %h during a transparent grant",
                                 tp.pins, req.red));
     end
-    if (tp.paused && !tp.abort_seen && !tp.stop_reported && cycle > tp.pause_cycle + PAUSE_STOP_MAX) begin
-      mismatch(track, $sformatf("operation %0d cycles after a PAUSE with no RESUME",
-                                cycle - tp.pause_cycle));
-      tp.stop_reported = 1'b1;
+
+    // The first operation past the abort's last cycle settles the cut
+    if (tp.abort_seen && !tp.cut_decided && cycle > tp.abort_last) decide_cut(track);
+    if (tp.ended) begin
+      mismatch(track, $sformatf("%s %0d in cycle %0d, after an abort in cycle %0d that needs no restore sweep",
+                                port.we ? "write" : "read", port.addr, cycle, tp.abort_cycle));
+      tp.lost = 1'b1;
+      return;
     end
 
     // Readings that expect this operation
     first_why = "";
-    open_now  = 1'b0;
-    start_point   = null;
     foreach (tp.hyps[i]) begin
-      why = reading_error(track, tp.hyps[i], port_b, port, gap, op);
+      why = op_error(track, tp.hyps[i], port_b, port, op);
       if (why == "") begin
         kept.push_back(tp.hyps[i]);
         taken_ops.push_back(op);
@@ -1164,6 +1205,14 @@ class scoreboard;
       return;
     end
 
+    // Cycle, the same for every reading kept
+    why = timing_error(track, kept[0], taken_ops[0], natural);
+    if (why != "") begin
+      mismatch(track, why);
+      tp.lost = 1'b1;
+      return;
+    end
+
     // Macro model, once for every reading
     track.model_mem.red = req.red;
     data = '0;
@@ -1171,43 +1220,21 @@ class scoreboard;
     else data = track.model_mem.read(int'(port.addr), port_b);
 
     tp.hyps.delete();
+    to_sweep = 1'b0;
     foreach (kept[i]) begin
       reading = kept[i];
       op      = taken_ops[i];
-      if (!reading.restore_kind) begin
-        if (op.address_first) tp.address_first_cycle = cycle;
-
-        // A sweep may follow this address when the abort came while it ran
-        if (op.pass == PASS_TEST && op.address_last && op.step == track.geo.depth - 1) begin
-          tp.element_end = reading.copy();
-        end
-        if (tp.abort_seen && op.pass == PASS_TEST && op.address_last &&
-            tp.address_first_cycle <= tp.abort_cycle + ABORT_TAKE_MAX) begin
-          open_now   = 1'b1;
-          start_point    = reading.copy();
-          origin_op = op;
-        end
-        tp.last_op       = op;
-        tp.last_op_valid = 1'b1;
-      end
       reading.take(op, data, cycle);
       if (!reading.restore_kind && reading.test_end) pair_end(track, reading);
+      if (!reading.restore_kind && tp.cut_sweep && op.address_last) to_sweep = 1'b1;
       tp.hyps.push_back(reading);
     end
-    if (open_now) open_sweeps(track, start_point, origin_op);
 
-    // Pause and abort bookkeeping
+    // The interrupted address is complete, the restore sweep follows
+    if (to_sweep) tp.hyps = tp.sweeps;
+
     op = taken_ops[0];
-    if (gap > op.gap_before) tp.pause_gaps += gap - op.gap_before;
-    if (tp.pause_excuse && !tp.paused && cycle > tp.resume_cycle) begin
-      if (!tp.op_after_resume) begin
-        tp.op_after_resume = 1'b1;
-        if (op.address_first) tp.pause_excuse = 1'b0;
-      end else if (op.address_first) begin
-        tp.pause_excuse = 1'b0;
-      end
-    end
-    if (tp.abort_seen && cycle > tp.abort_cycle) tp.op_after_abort = 1'b1;
+    if (track.ops_seen != 0 && cycle > natural) tp.pause_gaps += int'(cycle - natural);
     tp.ops_by_pass[op.pass]++;
     if (track.ops_seen == 0) track.first_op_cycle = cycle;
     track.idle_cycles  += int'(gap);
@@ -1215,19 +1242,17 @@ class scoreboard;
     track.last_op_cycle = cycle;
   endfunction
 
-  // Signatures of a finished test pass, and its record on a mismatch. After
-  // an abort the record waits for the result, because a sweep that follows
-  // means the pass was interrupted.
+  // Signatures of a finished test pass, and its record on a mismatch
   function void pair_end(collar_track track, transp_gen reading);
     transp_track tp;
     int unsigned pair;
     fail_rec_t   rec;
     sig_record_t sig;
-    tp                 = track.tp;
-    pair               = reading.end_pair;
-    tp.pair_done[pair] = 1'b1;
-    tp.pred_sig[pair]  = reading.end_predicted;
-    tp.seen_sig[pair]  = reading.end_seen;
+    tp                  = track.tp;
+    pair                = reading.end_pair;
+    tp.pair_done[pair]  = 1'b1;
+    tp.pred_sig[pair]   = reading.end_predicted;
+    tp.seen_sig[pair]   = reading.end_seen;
     tp.mismatched[pair] = reading.end_predicted != reading.end_seen;
     if (!tp.mismatched[pair]) return;
     rec           = '{default: 0};
@@ -1242,16 +1267,7 @@ class scoreboard;
     sig.bg        = rec.bg;
     sig.predicted = reading.end_predicted;
     sig.seen      = reading.end_seen;
-    if (tp.abort_seen) begin
-      tp.pending.push_back(rec);
-      tp.pending_sig.push_back(sig);
-    end else begin
-      commit_record(track, rec, sig);
-    end
-  endfunction
-
-  function void commit_record(collar_track track, fail_rec_t rec, sig_record_t sig);
-    track.tp.records.push_back(rec);
+    tp.records.push_back(rec);
     ctrl_fails[track.ctrl].push_back(rec);
     if (!sig_first[track.ctrl].valid) sig_first[track.ctrl] = sig;
   endfunction
@@ -1268,26 +1284,25 @@ class scoreboard;
     name = collar_name(track);
 
     if (!result.transparent) tb_fail($sformatf("%s: transparent RESULT without transparent set", name));
-    if (result.readback !== tp.readback_seen) begin
-      tb_fail($sformatf("%s: RESULT readback %b, own_gnt %s seen", name, result.readback,
-                        tp.readback_seen ? "was" : "was not"));
+    if (!tp.readback_fits(result.readback)) begin
+      tb_fail($sformatf("%s: RESULT readback %b, own_gnt %s", name, result.readback,
+                        tp.own_cycle < 0 ? "not seen" :
+                        tp.readback_seen ? "seen before the abort was taken" :
+                                           "seen after the abort was taken"));
     end
-    if (result.held !== (tp.readback_seen && tp.held_expected)) begin
-      sno_repair_t expected;
-      expected         = track.granted_entry;
-      expected.applied = 1'b1;
-      tb_fail($sformatf("%s: RESULT held %b, update stage %h at own_gnt, granted entry with applied set %h",
-                        name, result.held, tp.stage_at_grant, CHAIN_W'(expected)));
+    if (result.held !== (result.readback && tp.held_expected)) begin
+      tb_fail($sformatf("%s: RESULT held %b, update stage %h at own_gnt, granted entry %h",
+                        name, result.held, tp.stage_at_grant, CHAIN_W'(track.granted_entry)));
     end
     if (result.repair != track.granted_entry) begin
       tb_fail($sformatf("%s: RESULT entry %h, granted entry %h", name, result.repair,
                         track.granted_entry));
     end
     track.table_entry = track.granted_entry;
-    if (result.held) track.table_entry.applied = 1'b1;
 
     // Where the grant ended
     if (!tp.lost) begin
+      if (tp.abort_seen && !tp.cut_decided) decide_cut(track);
       reading = tp.main_reading();
       sweep   = null;
       foreach (tp.hyps[i]) if (tp.hyps[i].restore_kind && tp.hyps[i].sweep_complete) sweep = tp.hyps[i];
@@ -1295,12 +1310,9 @@ class scoreboard;
         if (reading == null || !reading.done) begin
           tb_fail($sformatf("%s: %s RESULT after %0d of %0d operations", name, result.verdict.name(),
                             track.ops_seen, track.ops_expected));
-        end else begin
-          foreach (tp.pending[i]) commit_record(track, tp.pending[i], tp.pending_sig[i]);
-          if (result.verdict != tp.verdict_expected()) begin
-            tb_fail($sformatf("%s: verdict %s, the signatures give %s", name, result.verdict.name(),
-                              tp.verdict_expected().name()));
-          end
+        end else if (result.verdict != tp.verdict_expected()) begin
+          tb_fail($sformatf("%s: verdict %s, the signatures give %s", name, result.verdict.name(),
+                            tp.verdict_expected().name()));
         end
       end else if (result.verdict == VERDICT_ABORTED) begin
         if (!tp.abort_seen) begin
@@ -1309,7 +1321,10 @@ class scoreboard;
           tb_fail($sformatf("%s: ABORTED RESULT with error %s, the first abort gave %s", name,
                             result.error.name(), tp.abort_reason.name()));
         end
-        if (sweep != null) begin
+        if (tp.abort_seen && tp.cut_sweep && sweep == null) begin
+          tb_fail($sformatf("%s: ABORTED RESULT before the restore sweep completed (%0d operations, abort sent in cycle %0d)",
+                            name, track.ops_seen, tp.abort_cycle));
+        end else if (tp.abort_seen && tp.cut_sweep) begin
           tp.swept             = 1'b1;
           tp.sweep_first_cycle = sweep.sweep_first_cycle;
           tp.sweep_last_cycle  = sweep.sweep_last_cycle;
@@ -1321,20 +1336,17 @@ class scoreboard;
                    tp.sweep_first_cycle - tp.abort_cycle, tp.sweep_last_cycle - tp.abort_cycle,
                    cycle - tp.abort_cycle);
           limit = (track.geo.latency + 2) * track.geo.depth + 16;
-          if (cycle - (tp.sweep_first_cycle - 1) > limit) begin
+          if (cycle - (tp.sweep_first_cycle - BUS_TO_MACRO) > limit) begin
             tb_fail($sformatf("%s: RESULT %0d cycles after the first sweep read on the test bus, at most (RL + 2)n + 16 = %0d",
-                              name, cycle - (tp.sweep_first_cycle - 1), limit));
+                              name, cycle - (tp.sweep_first_cycle - BUS_TO_MACRO), limit));
           end
-        end else if (reading != null &&
-                     (reading.done || reading.pass != PASS_TEST || reading.pass_ops == 0)) begin
-          $display("INFO: %s ABORTED without a sweep, abort at cycle %0d, last operation at +%0d in the %s pass of pair %0d, RESULT at +%0d",
+        end else if (tp.abort_seen && track.ops_seen == 0) begin
+          $display("INFO: %s ABORTED without a sweep or an operation, abort at cycle %0d, RESULT at +%0d",
+                   name, tp.abort_cycle, cycle - tp.abort_cycle);
+        end else if (tp.abort_seen) begin
+          $display("INFO: %s ABORTED without a sweep, abort at cycle %0d, last operation at +%0d, RESULT at +%0d",
                    name, tp.abort_cycle, track.last_op_cycle - tp.abort_cycle,
-                   reading.done ? "last" : reading.pass.name(), reading.pair_index,
                    cycle - tp.abort_cycle);
-          foreach (tp.pending[i]) commit_record(track, tp.pending[i], tp.pending_sig[i]);
-        end else begin
-          tb_fail($sformatf("%s: ABORTED RESULT inside a test pass with no complete restore sweep (%0d operations, %0d readings open)",
-                            name, track.ops_seen, tp.hyps.size()));
         end
       end else begin
         tb_fail($sformatf("%s: RESULT verdict %s after a GRANT", name, result.verdict.name()));

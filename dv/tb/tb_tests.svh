@@ -334,8 +334,8 @@ function automatic pair_cfg_t intra_pair(sno_alg_e alg, int unsigned k, bit col_
 endfunction
 
 // RESULT of every collar of a transparent session against the scoreboard.
-// A granted collar reads its update stage back, keeps its table entry and
-// gets its verdict from the signatures.
+// A granted collar compares its update stage with the table entry at grant,
+// leaves the entry as it was and gets its verdict from the signatures.
 task automatic check_transparent_results(reg_layer regs, session_cfg session);
   logic [31:0]  data;
   logic [31:0]  words[4];
@@ -376,12 +376,12 @@ task automatic check_transparent_results(reg_layer regs, session_cfg session);
                                               name, data));
     tb_check(data[9] == track.tp.pair_na, $sformatf("%s: pair_na %0d, the model gives %0d", name,
                                                     data[9], track.tp.pair_na));
-    tb_check(data[14] == track.tp.readback_seen,
-             $sformatf("%s: readback %0d, own_gnt %s seen", name, data[14],
-                       track.tp.readback_seen ? "was" : "was not"));
-    tb_check(data[12] == (track.tp.readback_seen && track.tp.held_expected),
-             $sformatf("%s: held %0d, the update stage read back %s the granted entry", name, data[12],
-                       track.tp.held_expected ? "equal to" : "different from"));
+    tb_check(track.tp.readback_fits(data[14]),
+             $sformatf("%s: readback %0d, own_gnt %s seen before the abort was taken", name,
+                       data[14], track.tp.readback_seen ? "was" : "was not"));
+    tb_check(data[12] == (data[14] && track.tp.held_expected),
+             $sformatf("%s: held %0d, the update stage at own_gnt %s the granted entry, applied included",
+                       name, data[12], track.tp.held_expected ? "equals" : "differs from"));
     if (verdict == VERDICT_ABORTED) begin
       tb_check(data[8:5] == track.tp.abort_reason,
                $sformatf("%s: ABORTED with error %0d, first abort reason %s", name, data[8:5],
@@ -392,12 +392,15 @@ task automatic check_transparent_results(reg_layer regs, session_cfg session);
                          data[8:5], track.tp.verdict_expected().name()));
     end
 
-    // No write-back, so the table entry only gains applied with held
+    // The table entry stays as granted, applied flag included, and only a
+    // result with readback moves the held bit
     check_table_entry(regs, track);
-    regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (gidx / 32))), data);
-    tb_check(data[gidx%32] == result.held,
-             $sformatf("%s: REPAIR_HELD bit %0d after a transparent RESULT with held %0d", name,
-                       data[gidx%32], result.held));
+    if (result.readback) begin
+      regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (gidx / 32))), data);
+      tb_check(data[gidx%32] == result.held,
+               $sformatf("%s: REPAIR_HELD bit %0d after a transparent RESULT with held %0d", name,
+                         data[gidx%32], result.held));
+    end
   end
 endtask
 
@@ -1138,6 +1141,7 @@ bit   test_found;
 `include "tb_transparent_tests.svh"
 `include "tb_transparent_abort_tests.svh"
 `include "tb_transparent_client_tests.svh"
+`include "tb_infield_tests.svh"
 
 // ============================================================================
 // Main

@@ -312,10 +312,11 @@ function automatic string op_difference(probe_op_t seen, plan_op_t expected);
   return "";
 endfunction
 
-// Trace against a stop after cut scheduled operations
+// Trace against a stop after cut scheduled operations, with the abort
+// message in cycle take
 function automatic bit fit_cut(int unsigned cut, macro_geometry geo, bit scramble, longint first,
-                               longint take, bit paused, output bit sweep,
-                               output longint sweep_read, output string why);
+                               longint take, output bit sweep, output longint sweep_read,
+                               output string why);
   plan_op_t    next;
   probe_op_t   read;
   probe_op_t   write;
@@ -326,8 +327,8 @@ function automatic bit fit_cut(int unsigned cut, macro_geometry geo, bit scrambl
   int          origin_at;
   int          latency;
   longint      previous;
-  longint      start_low;
-  longint      start_high;
+  longint      due;
+  longint      sweep_start;
   bit          fs;
   latency    = int'(geo.latency);
   sweep      = 1'b0;
@@ -361,34 +362,26 @@ function automatic bit fit_cut(int unsigned cut, macro_geometry geo, bit scrambl
     return 1'b1;
   end
 
-  // Rest of the interrupted address
-  next       = plan_ops[cut];
-  start_low  = take;
-  start_high = take + 12;
+  // Rest of the interrupted address from m + 5, a write no earlier than
+  // RL + 1 after its origin read. With none of it issued, m + 5 stays idle.
+  next        = plan_ops[cut];
+  sweep_start = take + ABORT_LAST_AFTER + 2;
   if (!next.address_first) begin
     origin_at = int'(cut) - 1;
     while (origin_at > 0 && !plan_ops[origin_at].address_first) origin_at--;
-    previous = probe_ops[cut-1].cycle;
+    previous = take + ABORT_LAST_AFTER;
     for (int i = cut; i < plan_ops.size(); i++) begin
       if (seen >= probe_ops.size()) begin
         why = $sformatf("trace ends inside the interrupted address %0d", next.addr);
         return 1'b0;
       end
+      due = previous + 1;
+      if (plan_ops[i].we && due < probe_ops[origin_at].cycle + latency + 1) begin
+        due = probe_ops[origin_at].cycle + latency + 1;
+      end
       why = op_difference(probe_ops[seen], plan_ops[i]);
-      if (why == "") begin
-        if (!paused && probe_ops[seen].cycle != first + plan_ops[i].offset) begin
-          why = $sformatf("at cycle +%0d, scheduled at +%0d", probe_ops[seen].cycle - first,
-                          plan_ops[i].offset);
-        end else if (paused && probe_ops[seen].cycle < take) begin
-          why = $sformatf("issued at +%0d under the PAUSE, before the abort at +%0d",
-                          probe_ops[seen].cycle - first, take - first);
-        end else if (plan_ops[i].we &&
-                     probe_ops[seen].cycle < probe_ops[origin_at].cycle + latency + 1) begin
-          why = $sformatf("write %0d cycles after its origin read", probe_ops[seen].cycle -
-                          probe_ops[origin_at].cycle);
-        end else if (probe_ops[seen].cycle <= previous) begin
-          why = "out of order";
-        end
+      if (why == "" && probe_ops[seen].cycle != due) begin
+        why = $sformatf("at cycle +%0d, expected +%0d", probe_ops[seen].cycle - first, due - first);
       end
       if (why != "") begin
         why = $sformatf("rest of address %0d, operation %0d: %s", next.addr, seen, why);
@@ -398,8 +391,7 @@ function automatic bit fit_cut(int unsigned cut, macro_geometry geo, bit scrambl
       seen++;
       if (plan_ops[i].address_last) break;
     end
-    start_low  = previous + 1;
-    start_high = previous + 1;
+    sweep_start = previous + 1;
   end
 
   // Restore sweep in the order of the interrupted element
@@ -424,9 +416,9 @@ function automatic bit fit_cut(int unsigned cut, macro_geometry geo, bit scrambl
       why = $sformatf("sweep address %0d: %s of %0d transp %0d origin %0d flip %0d, expected origin write of %0d with flip 0",
                       j, write.we ? "write" : "read", write.addr, write.transp, write.origin,
                       write.invert, addr);
-    end else if (j == 0 && (read.cycle < start_low || read.cycle > start_high)) begin
-      why = $sformatf("first sweep read at +%0d, expected +%0d to +%0d", read.cycle - first,
-                      start_low - first, start_high - first);
+    end else if (j == 0 && read.cycle != sweep_start) begin
+      why = $sformatf("first sweep read at +%0d, expected +%0d", read.cycle - first,
+                      sweep_start - first);
     end else if (j > 0 && read.cycle != sweep_read + longint'(j) * (latency + 2)) begin
       why = $sformatf("sweep address %0d read %0d cycles after the first, expected %0d", j,
                       read.cycle - sweep_read, j * (latency + 2));
@@ -467,30 +459,24 @@ typedef struct {
   bit     valid;
   longint stop;
   int     cut;
-  longint effect_low;
-  longint effect_high;
   bit     sweep;
   longint sweep_read;
   longint result;
 } stop_outcome_t;
 
-// Latest effect of a stop after its message
-localparam int unsigned STOP_EFFECT_MAX = 8;
-
-// Stimulus to message and message to effect, learnt from every run
+// Stimulus to message, learnt from every run
 longint      aim_latency [3] = '{12, 0, 3};
-longint      aim_effect_low [2] = '{1, 1};
-longint      aim_effect_high [2] = '{STOP_EFFECT_MAX, STOP_EFFECT_MAX};
 longint      aim_first_after_start = 40;
 int unsigned stop_quiesce_timeout = 64;
 int unsigned stop_pause_hold = 200;
 
-function automatic int effect_index(stop_kind_e kind);
-  return kind inside {STOP_RUN_ABORT, STOP_WATCHDOG} ? 0 : 1;
+function automatic bit stop_by_abort(stop_kind_e kind);
+  return kind inside {STOP_RUN_ABORT, STOP_WATCHDOG};
 endfunction
 
-function automatic longint aim_effect(stop_kind_e kind);
-  return (aim_effect_low[effect_index(kind)] + aim_effect_high[effect_index(kind)] + 1) / 2;
+// Test bus cycles from the stop message to the first operation it holds back
+function automatic longint stop_effect(stop_kind_e kind);
+  return stop_by_abort(kind) ? ABORT_LAST_AFTER + 1 : PAUSE_HOLD_AFTER;
 endfunction
 
 function automatic int aim_index(stop_kind_e kind);
@@ -537,6 +523,17 @@ function automatic bit cut_in_origin_gap(int cut);
   return 1'b1;
 endfunction
 
+// A transparent result leaves the table entry as it was, applied flag too
+task automatic check_entry_kept(int unsigned gidx, logic [31:0] previous[4], string name);
+  logic [31:0] after[4];
+  read_repair_words(gidx, after);
+  for (int w = 0; w < 4; w++) begin
+    tb_check(after[w] == previous[w],
+             $sformatf("%s: REPAIR word %0d is %h after the transparent run, was %h", name, w,
+                       after[w], previous[w]));
+  end
+endtask
+
 // Second RUN_ABORT and acknowledge change during the sweep
 task automatic disturb_sweep(int unsigned back, int unsigned margin);
   longint limit;
@@ -555,7 +552,8 @@ task automatic disturb_sweep(int unsigned back, int unsigned margin);
   apb_regs.write(hub(HUB_RUN_ABORT), 32'(1 << probe_ctrl));
 endtask
 
-// One aimed stop, checked in full
+// One aimed stop, checked in full. The first stop message fixes the cut: an
+// abort lets the test bus run to m + 4, a PAUSE to m + 3.
 task automatic stop_run(string name, session_cfg session, int unsigned local_index,
                         stop_kind_e kind, longint target, bit disturb, int unsigned disturb_back,
                         output stop_outcome_t outcome);
@@ -564,13 +562,10 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
   logic [31:0]   previous[4];
   word_t         fn_data;
   string         why;
-  string         misfit;
   string         changed;
   sno_err_e      reason;
   int unsigned   gidx;
   int unsigned   cut;
-  int unsigned   tried;
-  int unsigned   calibrated;
   int unsigned   changes;
   int unsigned   fn_addr;
   int unsigned   bound;
@@ -581,13 +576,13 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
   bit            paused_drop;
   bit            fn_done;
   bit            paused;
-  bit            fits;
   bit            sweep;
   longint        first;
   longint        fire;
   longint        limit;
   longint        watchdog;
   longint        take;
+  longint        last_issued;
   longint        sweep_read;
   longint        sweep_end;
   outcome.valid = 1'b0;
@@ -601,7 +596,7 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
   // Hub registers of the stop
   watchdog = 0;
   if (kind == STOP_WATCHDOG) begin
-    watchdog = aim_first_after_start + target - aim_effect(kind) - aim_latency[aim];
+    watchdog = aim_first_after_start + target - stop_effect(kind) - aim_latency[aim];
     apb_regs.write(hub(HUB_WATCHDOG), 32'(watchdog));
   end
   if (kind == STOP_QUIESCE) apb_regs.write(hub(HUB_QUIESCE_TIMEOUT), stop_quiesce_timeout);
@@ -626,7 +621,7 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
   aim_first_after_start = first - start_cycle[session.ctrl];
 
   // Stimulus
-  fire = first + target - aim_effect(kind) - aim_latency[aim];
+  fire = first + target - stop_effect(kind) - aim_latency[aim];
   if (kind != STOP_WATCHDOG) begin
     if (fire <= cycle) $display("INFO: %s: stimulus due at +%0d, sent late at +%0d", name,
                                 fire - first, cycle - first);
@@ -688,51 +683,25 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
            $sformatf("%s: first abort message %s with reason %s", name,
                      kind_name(probe_events[first_abort].kind),
                      probe_events[first_abort].reason.name()));
-  paused = probe_events[first_stop].kind == SB_PAUSE;
-  take   = probe_events[first_abort].cycle + 1;
-
-  // Try the latency measured in a prediction pass first. A stop that lets the
-  // address finish leaves the same trace before and after its last
-  // operation, so only that latency places it.
-  fits       = 1'b0;
-  tried      = plan_ops.size() + 1;
-  misfit     = "";
-  index      = effect_index(kind);
-  calibrated = plan_ops.size() + 1;
-  if (aim_effect_low[index] == aim_effect_high[index]) begin
-    calibrated = plan_issued(first, probe_events[first_stop].cycle + aim_effect_low[index] - 1);
+  for (int i = first_stop; i < first_abort; i++) begin
+    if (probe_events[i].kind == SB_RESUME) begin
+      tb_fail($sformatf("%s: RESUME at +%0d before the abort, which this trace check does not follow",
+                        name, probe_events[i].cycle - first));
+      return;
+    end
   end
-  for (int d = -1; d <= int'(STOP_EFFECT_MAX) && !fits; d++) begin
-    if (d < 0 && calibrated > plan_ops.size()) continue;
-    cut = d < 0 ? calibrated : plan_issued(first, probe_events[first_stop].cycle + d);
-    if ((d >= 0 && cut == calibrated) || cut == tried) continue;
-    tried = cut;
-    fits  = fit_cut(cut, geo, session.scramble, first, take, paused, sweep, sweep_read, why);
-    if (fits) outcome.cut = cut;
-    else if (misfit.len() < 600) misfit = {misfit, $sformatf("; %s: %s", plan_where(cut), why)};
-  end
-  if (fits && calibrated <= plan_ops.size() && outcome.cut != calibrated) begin
-    $display("INFO: %s: the stop took effect %s, not where the measured latency puts it, %s", name,
-             plan_where(outcome.cut), plan_where(calibrated));
-  end
-  if (!fits) begin
-    tb_fail($sformatf("%s: %s accepted at +%0d, the trace fits no stop within %0d cycles%s", name,
-                      kind_name(probe_events[first_stop].kind), outcome.stop, STOP_EFFECT_MAX,
-                      misfit));
+  paused      = probe_events[first_stop].kind == SB_PAUSE;
+  take        = probe_events[first_abort].cycle;
+  last_issued = paused ? probe_events[first_stop].cycle + PAUSE_HOLD_AFTER - 1 :
+                         take + ABORT_LAST_AFTER;
+  cut         = plan_issued(first, last_issued);
+  if (!fit_cut(cut, geo, session.scramble, first, take, sweep, sweep_read, why)) begin
+    tb_fail($sformatf("%s: %s at +%0d, abort at +%0d, stop %s: %s", name,
+                      kind_name(probe_events[first_stop].kind), outcome.stop, take - first,
+                      plan_where(cut), why));
     return;
   end
-  outcome.effect_low  = outcome.cut > 0 ? plan_ops[outcome.cut-1].offset + 1 - outcome.stop : 0;
-  outcome.effect_high = outcome.cut < plan_ops.size() ?
-                        plan_ops[outcome.cut].offset - outcome.stop : STOP_EFFECT_MAX;
-  index = effect_index(kind);
-  if (outcome.effect_low > aim_effect_high[index] ||
-      outcome.effect_high < aim_effect_low[index]) begin
-    aim_effect_low[index]  = outcome.effect_low;
-    aim_effect_high[index] = outcome.effect_high;
-  end else begin
-    if (outcome.effect_low > aim_effect_low[index]) aim_effect_low[index] = outcome.effect_low;
-    if (outcome.effect_high < aim_effect_high[index]) aim_effect_high[index] = outcome.effect_high;
-  end
+  outcome.cut        = cut;
   outcome.valid      = 1'b1;
   outcome.sweep      = sweep;
   outcome.sweep_read = sweep ? sweep_read - first : -1;
@@ -751,7 +720,7 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
   apb_regs.read(ctrl_reg(session.ctrl, CTRL_STATUS), data);
   tb_check(data[11:8] == reason, $sformatf("%s: session error %0d, expected %s", name, data[11:8],
                                            reason.name()));
-  check_aborted_entry(gidx, previous, probe_result, name);
+  check_entry_kept(gidx, previous, name);
 
   // Content, ownership and the waiting functional read
   changes = probe_changed(changed);
@@ -805,9 +774,9 @@ task automatic stop_run(string name, session_cfg session, int unsigned local_ind
     $display("INFO: %s: no sweep, RESULT %0d cycles after the abort message", name,
              outcome.result);
   end
-  $display("INFO: %s: %s at +%0d, stop %s, %0d to %0d cycles after the message, %0d messages",
-           name, kind_name(probe_events[first_stop].kind), outcome.stop, plan_where(outcome.cut),
-           outcome.effect_low, outcome.effect_high, probe_events.size());
+  $display("INFO: %s: %s at +%0d, abort at +%0d, stop %s, %0d messages", name,
+           kind_name(probe_events[first_stop].kind), outcome.stop, take - first,
+           plan_where(outcome.cut), probe_events.size());
   check_results(apb_regs, session);
   check_fifo(apb_regs, session.ctrl);
 endtask

@@ -279,3 +279,138 @@ endtask
 `TB_TEST(transparent_cycles_16k)
 `TB_TEST(transparent_cycles_16k_ss)
 `TB_TEST(transparent_then_normal)
+
+`ifndef SNO_TB_PORTS_ONLY
+
+// ============================================================================
+// Read-back at grant after the power-up load
+// ============================================================================
+
+// One transparent run over the list. Every granted collar must read back
+// its table entry as the load left it, so REPAIR_HELD stays set,
+// repair_ready_o never falls and no REPAIR word moves.
+task automatic held_run(session_cfg sessions[$], string what);
+  logic [N-1:0] held_before;
+  logic [N-1:0] held_after;
+  table_words_t start_words [N];
+  table_words_t end_words;
+  collar_track  track;
+  int unsigned  low_cycles;
+  bit           watching;
+  read_held(apb_regs, held_before);
+  for (int g = 0; g < N; g++) read_entry(apb_regs, g, start_words[g]);
+  tb_check(&held_before && repair_ready === 1'b1,
+           $sformatf("%s: REPAIR_HELD %h, repair_ready_o %b before the run", what, held_before,
+                     repair_ready));
+
+  low_cycles = 0;
+  watching   = 1'b1;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (repair_ready !== 1'b1) low_cycles++;
+    end
+  join_none
+  run_transparent(sessions, 1000000);
+  expect_clean(sessions);
+  watching = 1'b0;
+
+  // Results
+  foreach (sessions[s]) begin
+    for (int k = 0; k < PER_CTRL; k++) begin
+      if (!sessions[s].mask[k]) continue;
+      track = sb.collars[sb.gidx_of(sessions[s].ctrl, k)];
+      tb_check(track.result_seen && track.result.readback && track.result.held,
+               $sformatf("%s: collar %0d.%0d RESULT readback %0d held %0d, the stage holds its table entry",
+                         what, sessions[s].ctrl, k, track.result.readback, track.result.held));
+    end
+  end
+
+  // Hub state
+  read_held(apb_regs, held_after);
+  tb_check(&held_after, $sformatf("%s: REPAIR_HELD %h after the run", what, held_after));
+  tb_check(low_cycles == 0 && repair_ready === 1'b1,
+           $sformatf("%s: repair_ready_o low for %0d cycles of the run", what, low_cycles));
+  for (int g = 0; g < N; g++) begin
+    read_entry(apb_regs, g, end_words);
+    for (int w = 0; w < 4; w++) begin
+      tb_check(end_words[w] == start_words[g][w],
+               $sformatf("%s: REPAIR[%0d] word %0d is %h after the run, was %h", what, g, w,
+                         end_words[w], start_words[g][w]));
+    end
+  end
+endtask
+
+task automatic test_transparent_unrepaired_held();
+  session_cfg   list[$];
+  pair_cfg_t    pairs[$];
+  fuse_model    model;
+  otp_copy_t    copy;
+  sno_repair_t  fused[2];
+  int unsigned  fused_gidx[2];
+  logic [31:0]  image[];
+  logic [31:0]  data;
+  table_words_t words;
+  pairs = '{make_pair(ALG_MATS_PLUS), intra_pair(ALG_MARCH_CM, 2, 1'b1)};
+
+  // Load from an empty OTP, as every test starts
+  apb_regs.read(hub(HUB_FUSE_STATUS), data);
+  tb_check(data[5:4] == 2'b10 && data[3:0] == ERR_NONE && repair_ready === 1'b1,
+           $sformatf("FUSE_STATUS %h, repair_ready_o %b after the load", data, repair_ready));
+  for (int g = 0; g < N; g++) begin
+    read_entry(apb_regs, g, words);
+    tb_check(words[0] == 0 && words[1] == 0 && words[2] == 0 && words[3] == 0,
+             $sformatf("REPAIR[%0d] %h %h %h %h after a load without records", g, words[0],
+                       words[1], words[2], words[3]));
+  end
+  apb_regs.lock(8'h0F);
+  list.push_back(transparent_session(0, '{6, 12, 14}, pairs));
+  list.push_back(transparent_session(1, '{9, 11}, pairs));
+  list.push_back(transparent_session(2, '{5, 11}, pairs, 1'b0));
+  list.push_back(transparent_session(3, '{11, 14}, pairs));
+  held_run(list, "load without records");
+
+  // Records for collars 1.13 and 3.11, then a load that applies them
+  fused_gidx = '{sb.gidx_of(1, 13), sb.gidx_of(3, 11)};
+  fused[0]   = spare_rows_entry(21);
+  fused[0].cols[0].io    = BIT_W'(7);
+  fused[0].cols[0].state = SPARE_USED;
+  fused[1]   = spare_rows_entry(5, 9, 1'b1);
+  otp_clear();
+  foreach (fused[i]) begin
+    copy = record_copy(fused[i], fused_gidx[i]);
+    otp_put(i, copy, copy);
+  end
+  model = new(CFG);
+  otp_image(image);
+  model.load(image);
+  power_up(1'b0);
+  apb_regs.read(hub(HUB_FUSE_STATUS), data);
+  tb_check(data[5:4] == 2'b10 && data[3:0] == ERR_NONE,
+           $sformatf("FUSE_STATUS %h after the load with two records", data));
+  for (int g = 0; g < N; g++) begin
+    read_entry(apb_regs, g, words);
+    for (int w = 0; w < 4; w++) begin
+      tb_check(words[w] == repair_word(model.table_entries[g], 2'(w)),
+               $sformatf("REPAIR[%0d] word %0d is %h after the load, the records give %h", g, w,
+                         words[w], repair_word(model.table_entries[g], 2'(w))));
+    end
+  end
+  foreach (fused_gidx[i]) begin
+    tb_check(model.used[fused_gidx[i]] && model.table_entries[fused_gidx[i]].applied,
+             $sformatf("collar %0d has no applied record in the fuse model", fused_gidx[i]));
+  end
+
+  // Fused and plain collars in one run
+  apb_regs.lock(8'h0F);
+  list.delete();
+  list.push_back(transparent_session(0, '{8, 12}, pairs));
+  list.push_back(transparent_session(1, '{11, 13}, pairs));
+  list.push_back(transparent_session(3, '{6, 11}, pairs, 1'b0));
+  held_run(list, "collars 1.13 and 3.11 fused");
+  otp_clear();
+endtask
+
+`TB_TEST(transparent_unrepaired_held)
+
+`endif
