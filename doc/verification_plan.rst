@@ -76,6 +76,10 @@ sched_unit_1               1    sno_sched      Power-on run, arrival order, over
 sched_unit_2               2    sno_sched      The same scenarios with 40 random runs (+rounds=40)
 ========================== ==== ============== ======================================================================
 
+Both scheduler tests also run the period timer: starts on the mask, every
+skip rule, an expiry meeting a RUN_START write, a PERIOD write in mid-count
+and counter saturation.
+
 tb_bira
 -------
 
@@ -119,6 +123,11 @@ seq_abort                  7    X              Abort in the middle of a run, the
 seq_diag                   8    X              Repeat reads, stop at a group boundary and restart from a position
 seq_diag_rand              9    sno_seq        The diagnosis tests from random state
 seq_all_rand               11   sno_seq        Every tb_seq test in one run from random state
+seq_transp                 12   X              Transparent passes of MATS+, March C-, March SS and user programs at
+                                               RL 1, 2 and 3 against a model of the transform: every operation,
+                                               flip, origin mark and spacing idle, T1 to T6, zero-mask pairs, aborts
+                                               in up, down and pause elements with the split-polarity sweep
+seq_transp_rand            13   sno_seq        Random transparent sessions and aborts from random state
 ========================== ==== ============== ======================================================================
 
 tb_access
@@ -170,8 +179,10 @@ Test                       Seed Start          Checks
 ========================== ==== ============== ======================================================================
 collar_unit                1    X              Functional and test traffic on every port type, drain before own_gnt,
                                                no test operation before the grant, release, repair register load and
-                                               chain
+                                               chain, the origin register of every port type at RL 1 to 3 with solid
+                                               and intra-word flips and the write one cycle early
 collar_unit_rinit          5    sno_collar     The same tests from random state
+collar_unit_rinit3         3    sno_collar     The same tests from random state at another seed
 ========================== ==== ============== ======================================================================
 
 tb_ram
@@ -204,6 +215,11 @@ cmp_unit                   1    X              Fails on every collar with pops m
                                                and a long random run
 cmp_unit_rinit             5    sno_cmp        The same tests from random state
 cmp_unit_rinit9            9    sno_cmp        The same tests from random state at another seed
+cmp_transp                 1    X              Prediction and test streams against an independent MISR model at
+                                               widths 32 to 144: no record for equal signatures, one signature
+                                               record per mismatch, SIG outputs of the first mismatch, overflow,
+                                               back-to-back pairs and restore reads
+cmp_transp_rinit           6    sno_cmp        cmp_transp from random state
 ========================== ==== ============== ======================================================================
 
 tb_model_check
@@ -326,6 +342,70 @@ top_gate_session           1    X              The gate-level session on the red
 top_gate_session_ports     1    X              top_gate_session with checks at the ports only, the run that make gate
                                                repeats on the netlist
 ========================== ==== ============== ======================================================================
+
+Transparent March and in-field runs
+-----------------------------------
+
+The transparent tests run on the default build from random macro content.
+The scoreboard models the transform, both passes with the spacing idles,
+the MISR and the restore sweep, and checks every operation, its port, its
+write data and every idle cycle at the macro ports, the signature records
+and SIG registers, and that every word is unchanged after the run. Aborts
+and pauses are checked at the cycles the specification gives for them.
+
+=================================== ==== ======= =============================================================
+Test                                Seed Start   Checks
+=================================== ==== ======= =============================================================
+top_transparent_single_port         1    X       MATS+, March C- and March SS on SP collars, RL 1 to 3, widths
+                                                 8, 9 and 144, solid and intra-word masks with zero-mask pairs
+top_transparent_two_port            2    X       The same on 2P collars
+top_transparent_dual_port           3    X       The same on DP collars, main port A and B
+top_transparent_user_program        1    X       User programs with a transparent form, repeats and pauses
+top_transparent_cycles_16k          1    X       Grant to result of MATS+ and March C- on the 16,384-word collar
+                                                 at RL 2, against 12n + 32 and 22n + 32
+top_transparent_cycles_16k_ss       1    X       March SS on the same collar, against 38n + 32
+top_transparent_then_normal         4    sno_top A normal session after a transparent one behaves as in 1.0
+top_transparent_fault_classes       1    X       Every fault class of the macro model, verdicts, one signature
+                                                 record per mismatching pair, counters and SIG registers
+top_transparent_fault_classes_3     3    X       The same at another seed
+top_transparent_fault_overflow      1    X       39 mismatching pairs on one controller: FIFO full and
+                                                 OVERFLOW_COUNT
+top_transparent_falling_transition  1    X       A falling transition fault under transparent MATS+ gives FAIL
+top_transparent_abort_run           1    X       RUN_ABORT in the prediction pass, between an origin read and its
+                                                 write, in down elements and column-fast pairs: content kept,
+                                                 sweep and release bound
+top_transparent_abort_watchdog      1    X       The same stops by the run watchdog
+top_transparent_abort_quiesce       1    X       The same stops by a quiesce timeout, and in a pause
+top_transparent_abort_sweep         1    X       A second RUN_ABORT and a quiesce drop during the sweep, ignored
+top_transparent_abort_pairs         1    X       Stops between two pairs need no sweep
+top_transparent_unrepaired_held     1    X       Transparent runs keep REPAIR_HELD and repair_ready_o on collars
+                                                 with and without a fused repair
+top_transp_refusals                 1    X       Every refusal cause and their order: no ADMIT, no macro
+                                                 operation, ILLEGAL_PROGRAM and STATUS 23:21
+top_transp_refusals_rand            4    sno_top top_transp_refusals from random state
+top_transp_programs                 1    X       STATUS 20 and 19:17 for programs breaking each of T1 to T6
+top_transp_narrow                   1    X       Zero-mask pairs skipped with pair_na on 8, 9 and 18-bit collars
+top_transp_client                   1    X       A client requesting every cycle is never granted while owned and
+                                                 reads its own data back after the run
+top_transp_client_rand              5    sno_top top_transp_client from random state
+top_transp_client_abort             1    X       The same with RUN_ABORT in the test pass
+top_transp_pause_origin             1    X       PAUSE and RESUME between an origin read and its write
+top_transp_pause_down               1    X       PAUSE in down elements of both passes
+top_transp_repair_grant             1    X       Read-back at grant in five states of the update stage, no repair
+                                                 write, table unchanged
+top_infield_refused                 1    X       In-field start of a session that is not transparent:
+                                                 NOT_TRANSPARENT, no operation at any macro port
+top_period_runs                     2    X       Periods started on the predicted cycle, PERIOD writes in
+                                                 mid-count, PERIOD 0
+top_period_runs_rand                7    sno_top top_period_runs from random state
+top_period_skips                    3    X       One skip per cause, PERIOD_SKIPPED and INT_STATUS PERIOD_SKIP
+top_period_start_race               4    X       A RUN_START write swept across an expiry
+top_period_fail_hold                5    X       A failing in-field run survives the next expiries until
+                                                 TRANSP_FAIL is cleared
+top_period_reset                    6    X       Core reset in mid-count, skips while the power-up load runs
+top_held_infield_abort              1    X       ABORT crossing the GRANT of an in-field run keeps REPAIR_HELD
+top_held_abort_before_grant         1    X       The same for an ordinary run
+=================================== ==== ======= =============================================================
 
 tb_fault
 --------
@@ -618,7 +698,7 @@ A FIFO_POP request resent on the ring  net, top_ring_corrupt              formal
 ABORT crossing a GRANT                 sched, top_abort_cross             formal sched, sideband   cg_ctrl_down.abort_in_grant
                                                                           model
 ABORT crossing a RESULT                sched, top_abort_cross             sideband model           cg_ctrl_down.abort_after_result
-PAUSE, RESUME, ABORT_COLLAR vs RESULT  sched, top_sideband_cross         sideband model           cg_ctrl_down.pause_after_result,
+PAUSE, RESUME, ABORT_COLLAR vs RESULT  sched, top_sideband_cross          sideband model           cg_ctrl_down.pause_after_result,
                                                                                                    resume_after_result,
                                                                                                    abort_collar_after_result
 Functional and test request together   collar                             formal collar            cg_collar_owner.cp_functional_blocked
@@ -629,8 +709,8 @@ RUN_START and a lock change            None                               formal
 Invariants
 ==========
 
-The four invariants of the requirements are listed below with what
-checks them. The RTL assertions run in every simulation, and the bind
+The four invariants of the requirements and the fifth of transparent
+March are listed below with what checks them. The RTL assertions run in every simulation, and the bind
 modules named run in the unit tests whose file lists contain them.
 
 === ========================== ================================== ================================== ===============
@@ -656,6 +736,12 @@ No. Invariant                  Tests                              Proofs and ass
                                clients)                           sva_collar.sv, formal sched
                                                                   (granted_collar_quiesced),
                                                                   sideband model
+5   After a transparent run of top_transparent_* and top_transp_* RTL assertions of sno_collar        None
+    a fault-free memory,       (content snapshot at own_gnt       (origin_write_data,
+    completed or aborted at    compared at release), collar       origin_loads_on_data_cycle) and
+    any cycle, every word      (origin register)                  sno_seq_transp (spacing); no proof
+    holds its value at the                                        yet
+    grant
 === ========================== ================================== ================================== ===============
 
 Corner cases
