@@ -53,28 +53,29 @@ and on a constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
 
 The figures of the last ``make synth`` run are given below. The run took
-about 3 minutes on 8 cores, so the full build is synthesized whole and not
+about 2 minutes on three threads, so the full build is synthesized whole and not
 unit by unit.
 
 ================================  ==========
 Figure                            Value
 ================================  ==========
-Cells                             263,372
-Registers                         50,270
-Cell area, macros included        39,165 um2
-Register file macros              4 (936 um2)
-Worst setup slack, clk            +592 ps
-Worst setup slack, tck            +3,902 ps
-Layout estimate, clk              +407 ps
+Cells                             324,074
+Registers                         58,581
+Cell area, macros included        47,465 um2
+Register file macros              4 (917 um2)
+Worst setup slack, clk            +324 ps
+Worst setup slack, tck            +3,901 ps
+Layout estimate, clk              +79 ps
 Latch, loop or undriven warnings  none
 Unconstrained ports or flops      none
 ================================  ==========
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The layout estimate also counts a clock tree, port buffers and wire
-loads by area. Its worst path runs from the paired-write register of a
-collar (``g_collar[48].u_collar.pair_q``) to a macro request port
-(``mem_req_o``), which has an output delay of 900 ps.
+loads by area. Its worst path runs from the operation register of a collar
+(``g_collar[61].u_collar.op_q``) through the background expander and the
+origin-relative write data to a macro request port (``mem_req_o``), which has
+an output delay of 900 ps.
 
 Memory Arrays
 -------------
@@ -111,32 +112,31 @@ Worst Core Clock Paths
 ----------------------
 
 The ten endpoints with the least setup slack on ``clk`` are listed below.
-They start at the geometry register of the address generator of controller 3
-or 2 (``g_ctrl[3].u_ctrl.u_seq.u_addr.geometry_q``) and end at the retention
-pause counter of its sequencer (``g_ctrl[3].u_ctrl.u_seq.pause_q``). The
-path runs through the last-row compare of ``sno_addr``, the element advance
-of ``sno_seq`` and the load of the pause count from the next program word
-(``rtl/sno_seq.sv``). It meets the clock.
+They are the registered first element of the next pass in the transparent
+sequencer (``u_seq.u_transp.first_map_q`` and ``first_word_q``). The path
+starts at the next pair entry (``u_seq.next_entry_q``) and runs through the
+built-in element table, the read map of a prediction pass and the pause
+skip (``rtl/sno_seq_transp.sv``). It meets the clock.
 
-=====  =============================  ===========
-Rank   Endpoint                       Slack (ps)
-=====  =============================  ===========
-1      ``g_ctrl[3]`` ``pause_q[1]``   +592.1
-2      ``g_ctrl[3]`` ``pause_q[9]``   +592.1
-3      ``g_ctrl[2]`` ``pause_q[12]``  +600.9
-4      ``g_ctrl[2]`` ``pause_q[4]``   +617.3
-5      ``g_ctrl[2]`` ``pause_q[5]``   +617.3
-6      ``g_ctrl[2]`` ``pause_q[6]``   +617.3
-7      ``g_ctrl[2]`` ``pause_q[7]``   +617.3
-8      ``g_ctrl[2]`` ``pause_q[8]``   +617.3
-9      ``g_ctrl[2]`` ``pause_q[10]``  +617.3
-10     ``g_ctrl[2]`` ``pause_q[11]``  +617.3
-=====  =============================  ===========
+=====  ==============================================  ===========
+Rank   Endpoint                                        Slack (ps)
+=====  ==============================================  ===========
+1      ``g_ctrl[2]`` ``u_transp.first_map_q[10]``      +323.5
+2      ``g_ctrl[0]`` ``u_transp.first_word_q[22]``     +328.6
+3      ``g_ctrl[2]`` ``u_transp.first_map_q[11]``      +331.9
+4      ``g_ctrl[0]`` ``u_transp.first_word_q[21]``     +337.8
+5      ``g_ctrl[2]`` ``u_transp.first_map_q[9]``       +384.0
+6      ``g_ctrl[0]`` ``u_transp.first_map_q[6]``       +389.7
+7      ``g_ctrl[0]`` ``u_transp.first_map_q[8]``       +389.7
+8      ``g_ctrl[0]`` ``u_transp.first_map_q[0]``       +390.7
+9      ``g_ctrl[0]`` ``u_transp.first_map_q[1]``       +390.7
+10     ``g_ctrl[0]`` ``u_transp.first_map_q[2]``       +390.7
+=====  ==============================================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 1,466 nets are over the slew limit and 10 over the capacitance
+Before layout, 1,739 nets are over the slew limit and 17 over the capacitance
 limit of the libraries. The largest is the synchronized core reset, which is
 left unbuffered before placement. The layout flow buffers these nets.
 
@@ -182,7 +182,9 @@ joined to the grid on M4 and M5. The routed netlist is then proved equal to
 the RTL. A run fails on an unrouted net, a router DRC violation, negative
 setup or hold slack at either corner, or a failed proof.
 
-The results of the last ``make pnr`` run are given below.
+The results of the last ``make pnr`` run are given below. That run was made
+on the RTL before transparent March and the period timer were added. Neither
+``make pnr`` nor ``make gate`` has been run on the present RTL.
 
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
