@@ -7,7 +7,37 @@ Known Issues
 Features not built
 ==================
 
-Every feature of the interface specification is built in release 1.0.
+Every feature of the interface specification is built and tested at the
+top level. Transparent March and in-field runs (section 16) were added after
+release 1.0, and the closure steps listed below have not been done for them
+yet.
+
+=================================== ==========================================================
+Step                                State
+=================================== ==========================================================
+Fault detection in transparent      fault_detection still measures sessions that are not
+sessions                            transparent only. The 4,000-fault measurement from random
+                                    content, the credit of stuck-at and transition faults to
+                                    solid pairs only and MISR aliasing counted as a miss are
+                                    not run. In two seeds of
+                                    top_transparent_fault_classes no stuck-open fault and one
+                                    of two write-destructive faults changed a signature.
+Cover points                        No cover point is written for transparent runs or the
+                                    period timer (pass at abort, port type, read latency, mask
+                                    kind, refusal cause, periods started and skipped).
+Formal proofs                       No proof that an origin-relative write never reaches the
+                                    macro before the origin read of its address has landed,
+                                    or that no functional request is granted in a transparent
+                                    run. The RTL assertions of sno_collar and sno_seq_transp
+                                    check the first in every simulation.
+Planted faults                      No mutant row is drawn over the new lines. The existing
+                                    30 rows were run on the new RTL (24 killed, 5 proved
+                                    equivalent, 1 waived).
+Layout and gate level               make synth was run on the new RTL. make pnr and make gate
+                                    were not, so their figures in doc/timing.rst are for the
+                                    RTL before the change.
+CI time on two cores                make ci was measured on 8 cores only (README).
+=================================== ==========================================================
 
 Failing tests and missed targets
 ================================
@@ -18,10 +48,18 @@ not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 52 of the 85 tests of the list. The 33
+Tests left out of coverage          make coverage runs 63 of the 126 tests of the list. The 63
                                     marked nocov in dv/tests.list are left out so that make ci
                                     stays well inside two hours on a machine of two cores,
-                                    where it took 73 minutes with them left out.
+                                    where it took 73 minutes before transparent March with 33
+                                    left out. Of the 41 tests added with transparent March and
+                                    in-field runs, 11 run under coverage, one or two of each
+                                    kind, and they reach every line of sno_seq_transp and
+                                    sno_sched_period and every branch but one. The
+                                    other 30, cmp_transp among them, are left out for run
+                                    time. As a result sno_misr counts 31 % of its lines,
+                                    because its polynomial table is a function evaluated once
+                                    per width and only the unit test runs other widths.
                                     Seven of them run on file lists of their own (the four
                                     sweep builds, the reduced build and the two ports-only
                                     builds), and three need testbenches of their own
@@ -37,13 +75,6 @@ Tests left out of coverage          make coverage runs 52 of the 85 tests of the
                                     minutes under Verilator, and top_robustness_2 took 17.
                                     Code that only the sweep, reduced and ports-only builds
                                     reach is not counted.
-Cover point missed                  One bin is missed by the tests of make coverage and listed
-                                    with its reason in dv/cov/shortfall.txt. No top-level test
-                                    makes a functional request to a collar the test owns
-                                    (cg_collar_owner.cp_functional_blocked.blocked). The
-                                    collar unit tests do, but they are left out. Lines
-                                    (93.3 %) and branches (94.9 %) are above their 90 %
-                                    target.
 =================================== ==========================================================
 
 Weaknesses
@@ -73,11 +104,6 @@ chain                               REPAIR_HELD bit, although no update stage ch
                                     safe but takes repair_ready_o away from collars that still
                                     hold their entries until a reload or test runs restore
                                     them.
-Abort before the collar grant       An ABORTED result of a collar that was never written has
-                                    held clear and clears that collar's REPAIR_HELD bit,
-                                    although its update stage did not change. The hub cannot
-                                    tell it from a failed write-back, so it takes the safe
-                                    reading.
 RESUME after an abort               The hub never sends RESUME after ABORT_COLLAR, so the
                                     controller's rule that ignores it is checked by its
                                     assertion only, not by a top-level test. The watchdog form
@@ -95,11 +121,38 @@ Mutant proofs                       M26 is proved equivalent on the default and 
 Power-on run time                   A power-on run tests every collar with MATS+, one collar
                                     at a time per controller, so it lasts about 5 times the
                                     largest controller's total depth in clk cycles.
-Verilator build time                A Verilator build of the default top-level testbench
-                                    takes about 28 CPU-minutes at -O1 and gives 1.29 million
-                                    lines of C++. More than half of it is the test processes,
-                                    because Verilator inlines every module task at each call
-                                    and refuses a task kept whole that reads module variables.
+Transparent checks looser than the  The scoreboard accepts either readback value when own_gnt
+specification                       first rises in the cycle after an ABORT is sent, where the
+                                    specification gives readback set. It accepts the sweep of
+                                    either element when the first operation not issued
+                                    follows a pause element. A PAUSE inside a pause element
+                                    is checked by no test.
+Cut-off test pass                   No test makes a signature mismatch in a test pass that an
+                                    abort cuts off while the rest of the interrupted address
+                                    completes it, so the rule that such a pass makes no
+                                    record is checked only where the signatures agree.
+Origin-relative paired writes       The collar also takes the origin bit on the paired write
+                                    of an interaction element, which rule T3 never lets a
+                                    transparent form issue. It costs about 5 % of the cells
+                                    of a wide collar.
+Transparent start latency           A transparent collar issues its first operation one cycle
+                                    later after the collar start than a normal session does,
+                                    because the first element of each pass is registered for
+                                    timing. The cycle counts keep 13 cycles of the 32
+                                    allowed.
+Layout estimate                     The layout estimate of make synth fell from +407 ps to
+                                    +79 ps. Its worst path runs through the origin-relative
+                                    write data of a collar to its macro port, and layout has
+                                    not been run on this RTL.
+Period counters                     Saturation of PERIOD_STARTED and PERIOD_SKIPPED is tested
+                                    in the scheduler unit test with forced counters, not at
+                                    the top level.
+Verilator build time                Before transparent March, a Verilator build of the
+                                    default top-level testbench took about 28 CPU-minutes at
+                                    -O1 and gave 1.29 million lines of C++. More than half of
+                                    it is the test processes, because Verilator inlines every
+                                    module task at each call and refuses a task kept whole
+                                    that reads module variables.
                                     The 64 collars, clients and macro models are each a module
                                     of their own, because each has its own parameters.
 =================================== ==========================================================

@@ -33,10 +33,13 @@ fail capture into a FIFO.
 
 ## Features
 
-Release 1.0 contains every feature of the interface specification
-(doc/interface.rst), which gives every port, register and rule. The known
-weaknesses and the tests that make coverage leaves out are listed in
-doc/known_issues.rst.
+Release 1.0 contains every feature of the first release of the interface
+specification (doc/interface.rst), which gives every port, register and
+rule. Transparent March and in-field runs with a period timer (section 16)
+have been added since, with their RTL and tests. Their fault-detection
+figures, cover points, proofs, planted faults and layout are not done yet.
+These, the known weaknesses and the tests that make coverage leaves out are
+listed in doc/known_issues.rst.
 
 | Feature | Where |
 |---|---|
@@ -50,6 +53,8 @@ doc/known_issues.rst.
 | On-the-fly redundancy analysis with verify passes, and the repair entry written and read back at every grant | sno_bira, sno_ctrl |
 | Fuse controller: duplicated CRC-checked OTP records, append programming with verify, repair chain load with marker and CRC, readback, reload, per-collar REPAIR_HELD and repair_ready_o | sno_fuse |
 | Scheduler: power budget, oldest-first admission, quiesce handshake with timeout, pause and resume, abort, watchdog, power-on run | sno_sched |
+| Transparent March: prediction and test passes of MATS+, March C-, March SS and user programs that meet rules T1 to T6, flips relative to the content found, read-latency spacing, MISR signatures, restore sweep after an abort | sno_seq, sno_collar, sno_cmp, sno_ctrl |
+| In-field runs: RUN_START in-field bit, period timer with start and skip rules, interrupts for transparent fails and skipped periods | sno_sched, sno_hub, sno_ctrl |
 
 ## Measured results
 
