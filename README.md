@@ -65,15 +65,18 @@ targets are the customer's.
 |---|---|---|---|
 | March C-, 16,384 words, RL 2, grant to result | 10n + 32 | 10n + 24, no idle cycle | make test (top_cycles_16k) |
 | March SS, 16,384 words, RL 2, grant to result | 22n + 32 | 22n + 24, no idle cycle | make test (top_cycles_16k) |
-| Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
+| Transparent MATS+, March C- and March SS, 16,384 words, RL 2, grant to result | 12n + 32, 22n + 32, 38n + 32 | 12n + 19, 22n + 19, 38n + 19, no idle cycle beyond the spacing rule | make test (top_transparent_cycles_16k, top_transparent_cycles_16k_ss) |
+| Release after an abort in a transparent test pass | RESULT within (RL + 2)n + 16 of the restore sweep's first read | (RL + 2)n + 6 in every aborted run | make test (top_transparent_abort_run, _watchdog, _quiesce, _sweep, _pairs) |
+| Content after transparent runs, completed or aborted | every word as at the grant | unchanged in every run of every port type, RL 1 to 3, widths 8 to 144 | make test (top_transparent_*, top_transp_*) |
+| Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs (not transparent) | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
 | Neighbor bridges, March C- solid and checkerboard, scramble on / off | report | 100% / 99.50%; plain checkerboard test 100% / 70.75% | make test (fault_detection) |
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build | 3.0 ns | +592 ps slack | make synth |
-| Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +897 ps, worst hold +16.3 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
-| Line and branch coverage, 52 of the 85 tests | 90% each | 93.3% lines, 94.9% branches | make coverage |
-| Cover points of the verification plan | every bin hit or excluded | 185 of 189 hit, 3 excluded, 1 missed (doc/known_issues.rst) | make coverage |
+| Core clock, slow corner, full build | 3.0 ns | +324 ps slack | make synth |
+| Layout, reduced build and hub, WC and BC, RTL before transparent March | no negative slack, no DRC, every net routed | clean at both corners, worst setup +897 ps, worst hold +16.3 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Line and branch coverage, 63 of the 126 tests | 90% each | 93.8% lines, 95.2% branches | make coverage |
+| Cover points of the verification plan | every bin hit or excluded | 186 of 189 hit, 3 excluded, none missed; no cover points yet for transparent runs (doc/known_issues.rst) | make coverage |
 
 ## Use
 
@@ -86,8 +89,8 @@ test of the TAP (`make access-openocd`), `make coverage` (the tests not
 marked nocov under Verilator, with line, branch and cover-point counting)
 and `make test` (unit and top-level tests in the simulator, dv/tests.list,
 on the default build, the four sweep builds of rtl/builds and the reduced
-build). The last `make ci`, run by .ci/run on a clean clone, took 31 minutes
-on 8 cores and 73 minutes on 2 cores. The verification plan is
+build). The last `make ci`, run by .ci/run on a clean clone, took 28 minutes
+on 8 cores (about 180 CPU-minutes). The verification plan is
 doc/verification_plan.rst. `make model` runs the Murphi models of the ring
 and sideband protocols (doc/models.rst) and is not part of CI. The tools
 that run each step, and their versions, are listed in tools/README.rst.
