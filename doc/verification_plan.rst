@@ -790,10 +790,16 @@ Robustness                     Correct result or reported error make test (top_r
                                within 2 ms                      and 2)                       worst 15,197 cycles
 Power-up fuse load             Within 2 ms (666,000 cycles),    make test (fuse_unit_1 to 3) 14,950 to 20,157 cycles
                                readback included
-Line and branch coverage       90 % of rtl/ each                make coverage                93.3 % of lines, 94.9 % of
-                                                                                             branches over 52 of the 85 tests
-Cover points                   Every bin hit or excluded        make coverage                185 of 189 hit, 3 excluded, 1
-                                                                                             missed (dv/cov/shortfall.txt)
+Transparent cycles on 16,384   Grant to result within 12n, 22n  make test                    12n + 19, 22n + 19, 38n + 19, no
+words                          and 38n + 32                     (top_transparent_cycles_16k  idle cycle beyond the spacing
+                                                                and its _ss variant)         rule
+Release after a transparent    RESULT within (RL + 2)n + 16 of  make test                    (RL + 2)n + 6
+abort                          the sweep's first read           (top_transparent_abort_*)
+Line and branch coverage       90 % of rtl/ each                make coverage                93.8 % of lines, 95.2 % of
+                                                                                             branches over 63 of the 126
+                                                                                             tests
+Cover points                   Every bin hit or excluded        make coverage                186 of 189 hit, 3 excluded,
+                                                                                             none missed
 ============================== ================================ ============================ ==================================
 
 Cover points and coverage
@@ -873,10 +879,11 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci`` and runs 52 of the 85 tests. The
-33 tests marked ``nocov`` are left out so that CI stays well inside two
+``make coverage`` is part of ``make ci`` and runs 63 of the 126 tests. The
+63 tests marked ``nocov`` are left out so that CI stays well inside two
 hours on two cores, and doc/known_issues.rst gives what they were measured
-to add. Seven of them need top-level builds of their own and three
+to add. Of the transparent, in-field and timer tests, one or two of each
+kind run under coverage. Seven of them need top-level builds of their own and three
 need the fault and collar testbenches. The default top-level build took 28
 CPU-minutes in Verilator, the other top-level builds are of its kind, and
 the collar testbench gives 635 MB of C++. The other 23 run on the default
