@@ -41,7 +41,12 @@ under build/formal, with one directory and one log per task, and prints one
 line per task. A task passes only when SymbiYosys reports PASS. A timeout
 (FORMAL_TIMEOUT, 900 s), a tool error or an undecided proof fails it. A task
 named in dv/formal/xfail.list is a known failure, which is printed but not
-counted. The last run took 1 min 27 s on 8 cores.
+counted. The last run, on the RTL with transparent March and the period
+timer, passed all 22 tasks in 31 s on 8 cores. In that RTL the collar
+proof expects every bit enabled for a transparent or origin-relative write,
+the comparator proof reads the MISR unit as well, and the scheduler proof
+leaves the period timer's inputs free. No property of transparent March
+itself is proved yet (doc/known_issues.rst).
 
 The engines are used as listed below.
 
