@@ -14,7 +14,9 @@ repair table. It reaches up to 8 controllers over a packet ring and a
 point-to-point sideband per controller. Each controller runs March
 algorithms on the collars of its cluster, one collar at a time, at one
 memory operation per cycle. A collar sits between a memory macro and its
-functional client and multiplexes test and functional traffic.
+functional client and multiplexes test and functional traffic. Section 16
+adds transparent March, which tests a memory without destroying its
+content, and in-field runs started by a period timer.
 
 The block diagram of the reference top (sno_top) is shown below.
 
