@@ -117,3 +117,36 @@ bind sno_fuse cov_fuse u_cov_fuse (
     .fuse_event_o (fuse_event_o),
     .chain_event_o(chain_event_o)
 );
+
+// The collar's port type and latency come from the configuration, at the
+// collar index the sequencer holds when the collar starts.
+bind sno_seq cov_transp_seq u_cov_transp_seq (
+    .clk_i         (clk_i),
+    .rst_n_i       (rst_n_i),
+    .transparent_i (transparent_i),
+    .collar_start_i(collar_start_i),
+    .port_type_i   (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].port_type),
+    .latency_i     (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].latency),
+    .abort_i       (abort_i),
+    .op_o          (op_o)
+);
+
+bind sno_ctrl_run cov_transp_run u_cov_transp_run (
+    .clk_i        (clk_i),
+    .rst_n_i      (rst_n_i),
+    .transparent_i(transparent_i),
+    .refusal_o    (refusal_o),
+    .sb_up_o      (sb_up_o),
+    .sb_up_ready_i(sb_up_ready_i)
+);
+
+bind sno_sched_period cov_transp_period u_cov_transp_period (
+    .clk_i       (clk_i),
+    .rst_n_i     (rst_n_i),
+    .start_i     (start_o != '0),
+    .skip_event_o(skip_event_o),
+    .mask_empty_i(mask_i == '0),
+    .mask_busy_i ((mask_i & busy_i) != '0),
+    .unlocked_i  ((mask_i & ~lock_apb_i) != '0),
+    .hold_i      (hold_i)
+);
