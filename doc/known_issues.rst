@@ -22,9 +22,6 @@ sessions                            transparent only. The 4,000-fault measuremen
                                     not run. In two seeds of
                                     top_transparent_fault_classes no stuck-open fault and one
                                     of two write-destructive faults changed a signature.
-Cover points                        No cover point is written for transparent runs or the
-                                    period timer (pass at abort, port type, read latency, mask
-                                    kind, refusal cause, periods started and skipped).
 Formal proofs                       No proof that an origin-relative write never reaches the
                                     macro before the origin read of its address has landed,
                                     or that no functional request is granted in a transparent
@@ -36,7 +33,6 @@ Planted faults                      No mutant row is drawn over the new lines. T
 Layout and gate level               make synth was run on the new RTL. make pnr and make gate
                                     were not, so their figures in doc/timing.rst are for the
                                     RTL before the change.
-CI time on two cores                make ci was measured on 8 cores only (README).
 =================================== ==========================================================
 
 Failing tests and missed targets
@@ -48,16 +44,17 @@ not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 63 of the 126 tests of the list. The 63
+Tests left out of coverage          make coverage runs 64 of the 126 tests of the list. The 62
                                     marked nocov in dv/tests.list are left out so that make ci
                                     stays well inside two hours on a machine of two cores,
-                                    where it took 73 minutes before transparent March with 33
-                                    left out. Of the 41 tests added with transparent March and
-                                    in-field runs, 11 run under coverage, one or two of each
-                                    kind, and they reach every line of sno_seq_transp and
-                                    sno_sched_period and every branch but one. The
-                                    other 30, cmp_transp among them, are left out for run
-                                    time. As a result sno_misr counts 31 % of its lines,
+                                    where it took 74 minutes. Of the 41 tests added with
+                                    transparent March and in-field runs, 12 run under
+                                    coverage, one or two of each kind, and they reach every
+                                    line of sno_seq_transp and sno_sched_period and every
+                                    branch but one. The other 29, cmp_transp among them, are
+                                    left out for run time. Aborts between two pairs are
+                                    counted by the sequencer unit tests only, because
+                                    top_transparent_abort_pairs is left out. As a result sno_misr counts 31 % of its lines,
                                     because its polynomial table is a function evaluated once
                                     per width and only the unit test runs other widths.
                                     Seven of them run on file lists of their own (the four

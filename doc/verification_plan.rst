@@ -796,9 +796,9 @@ words                          and 38n + 32                     (top_transparent
 Release after a transparent    RESULT within (RL + 2)n + 16 of  make test                    (RL + 2)n + 6
 abort                          the sweep's first read           (top_transparent_abort_*)
 Line and branch coverage       90 % of rtl/ each                make coverage                93.8 % of lines, 95.2 % of
-                                                                                             branches over 63 of the 126
+                                                                                             branches over 64 of the 126
                                                                                              tests
-Cover points                   Every bin hit or excluded        make coverage                186 of 189 hit, 3 excluded,
+Cover points                   Every bin hit or excluded        make coverage                212 of 215 hit, 3 excluded,
                                                                                              none missed
 ============================== ================================ ============================ ==================================
 
@@ -879,11 +879,16 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci`` and runs 63 of the 126 tests. The
-63 tests marked ``nocov`` are left out so that CI stays well inside two
+``make coverage`` is part of ``make ci`` and runs 64 of the 126 tests. The
+62 tests marked ``nocov`` are left out so that CI stays well inside two
 hours on two cores, and doc/known_issues.rst gives what they were measured
 to add. Of the transparent, in-field and timer tests, one or two of each
-kind run under coverage. Seven of them need top-level builds of their own and three
+kind run under coverage. The cover points of transparent runs and the
+period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
+taken (before the first pass, prediction, test with its sweep, between
+pairs), the port type and read latency of each transparent collar, the flip
+mask kind of each pair, the transparent verdicts and pair_na, each refusal
+cause, periods started and skipped, and each skip cause. Seven of them need top-level builds of their own and three
 need the fault and collar testbenches. The default top-level build took 28
 CPU-minutes in Verilator, the other top-level builds are of its kind, and
 the collar testbench gives 635 MB of C++. The other 23 run on the default

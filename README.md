@@ -36,8 +36,9 @@ fail capture into a FIFO.
 Release 1.0 contains every feature of the first release of the interface
 specification (doc/interface.rst), which gives every port, register and
 rule. Transparent March and in-field runs with a period timer (section 16)
-have been added since, with their RTL and tests. Their fault-detection
-figures, cover points, proofs, planted faults and layout are not done yet.
+have been added since, with their RTL, tests and cover points. Their
+fault-detection figures, proofs, planted faults and layout are not done
+yet.
 These, the known weaknesses and the tests that make coverage leaves out are
 listed in doc/known_issues.rst.
 
@@ -75,8 +76,8 @@ targets are the customer's.
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
 | Core clock, slow corner, full build | 3.0 ns | +324 ps slack | make synth |
 | Layout, reduced build and hub, WC and BC, RTL before transparent March | no negative slack, no DRC, every net routed | clean at both corners, worst setup +897 ps, worst hold +16.3 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
-| Line and branch coverage, 63 of the 126 tests | 90% each | 93.8% lines, 95.2% branches | make coverage |
-| Cover points of the verification plan | every bin hit or excluded | 186 of 189 hit, 3 excluded, none missed; no cover points yet for transparent runs (doc/known_issues.rst) | make coverage |
+| Line and branch coverage, 64 of the 126 tests | 90% each | 93.8% lines, 95.2% branches | make coverage |
+| Cover points of the verification plan, transparent runs and the period timer included | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
 
 ## Use
 
@@ -90,7 +91,7 @@ marked nocov under Verilator, with line, branch and cover-point counting)
 and `make test` (unit and top-level tests in the simulator, dv/tests.list,
 on the default build, the four sweep builds of rtl/builds and the reduced
 build). The last `make ci`, run by .ci/run on a clean clone, took 28 minutes
-on 8 cores (about 180 CPU-minutes). The verification plan is
+on 8 cores and 74 minutes on 2 cores. The verification plan is
 doc/verification_plan.rst. `make model` runs the Murphi models of the ring
 and sideband protocols (doc/models.rst) and is not part of CI. The tools
 that run each step, and their versions, are listed in tools/README.rst.
