@@ -1142,6 +1142,9 @@ bit   test_found;
 `include "tb_transparent_abort_tests.svh"
 `include "tb_transparent_client_tests.svh"
 `include "tb_infield_tests.svh"
+`include "tb_transparent_boundary_tests.svh"
+`include "tb_transparent_cutoff_tests.svh"
+`include "tb_transparent_fault_tests.svh"
 
 // ============================================================================
 // Main
