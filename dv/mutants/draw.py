@@ -13,6 +13,7 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
 TESTS = Path("dv/tests.list")
+UNITS = Path("dv/mutants/units.list")
 SOURCE = Path("build/mutants/random_source")
 SEED = "sinoite-mbist-mutants"
 
@@ -147,8 +148,20 @@ def candidates(path):
             yield number, text, kind, operators
 
 
-def unit_of(path):
-    return "_".join(path.stem.split("_")[:2])
+def unit_of(path, enabled):
+    unit = "_".join(path.stem.split("_")[:2])
+    if unit in enabled:
+        return unit
+    # A shared file (sno_bg.sv, sno_misr.sv) goes to the smallest enabled unit
+    # whose file list holds it, so that its rows run in make mutants.
+    owners = []
+    for name in enabled:
+        file_list = Path(f"rtl/{name}.f")
+        if file_list.exists():
+            entries = file_list.read_text().split()
+            if str(path) in entries:
+                owners.append((len(entries), name))
+    return min(owners)[1] if owners else unit
 
 
 def test_for(unit, tests):
@@ -159,6 +172,24 @@ def test_for(unit, tests):
         if name.startswith(unit) or name.startswith(unit.removeprefix("sno_")):
             return name
     return "-"
+
+
+def changed_lines(path, revision):
+    tracked = subprocess.run(["git", "ls-files", "--error-unmatch", str(path)],
+                             capture_output=True).returncode == 0
+    if not tracked:
+        return None
+    # Hunks of the working tree against the revision, new side only
+    diff = subprocess.run(
+        ["git", "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", str(path)],
+        capture_output=True, text=True, check=True,
+    ).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        lines.update(range(start, start + count))
+    return lines
 
 
 # ============================================================================
@@ -186,11 +217,21 @@ def main():
     parser = argparse.ArgumentParser(description="Append drawn mutants to the table.")
     parser.add_argument("count", type=int, nargs="?", default=30)
     parser.add_argument("--exclude", action="append", default=[], help="file to leave out")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only lines added or changed since this revision")
+    parser.add_argument("--table", type=Path, default=TABLE, help="table to append to")
+    parser.add_argument("--pool", action="store_true",
+                        help="print the candidate counts and leave the table alone")
     args = parser.parse_args()
+    if args.since and subprocess.run(
+            ["git", "rev-parse", "--verify", "--quiet", f"{args.since}^{{commit}}"],
+            capture_output=True).returncode != 0:
+        sys.exit(f"draw.py: {args.since} is not a revision")
 
+    table_path = args.table
     rows = []
-    if TABLE.exists():
-        for text in TABLE.read_text().splitlines():
+    if table_path.exists():
+        for text in table_path.read_text().splitlines():
             if text and not text.startswith("#"):
                 rows.append(dict(zip(COLUMNS, text.split("\t"))))
     taken = {(row["file"], row["old"].strip()) for row in rows}
@@ -203,17 +244,33 @@ def main():
             if fields and not fields[0].startswith("#") and len(fields) >= 2:
                 tests.append((fields[0], fields[1]))
 
+    enabled = []
+    if UNITS.exists():
+        enabled = [text.strip() for text in UNITS.read_text().splitlines()
+                   if text.strip() and not text.startswith("#")]
+
     pool = {"control": [], "datapath": []}
     details = {}
+    per_file = {}
     for path in sorted(Path("rtl").glob("*.sv")):
         if path.name.endswith("_pkg.sv") or str(path) in args.exclude:
             continue
+        changed = changed_lines(path, args.since) if args.since else None
         for number, text, kind, operators in candidates(path):
             if (str(path), text.strip()) in taken:
                 continue
+            if changed is not None and number not in changed:
+                continue
+            per_file.setdefault(str(path), {"control": 0, "datapath": 0})[kind] += 1
             key = f"{path}:{number}"
             pool[kind].append(key)
             details[key] = (path, number, text, kind, operators)
+
+    if args.pool:
+        for name, counts in per_file.items():
+            print(f"{name:28} {counts['control']:4} control {counts['datapath']:4} datapath")
+        print(f"{'total':28} {len(pool['control']):4} control {len(pool['datapath']):4} datapath")
+        return
 
     half = args.count // 2
     control = shuffle(pool["control"], half, draw_seed + "-control")
@@ -239,18 +296,18 @@ def main():
                 break
         if not new or new == text:
             continue
-        unit = unit_of(path)
+        unit = unit_of(path, enabled)
         added.append([f"M{next_id:02d}", unit, str(path), str(number), kind, name,
                       test_for(unit, tests), "drawn", text, new])
         next_id += 1
 
-    new_table = not TABLE.exists() or TABLE.stat().st_size == 0
-    with TABLE.open("a") as table:
+    new_table = not table_path.exists() or table_path.stat().st_size == 0
+    with table_path.open("a") as table:
         if new_table:
             table.write(HEADER + "# " + "\t".join(COLUMNS) + "\n")
         for row in added:
             table.write("\t".join(row) + "\n")
-    print(f"draw.py: {len(added)} rows added to {TABLE}")
+    print(f"draw.py: {len(added)} rows added to {table_path}")
 
 
 if __name__ == "__main__":

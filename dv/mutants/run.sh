@@ -20,12 +20,17 @@ mkdir -p "$out"
 # Rows of enabled units
 # ============================================================================
 
+# ROWS, if set, names the rows to run (M33 M34, or M33-M42).
 names=$(awk '!/^#/' "$units" | xargs echo)
 enabled=" $names "
-rows=$(awk -F'\t' -v enabled="$enabled" '!/^#/ && NF && index(enabled, " " $2 " ")' "$table")
+picked=" $(printf '%s\n' ${ROWS:-} | awk -F- '
+  NF == 2 { for (i = substr($1, 2) + 0; i <= substr($2, 2) + 0; i++) printf "M%02d ", i; next }
+  NF == 1 { printf "%s ", $0 }') "
+rows=$(awk -F'\t' -v enabled="$enabled" -v picked="$picked" '
+  !/^#/ && NF && index(enabled, " " $2 " ") && (picked == "  " || index(picked, " " $1 " "))' "$table")
 total=$(awk '!/^#/ && NF' "$table" | wc -l)
 count=$(printf '%s' "$rows" | awk 'NF' | wc -l)
-echo "mutants: $count of $total rows belong to enabled units (${names:-none})"
+echo "mutants: $count of $total rows belong to enabled units (${names:-none})${ROWS:+ and to ROWS}"
 [ "$count" -gt 0 ] || { echo "mutants: 0 killed, 0 survived, 0 run"; exit 0; }
 
 missing=$(printf '%s\n' "$rows" | awk -F'\t' '$7 == "-" { print $1 }' | xargs echo)
