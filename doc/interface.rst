@@ -1545,7 +1545,8 @@ origin-relative write issued in cycle t' reaches the macro in t' + 1 with
 data taken from the register in that cycle, so t' ≥ t + RL + 1 gives the
 value of its own address. No path leads from the macro's read data to its
 inputs within one cycle. The register holds its value until the next origin
-read, also while issue is stopped.
+read, also while issue is stopped. A paired operation never carries
+desc.origin, so a paired write always takes its own pattern and mask.
 
 Pauses, aborts and the restore sweep
 ------------------------------------

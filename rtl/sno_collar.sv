@@ -199,24 +199,17 @@ module sno_collar #(
   logic [DATA_W-1:0] origin_q;
   logic [DATA_W-1:0] op_write_data;
   logic [DATA_W-1:0] op_write_mask;
-  logic [DATA_W-1:0] pair_write_data;
-  logic [DATA_W-1:0] pair_write_mask;
 
   // The write data comes from the origin register only, never from the read
   // data of the same cycle, so no path runs from the macro outputs to its
-  // inputs.
+  // inputs. Only the main operation can be origin-relative, because a
+  // transparent program has no interaction element (rule T3).
   always_comb begin
-    op_write_data   = op_data;
-    op_write_mask   = op_mask;
-    pair_write_data = pair_data;
-    pair_write_mask = pair_mask;
+    op_write_data = op_data;
+    op_write_mask = op_mask;
     if (op_q.desc.origin) begin
       op_write_data = origin_q ^ op_data;
       op_write_mask = WIDTH_MASK;
-    end
-    if (pair_q.desc.origin) begin
-      pair_write_data = origin_q ^ pair_data;
-      pair_write_mask = WIDTH_MASK;
     end
   end
 
@@ -256,14 +249,14 @@ module sno_collar #(
       if (op_q.en && op_q.we) begin
         test_port_b = test_port(1'b1, 1'b1, op_q.addr, op_write_data, op_write_mask);
       end else begin
-        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_write_data, pair_write_mask);
+        test_port_b = test_port(pair_q.en, 1'b1, pair_q.addr, pair_data, pair_mask);
       end
     end else if (main_b_q) begin
-      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_write_data, pair_write_mask);
+      test_port_a = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data, pair_mask);
       test_port_b = test_port(op_q.en, op_q.we, op_q.addr, op_write_data, op_write_mask);
     end else begin
       test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_write_data, op_write_mask);
-      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_write_data, pair_write_mask);
+      test_port_b = test_port(pair_q.en, pair_q.we, pair_q.addr, pair_data, pair_mask);
     end
   end
 
@@ -467,12 +460,13 @@ module sno_collar #(
     (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
     (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
 
-  // An origin-relative write enables every bit below the width.
+  // An origin-relative write enables every bit below the width, and a paired
+  // write the bits of its mask pattern only.
   logic [DATA_W-1:0] op_enables;
   logic [DATA_W-1:0] pair_enables;
 
   assign op_enables   = op_q.desc.origin ? WIDTH_MASK : op_mask;
-  assign pair_enables = pair_q.desc.origin ? WIDTH_MASK : pair_mask;
+  assign pair_enables = pair_mask;
 
   test_write_masked_a :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
@@ -521,12 +515,11 @@ module sno_collar #(
     op_write_port.en && op_write_port.we && op_write_port.addr == op_q.addr &&
     op_write_port.wdata == ((origin_q ^ op_data) & WIDTH_MASK) && op_write_port.bwe == WIDTH_MASK);
 
-  origin_pair_write_data :
+  pair_write_pattern :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q && pair_write_applied && pair_q.desc.origin |->
+    own_gnt_q && pair_write_applied |->
     pair_write_port.en && pair_write_port.we && pair_write_port.addr == pair_q.addr &&
-    pair_write_port.wdata == ((origin_q ^ pair_data) & WIDTH_MASK) &&
-    pair_write_port.bwe == WIDTH_MASK);
+    pair_write_port.wdata == (pair_data & WIDTH_MASK) && pair_write_port.bwe == pair_enables);
 
   origin_loads_on_data_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) origin_load == $past(
@@ -538,6 +531,10 @@ module sno_collar #(
 
   origin_zero_above_width :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) (origin_q & ~WIDTH_MASK) == '0);
+
+  pair_never_origin :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    own_here && tbus_req_i.pair.en |-> !tbus_req_i.pair.desc.origin);
 `endif
 
 endmodule

@@ -696,6 +696,8 @@ module sno_seq #(
       op_o.valid |-> op_o.pair_desc.wmask == WMASK_ALL);
   a_pair_write_is_read :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.pair_en |-> !op_o.we);
+  a_pair_never_origin :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !op_o.pair_desc.origin);
   a_transp_only_in_session :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.valid && !$past(
       active

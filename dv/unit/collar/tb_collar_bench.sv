@@ -213,8 +213,8 @@ module tb_collar_bench #(
   pattern pair_pattern;
 
   // A random test operation with its expected macro ports one cycle later.
-  // The given share of operations is transparent, half of them origin reads
-  // or origin-relative writes.
+  // The given share of operations is transparent, half of the main ones origin
+  // reads or origin-relative writes. A paired write never carries desc.origin.
   function automatic sno_tbus_req_t tbus_random(output word_t op_word, output word_t pair_word,
                                                 input int transparent = 0);
     sno_tbus_req_t request;
@@ -222,7 +222,7 @@ module tb_collar_bench #(
     op_pattern.draw(GEOM);
     pair_pattern.draw(GEOM);
     if ($urandom_range(0, 99) < transparent) op_pattern.draw_transparent(GEOM, 1'($urandom));
-    if ($urandom_range(0, 99) < transparent) pair_pattern.draw_transparent(GEOM, 1'($urandom));
+    if ($urandom_range(0, 99) < transparent) pair_pattern.draw_transparent(GEOM, 1'b0);
     op_word         = op_pattern.word(GEOM);
     pair_word       = pair_pattern.word(GEOM);
     request.op.en   = $urandom_range(0, 9) < 8;
