@@ -112,7 +112,123 @@ the decoder faults because [MA] section 5 builds it on March C-, whose decoder
 coverage [CB] section 5.2 explains. RDF, DRDF and WDF are the read- and
 write-destructive faults that [MA] section 5 adds for March SS. Bridges and
 the intermittent cell are credited to no algorithm. Bridges are reported in
-section 7, and the intermittent cell exists for the repeat-read filter.
+section 9, and the intermittent cell exists for the repeat-read filter.
+
+Transparent sessions
+====================
+
+In a transparent session every pair runs a prediction pass of reads only and
+then a test pass of the transparent form, and the pair fails when the two MISR
+signatures differ (specification, section "Transparent March"). A pair detects
+a fault only when a read of the test pass, with its flip removed, returns
+another word than the same read of the prediction pass. The prediction pass
+reads the same cells in the same order, so a fault that corrupts a read in the
+same way in both passes cancels. The test pass writes every cell relative to
+the word a that it found, where a is the content at the start of the pair.
+A fault that needs a particular value of a cell or of its aggressor is
+therefore sensitized only for some contents. A class is credited to a
+transparent built-in only when it is detected for every content and every
+position of its cells in the address order.
+
+The credit of each transparent built-in is given below. A bit outside the flip
+mask F of an intra-word pair is never written with a new value (design review
+TR-04), so stuck-at, transition, coupling and write-destructive faults are
+credited on the solid pair only.
+
+=========== ============================================ ========================
+Built-in    Solid pair                                   Intra-word pair
+=========== ============================================ ========================
+MATS+       SAF, TF                                      None
+March C-    SAF, TF, CFin, CFst with the aggressor in    AF (all four)
+            another word, AF (all four)
+March SS    SAF, TF, CFin, CFid and CFst with the        AF (all four), RDF, DRDF
+            aggressor in another word, AF (all four),
+            RDF, DRDF, WDF
+=========== ============================================ ========================
+
+The transparent MATS+ is ⇑(r,w̄); ⇓(r̄,w); ⇕(r), the form of the six-operation
+MATS+, and keeps its credit. March C- and March SS lose SOF and the couplings
+between two cells of one word. Bridges and the intermittent cell are credited
+to no transparent built-in either. The reason for each class is given below.
+A read "reads ā" when it returns ā once its flip is removed, while the
+prediction pass read a at the same place.
+
+=============== =========== ================================================================
+Class           Credit      Reason
+=============== =========== ================================================================
+SAF             All three   The stuck cell holds its value s, so a = s. The w̄ of element 1
+                            cannot move it, and the r̄ of element 2 reads s̄.
+TF              All three   Every cell is written to ā and back to a (elements 1 and 2 of
+                            MATS+, 1 to 4 of March C- and March SS), so the failing
+                            transition is made for any a. The next read of the cell, in the
+                            following element, reads ā where a is expected or a where ā is
+                            expected.
+SOF             None        The open cell returns what its IO latched on the previous read
+                            of the port ([MA] section 2). Inside an element that read has
+                            the same flip as the read of the open cell, so the flip cancels
+                            and the word equals that of the prediction pass. The flip
+                            changes only at the first address of an element, so the fault
+                            is detected only when its word is the first or the last of the
+                            address order, and then for any content.
+CFin            March C-,   The aggressor makes one transition of each direction in the
+                March SS    ascending elements 1 and 2 and again in the descending elements
+                            3 and 4, whatever a holds. The victim is read first in every
+                            element, so an inversion is read before the victim is written
+                            again, on either side of the aggressor and also inside its
+                            own word.
+CFst, other     March C-,   Over elements 1 to 4 the writes of the two words meet all four
+word            March SS    combinations of a and ā in aggressor and victim. For any
+                            content the aggressor therefore holds its state at a write of
+                            one of the words while the victim should hold the value opposite
+                            to the forced one, and the victim's next read returns the forced
+                            value.
+CFid, other     March SS    The aggressor makes the sensitizing transition in element 1 or 2
+word                        and again in element 3 or 4. At these two writes the victim
+                            holds opposite values relative to a, so at one of them it does
+                            not hold the forced value, and its next read returns the forced
+                            value.
+CFst, CFid,     None        Both cells are written together, so they hold their values of a
+same word                   or both inverted. The fault is sensitized only when
+                            a_agg ⊕ a_vic differs from s ⊕ v, with s the aggressor state
+                            (CFst) or the value its transition ends at (CFid) and v the
+                            forced value. An intra-word pair gives no better guarantee,
+                            because the absolute values still come from a.
+AF no cell      March C-,   Address x reads the floating level C in both passes and writes
+                March SS    nowhere. The r̄ of element 2 reads C ⊕ F where the prediction
+                            pass read C.
+AF other cell   March C-,   Address x reads and writes word y. In element 1, whichever of x
+                March SS    and y comes second reads y after the other has written
+                            a_y ⊕ F into it.
+AF shared cell  March C-,   Addresses x and y both select both words and read their wired
+                March SS    word V. In element 1 the first of them writes V ⊕ F into both,
+                            and the second reads V ⊕ F where the prediction pass read V.
+AF two cells    March C-,   Writes through x also reach y, and x reads the wired word of
+                March SS    the two. From x's first write on, y holds a word derived from
+                            x's read, and for every content a read of x or y in element 1
+                            or 2 differs from the prediction pass.
+RDF, DRDF       March SS    The prediction pass reads every cell 13 times, an odd count, so
+                            the faulty cell enters the test pass inverted. Its first read
+                            of the test pass then returns a (RDF) or ā (DRDF) where the
+                            first read of the prediction pass returned ā (RDF) or a (DRDF).
+                            No write is needed, so intra-word pairs detect them as well.
+WDF             March SS    The w of elements 1 and 3 writes a onto a, and the w̄ of elements
+                            2 and 4 writes ā onto ā, so a non-transition write of either
+                            value is made for any content. The r after that write reads the
+                            flipped cell. A bit outside F of an intra-word pair receives
+                            non-transition writes of a only and is detected only when a
+                            equals the fault's value.
+=============== =========== ================================================================
+
+The transparent MATS+ and March C- make only transition writes on a solid
+pair, so they never sensitize a WDF, and their detections of RDF, DRDF and
+decoder faults are not credited, as in section 3.
+
+Each credited row makes at least one read of the test pass differ from the
+prediction pass. A difference in a single read word always changes the
+signature, because every MISR step is invertible. Differences in several reads
+can cancel with a probability of at most 2^-M per pair, M being the MISR
+width of at least 32 bits, and that is the only miss of a credited class the
+table allows.
 
 Session pair lists
 ==================
@@ -141,7 +257,7 @@ March SS lists hold 7 to 11 pairs. The choice rests on the following.
 - The algorithms and their credit are stated on an all-zero initialization
   ([MA] section 1), which is the solid background. SAF and TF are
   single-cell classes and need nothing more, so the MATS+ lists hold the two
-  checkerboards only because the single-background trials of section 6 draw
+  checkerboards only because the single-background trials of section 7 draw
   from all three array backgrounds.
 - A fault between two cells shows only while the two cells hold opposite
   values ([CB] section 6.2). [CB] sections 6.3 and 7 pair March C- with the
