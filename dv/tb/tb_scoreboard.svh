@@ -358,7 +358,6 @@ class transp_track;
   fail_rec_t          records       [$];
 
   bit                 readback_seen;
-  bit                 readback_either;
   bit                 held_expected;
   logic [CHAIN_W-1:0] stage_at_grant;
   longint             own_cycle;
@@ -400,7 +399,6 @@ class transp_track;
       seen_sig[p]   = '0;
     end
     readback_seen     = 1'b0;
-    readback_either   = 1'b0;
     own_cycle         = -1;
     held_expected     = 1'b0;
     pins_known        = 1'b0;
@@ -422,7 +420,7 @@ class transp_track;
 
   // readback of the RESULT against the read-back at grant
   function bit readback_fits(bit readback);
-    return readback_either || readback == readback_seen;
+    return readback == readback_seen;
   endfunction
 
   function sno_verdict_e verdict_expected();
@@ -977,37 +975,57 @@ class scoreboard;
     tp.stage_at_grant = stage;
     tp.held_expected  = stage === CHAIN_W'(track.granted_entry);
 
-    // An abort taken before own_gnt leaves readback clear. The controller
-    // takes it in the cycle after the message, and when own_gnt comes in
-    // that same cycle the order is not given, so either result stands.
-    tp.readback_seen   = !tp.abort_seen || at <= tp.abort_cycle + 1;
-    tp.readback_either = tp.abort_seen && at == tp.abort_cycle + 1;
+    // Only an own_gnt that first rises after cycle m + 1 of an abort sent in
+    // cycle m finds the collar aborted, so one in m + 1 still reads back
+    tp.readback_seen = !tp.abort_seen || at <= tp.abort_cycle + 1;
     if (track.ops_seen == 0) begin
       track.model_mem.copy_from(track.mem);
       track.grant_mem.copy_contents(track.mem);
     end
   endfunction
 
-  function bit sweep_flip(transp_gen sweep, int unsigned step);
-    return step < sweep.sweep_done ? sweep.left_flip[sweep.sweep_element] :
-                                     sweep.found_flip[sweep.sweep_element];
-  endfunction
-
-  // Two sweeps that have not started and would issue the same operations
-  function bit same_sweep(transp_gen a, transp_gen b);
-    if (!a.restore_kind || !b.restore_kind) return 1'b0;
-    if (a.step != 0 || a.sweep_write || b.step != 0 || b.sweep_write) return 1'b0;
-    if (a.sweep_down != b.sweep_down) return 1'b0;
-    for (int step = 0; step < int'(a.geo.depth); step++) begin
-      if (sweep_flip(a, step) != sweep_flip(b, step)) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   function string op_text(transp_op_t op);
     return $sformatf("%s %0d (pass %s pair %0d element %0d sweep %0d op %0d)",
                      op.we ? "write" : "read", op.addr, op.pass.name(), op.pair, op.element,
                      op.sweep, op.op_index);
+  endfunction
+
+  // Pause element in which issue stopped, or 0. It is the interrupted
+  // element when one of its cycles is still due in the first cycle without
+  // issue. A PAUSE hold that began inside it stops it there, and one that
+  // ended before the abort starts the whole pause again.
+  function int stop_pause(collar_track track, transp_gen reading, transp_op_t op);
+    transp_track tp;
+    longint      stop;
+    longint      base;
+    longint      offset;
+    longint      length;
+    int          first;
+    tp = track.tp;
+    if (!op.address_first || op.step != 0 || op.gap_before == 0) return 0;
+    stop   = tp.abort_last + 1;
+    base   = track.last_op_cycle + 1;
+    offset = -1;
+    foreach (tp.hold_from[i]) begin
+      if (tp.hold_from[i] >= stop || tp.hold_from[i] >= base + op.gap_before) break;
+      if (tp.hold_until[i] >= stop) begin
+        offset = tp.hold_from[i] - base;
+        break;
+      end
+      base = tp.hold_until[i];
+    end
+    if (offset < 0) offset = stop - base;
+    if (offset < 0 || offset >= op.gap_before) return 0;
+
+    // Pauses just ahead of the element, in issue order
+    first = int'(op.element);
+    while (first > 1 && !is_march(reading.elements[first-1])) first--;
+    for (int e = first; e < int'(op.element); e++) begin
+      length = longint'(reading.elements[e][23:0]) + 1;
+      if (offset < length) return e;
+      offset -= length;
+    end
+    return 0;
   endfunction
 
   // The first operation not issued by the last cycle an abort allows names
@@ -1018,7 +1036,7 @@ class scoreboard;
     transp_gen   reading;
     transp_gen   sweep;
     transp_op_t  op;
-    bit          known;
+    int          pause;
     tp             = track.tp;
     tp.cut_decided = 1'b1;
     reading        = tp.main_reading();
@@ -1035,20 +1053,10 @@ class scoreboard;
     tp.cut_whole = op.address_first;
     reading.cut  = 1'b1;
     sweep        = reading.copy();
-    sweep.begin_restore(op.element, op.address_first ? op.step : op.step + 1);
+    pause        = stop_pause(track, reading, op);
+    if (pause > 0) sweep.begin_restore(pause, 0);
+    else sweep.begin_restore(op.element, op.address_first ? op.step : op.step + 1);
     tp.sweeps.push_back(sweep);
-
-    // A pause element just ahead may hold the interruption instead, and
-    // its sweep runs up
-    if (op.address_first && op.step == 0) begin
-      for (int e = int'(op.element) - 1; e >= 1 && !is_march(reading.elements[e]); e--) begin
-        sweep = reading.copy();
-        sweep.begin_restore(e, 0);
-        known = 1'b0;
-        foreach (tp.sweeps[i]) if (same_sweep(tp.sweeps[i], sweep)) known = 1'b1;
-        if (!known) tp.sweeps.push_back(sweep);
-      end
-    end
     if (tp.cut_whole) tp.hyps = tp.sweeps;
   endfunction
 
