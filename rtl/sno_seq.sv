@@ -716,6 +716,9 @@ module sno_seq #(
   a_sweep_under_restore :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.pass == PASS_RESTORE |-> restore_o && !done_o);
+  a_cut_pass_no_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.pass == PASS_TEST && op_o.pass_last |-> !restore_o);
 `endif
 
 endmodule

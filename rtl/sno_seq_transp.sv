@@ -507,7 +507,7 @@ module sno_seq_transp #(
       op_o.op          = op_index_o;
       op_o.pass        = pass_q;
       op_o.pass_first  = active_q && pass_open_q;
-      op_o.pass_last   = active_q && pass_end_i;
+      op_o.pass_last   = active_q && pass_end_i && !wind;
     end
   end
 
