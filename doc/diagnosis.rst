@@ -79,7 +79,8 @@ STOPPED (state 2) once issue has halted and every operation in flight has
 been compared. From then on the FIFO, the counters and the resume point no
 longer change. The resume point is the first operation not issued, given as
 pair, element, repeat pass, operation index and sweep index. When the stop
-falls in a pause element the resume point names the pause with operation 0.
+falls in a pause element the resume point names the pause with operation 0,
+and the pause keeps the rest of its count for the resume.
 
 A resume continues from the resume point on the next cycles. A stopped and
 resumed collar issues exactly the operations of an uninterrupted run, so
