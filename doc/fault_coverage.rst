@@ -223,6 +223,14 @@ The transparent MATS+ and March C- make only transition writes on a solid
 pair, so they never sensitize a WDF, and their detections of RDF, DRDF and
 decoder faults are not credited, as in section 3.
 
+The directed tests top_transparent_fault_mats, top_transparent_fault_march_cm
+and top_transparent_fault_march_ss plant one fault of each credited class and
+require FAIL with one signature record per failing pair. The tests
+top_transparent_sof_escape and top_transparent_wdf_escape require PASS with no
+record for a stuck-open cell inside the address order and for write-destructive
+cells that no pair sensitizes, and FAIL for the stuck-open cell at the first
+and last word and for the bit outside F that holds the fault's value.
+
 Each credited row makes at least one read of the test pass differ from the
 prediction pass. A difference in a single read word always changes the
 signature, because every MISR step is invertible. Differences in several reads
