@@ -41,12 +41,12 @@ under build/formal, with one directory and one log per task, and prints one
 line per task. A task passes only when SymbiYosys reports PASS. A timeout
 (FORMAL_TIMEOUT, 900 s), a tool error or an undecided proof fails it. A task
 named in dv/formal/xfail.list is a known failure, which is printed but not
-counted. The last run, on the RTL with transparent March and the period
-timer, passed all 22 tasks in 31 s on 8 cores. In that RTL the collar
-proof expects every bit enabled for a transparent or origin-relative write,
-the comparator proof reads the MISR unit as well, and the scheduler proof
-leaves the period timer's inputs free. No property of transparent March
-itself is proved yet (doc/known_issues.rst).
+counted. There are 26 tasks. On the RTL in which the paired write has no
+origin path, the collar and seq tasks passed in the times listed in section
+4. The other tasks were last run on the RTL with transparent March and the
+period timer, where all 22 tasks then present passed in 31 s on 8 cores.
+The comparator proof reads the MISR unit as well, and the scheduler proof
+leaves the period timer's inputs free.
 
 The engines are used as listed below.
 
@@ -80,7 +80,16 @@ collar       sno_collar     8-bit collars, one task each: SP at RL 1, SP at
                             RL 3, 2P at RL 2 and DP at RL 3. Test bus,
                             functional requests and macro read data are free,
                             so a controller that sends operations too early
-                            is covered.
+                            is covered, and so is every descriptor, with
+                            desc.transp and desc.origin set or clear on the
+                            main and the paired operation.
+seq          sno_seq        One controller of three 8-bit collars of 4 words
+                            (SP at RL 1, 2P at RL 2, DP at RL 3), one task per
+                            collar. Up to two pairs of MATS+ with a solid or
+                            intra-word background, written while the
+                            sequencer is idle. Session type, collar start,
+                            hold and abort are free. No user program, no
+                            scrambling, no restart, one read per group.
 access_arb   sno_access_arb Two controllers. Each source holds its request
                             until ready and then waits for its response. The
                             core takes a request within 2 cycles and answers
@@ -108,11 +117,12 @@ Results
 
 The result of every property in the last run is listed below. A task holds
 several properties, so the run time is that of the whole task. The collar
-properties run in four tasks, one per collar type, and their time is the sum
-of the four. For a bounded proof the depth is the number of cycles checked
-from reset. The times of the rows other than the collar rows are those of
-the run before the collar's write-mask and repair properties were added.
-Every task passed again in the last make formal run, in 1 to 58 s each.
+properties run in four tasks, one per collar type, and the seq properties
+in three, one per read latency. Their time is the longest of those tasks.
+For a bounded proof the depth is the number of cycles checked from reset.
+The collar and seq times were measured with three to eight tasks running at
+once on the shared 8 cores. The other rows give the times of the run before
+the collar's write-mask and repair properties were added.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
@@ -127,24 +137,29 @@ empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-   
 count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
 tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
 pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
-test_op_needs_grant          sno_collar     4 collars   k-induction pass   \-        22
-owned_op_was_accepted        sno_collar     4 collars   k-induction pass   \-        22
-no_functional_while_owned    sno_collar     4 collars   k-induction pass   \-        22
-functional_passes_through    sno_collar     4 collars   k-induction pass   \-        22
-functional_granted_when_free sno_collar     4 collars   k-induction pass   \-        22
-grant_after_drain            sno_collar     4 collars   k-induction pass   \-        22
-grant_only_when_named        sno_collar     4 collars   k-induction pass   \-        22
-grant_within_latency         sno_collar     4 collars   k-induction pass   \-        22
-test_read_at_macro           sno_collar     4 collars   k-induction pass   \-        22
-read_returns_on_time         sno_collar     4 collars   k-induction pass   \-        22
-read_data_returned           sno_collar     4 collars   k-induction pass   \-        22
-port_use_by_type             sno_collar     4 collars   k-induction pass   \-        22
-test_write_enables           sno_collar     4 collars   k-induction pass   \-        22
-pair_write_enables           sno_collar     4 collars   k-induction pass   \-        22
-test_enables_only_on_writes  sno_collar     4 collars   k-induction pass   \-        22
-repair_pins_need_grant       sno_collar     4 collars   k-induction pass   \-        22
-repair_quiet_unless_owned    sno_collar     4 collars   k-induction pass   \-        22
-repair_read_back             sno_collar     4 collars   k-induction pass   \-        22
+test_op_needs_grant          sno_collar     4 collars   k-induction pass   \-        25
+owned_op_was_accepted        sno_collar     4 collars   k-induction pass   \-        25
+no_functional_while_owned    sno_collar     4 collars   k-induction pass   \-        25
+functional_passes_through    sno_collar     4 collars   k-induction pass   \-        25
+functional_granted_when_free sno_collar     4 collars   k-induction pass   \-        25
+grant_after_drain            sno_collar     4 collars   k-induction pass   \-        25
+grant_only_when_named        sno_collar     4 collars   k-induction pass   \-        25
+grant_within_latency         sno_collar     4 collars   k-induction pass   \-        25
+test_read_at_macro           sno_collar     4 collars   k-induction pass   \-        25
+read_returns_on_time         sno_collar     4 collars   k-induction pass   \-        25
+read_data_returned           sno_collar     4 collars   k-induction pass   \-        25
+port_use_by_type             sno_collar     4 collars   k-induction pass   \-        25
+test_write_enables           sno_collar     4 collars   k-induction pass   \-        25
+pair_write_enables           sno_collar     4 collars   k-induction pass   \-        25
+test_enables_only_on_writes  sno_collar     4 collars   k-induction pass   \-        25
+repair_pins_need_grant       sno_collar     4 collars   k-induction pass   \-        25
+repair_quiet_unless_owned    sno_collar     4 collars   k-induction pass   \-        25
+repair_read_back             sno_collar     4 collars   k-induction pass   \-        25
+test_write_data              sno_collar     4 collars   k-induction pass   \-        25
+pair_write_data              sno_collar     4 collars   k-induction pass   \-        25
+origin_register              sno_collar     4 collars   k-induction pass   \-        25
+origin_write_spaced          sno_seq        3 x 4 words bmc3        pass   34        115
+pair_never_origin            sno_seq        3 x 4 words bmc3        pass   34        115
 single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        11
 one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        11
 response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        11
@@ -176,8 +191,8 @@ failed_entry_unchanged       sno_bira       2/1, F = 4  bmc         pass   18   
 status_in_entry              sno_bira       2/1, F = 4  bmc         pass   18        86
 ============================ ============== =========== =========== ====== ========= ========
 
-The cover tasks of the same run are listed below. Every cover statement was
-reached.
+The cover tasks are listed below with the time of their last run. Every
+cover statement was reached.
 
 ========== ============ ====== ========
 Proof      Task         Result Time (s)
@@ -186,10 +201,11 @@ access_arb cover        pass   7
 bira       cover        pass   14
 cmp        cover        pass   55
 cmp_fifo   cover        pass   4
-collar     dp_rl3_cover pass   9
-collar     sp_rl1_cover pass   8
-collar     sp_rl3_cover pass   9
-collar     tp_rl2_cover pass   8
+collar     dp_rl3_cover pass   24
+collar     sp_rl1_cover pass   23
+collar     sp_rl3_cover pass   21
+collar     tp_rl2_cover pass   24
+seq        cover        pass   183
 net_node   cover        pass   10
 sched      cover        pass   13
 ========== ============ ====== ========
@@ -206,6 +222,7 @@ File              Bound to       Properties
 ================= ============== ===========================================================
 sva_cmp_fifo.sv   sno_cmp_fifo   Counts, empty pop and pop order against a reference queue
 sva_collar.sv     sno_collar     Every collar property
+sva_seq.sv        sno_seq        origin_write_spaced and pair_never_origin
 sva_access_arb.sv sno_access_arb Order, lock and step-by-step service properties
 sva_net_node.sv   sno_net_node   Every node property
 sva_sched.sv      sno_sched      Weight sum, release, answers and the message order
@@ -232,6 +249,65 @@ The service bounds of access_arb and sno_sched hold only under the latency
 of the environment in section 3. In simulation the arbiter is checked step
 by step instead: idle_grants_at_once, answer_passed_on and the two
 no_double_pass assertions of the RTL together give the bound.
+
+Transparent March
+=================
+
+The rule that an origin-relative write never reaches the macro before the
+origin read of its address has landed is proved in two parts. The seq proof
+checks at the sequencer's output, to the bound given in section 8, that
+every origin-relative write, of a test pass or of the restore sweep, comes
+RL + 1 cycles or more after the last origin read, and that this read was of
+the same address. Holds and aborts
+are free, so a PAUSE between the read and its write and the completion of
+an interrupted address are included. The collar proof then shows, with the
+test bus free, that the origin register loads on the edge that ends cycle
+t + 1 + RL for an origin read accepted in cycle t, holds its value until the
+next origin read, and that an origin-relative write accepted in cycle t'
+reaches the macro in t' + 1 with the register XOR its pattern and every bit
+enabled. The controller sends the sequencer's operations to the test bus
+through one register in every cycle, so the spacing is kept, but the
+controller is not part of either proof.
+
+The collar model of the register takes the macro's read data XOR the read's
+pattern. It is compared with the register only while the last origin read
+carried desc.transp, as every origin read of a transparent session does.
+
+The paired operation is covered on both sides. pair_never_origin shows that
+the sequencer never sets desc.origin on a paired operation, and
+pair_write_data and pair_write_enables show that the collar writes the pair's
+own pattern under its own mask whatever desc.origin and the origin register
+hold.
+
+no_functional_while_owned already shows that no functional request is
+granted while own names the collar or own_gnt is high. The test bus is free
+in that proof, so it holds for transparent descriptors, origin reads and
+writes, a restore sweep and a test bus left idle under PAUSE, and no new
+property was needed. The cover points listed below show that these cases are
+reached.
+
+=============================== ================================================
+Cover                           Reached
+=============================== ================================================
+cover_origin_write              An origin-relative write of a loaded, nonzero
+                                register
+cover_sweep_step                An origin read, RL idle cycles and the write of
+                                the same address, as in the restore sweep, with
+                                a functional request refused
+cover_paused_write              An origin-relative write after more than RL + 1
+                                idle owned cycles, each with a functional
+                                request refused
+cover_pair_beside_origin        A paired write in the cycle of an origin-relative
+                                write (DP only)
+cover_release_after_transparent A functional grant in the first cycle after the
+                                release of a collar that ran transparent
+                                operations
+cover_origin_write (seq)        A test pass write exactly RL + 1 cycles after its
+                                origin read
+cover_held_write                A test pass write more than RL + 1 cycles after
+                                its origin read
+cover_sweep_write               A restore sweep write at RL 3
+=============================== ================================================
 
 Counterexample
 ==============
@@ -274,3 +350,16 @@ to about five fails, and its rows are limited to four. The scheduler
 progress bound is checked to 28 cycles only, and the time an admission
 waits for its answer is not proved, because it grows with the grants held
 by the other controller.
+
+The seq proof is bounded at 34 cycles from reset on collars of 4 words,
+below MIN_DEPTH. The first origin read of a test pass can come at cycle 18,
+so the bound covers the prediction pass, the first element of a MATS+ test
+pass and the first address of the second at RL 1, the first three addresses
+at RL 3, and the first writes of a restore sweep after an abort early in
+the test pass, but not a whole sweep. March C-, March SS,
+user programs, scrambling, restarts, more than two pairs and longer collars
+are left to simulation, where sva_seq.sv checks both properties in every
+sequencer unit test. An unbounded proof by PDR did not close within 8
+minutes. Whether the controller keeps own high through the restore sweep and
+a PAUSE, and the spacing at the test bus itself, are checked by the
+top-level transparent tests only.

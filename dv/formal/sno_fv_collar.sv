@@ -143,6 +143,20 @@ module sno_fv_collar #(
   logic               pair_write_b_q;
   logic [ ADDR_W-1:0] pair_write_addr_q;
   logic [ DATA_W-1:0] pair_write_mask_q;
+  logic               test_write_origin_q;
+  logic [ DATA_W-1:0] test_write_data_q;
+  logic [ DATA_W-1:0] pair_write_data_q;
+  // Origin reads on their way back and the register they load
+  logic               accepted_origin_read;
+  logic               accepted_origin_write;
+  logic [LATENCY+1:0] origin_line_q;
+  sno_desc_t [LATENCY+1:0] origin_desc_line_q;
+  logic [ DATA_W-1:0] origin_model_q;
+  logic               origin_known_q;
+  logic [ ADDR_W-1:0] origin_addr_q;
+  logic [  AGE_W-1:0] since_origin_q;
+  logic               quiet_since_origin_q;
+  logic               transparent_owned_q;
   // Accepted reads on their way back, entry k accepted k + 1 cycles ago
   logic [LATENCY+1:0] read_line_q;
   logic [LATENCY+1:0] read_b_line_q;
@@ -165,6 +179,33 @@ module sno_fv_collar #(
     return pattern;
   endfunction
 
+  // Data pattern of a descriptor at the collar's width, before any origin
+  function automatic logic [DATA_W-1:0] data_pattern(sno_desc_t desc);
+    logic [DATA_W-1:0] pattern;
+    logic [       7:0] index;
+    logic              column;
+    logic              intra;
+    logic              plain;
+    logic              flip;
+    for (int b = 0; b < int'(DATA_W); b++) begin
+      index  = 8'(b);
+      column = desc.col_parity ^ (GEOM.mirror && desc.mirror_en && b < int'(GEOM.width) / 2);
+      intra  = desc.intra_k >= 4'd1 && desc.intra_k <= 4'(INTRA_MAX) &&
+               index[3'(desc.intra_k - 4'd1)];
+      unique case (desc.bg)
+        BG_CHECKER:     plain = desc.row_parity ^ column;
+        BG_INV_CHECKER: plain = !(desc.row_parity ^ column);
+        BG_ROW_STRIPE:  plain = desc.row_parity;
+        BG_COL_STRIPE:  plain = column;
+        BG_INTRA:       plain = intra;
+        default:        plain = 1'b0;
+      endcase
+      flip       = desc.bg == BG_SOLID || (desc.bg == BG_INTRA && intra);
+      pattern[b] = MASK[b] && (desc.transp ? flip && desc.invert : plain ^ desc.invert);
+    end
+    return pattern;
+  endfunction
+
   logic accepted_write;
   logic accepted_pair_write;
 
@@ -182,6 +223,9 @@ module sno_fv_collar #(
       pair_write_b_q    <= 1'b0;
       pair_write_addr_q <= '0;
       pair_write_mask_q <= '0;
+      test_write_origin_q <= 1'b0;
+      test_write_data_q   <= '0;
+      pair_write_data_q   <= '0;
     end else begin
       test_write_q      <= accepted_write;
       test_write_b_q    <= IS_2P || (IS_DP && tbus_req_i.main_b);
@@ -191,8 +235,54 @@ module sno_fv_collar #(
       pair_write_q      <= accepted_pair_write;
       pair_write_b_q    <= IS_2P || (IS_DP && !tbus_req_i.main_b);
       pair_write_addr_q <= tbus_req_i.pair.addr;
-      pair_write_mask_q <= (tbus_req_i.pair.desc.transp || tbus_req_i.pair.desc.origin) ? MASK :
+      pair_write_mask_q <= tbus_req_i.pair.desc.transp ? MASK :
                            mask_pattern(tbus_req_i.pair.desc.wmask);
+      test_write_origin_q <= tbus_req_i.op.desc.origin;
+      test_write_data_q   <= data_pattern(tbus_req_i.op.desc);
+      pair_write_data_q   <= data_pattern(tbus_req_i.pair.desc);
+    end
+  end
+
+  // The model register loads on the edge that ends cycle t + 1 + RL for an
+  // origin read accepted in cycle t. Its value is known only while the last
+  // origin read carried desc.transp, as every origin read of a transparent
+  // session does.
+  assign accepted_origin_read  = accepted_read && tbus_req_i.op.desc.origin;
+  assign accepted_origin_write = accepted_write && tbus_req_i.op.desc.origin;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      origin_line_q        <= '0;
+      origin_desc_line_q   <= '0;
+      origin_model_q       <= '0;
+      origin_known_q       <= 1'b1;
+      origin_addr_q        <= '0;
+      since_origin_q       <= '1;
+      quiet_since_origin_q <= 1'b0;
+      transparent_owned_q  <= 1'b0;
+    end else begin
+      origin_line_q      <= {origin_line_q[LATENCY:0], accepted_origin_read};
+      origin_desc_line_q <= {origin_desc_line_q[LATENCY:0], tbus_req_i.op.desc};
+      if (origin_line_q[LATENCY]) begin
+        origin_model_q <= ((read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) ^
+                           data_pattern(origin_desc_line_q[LATENCY])) & MASK;
+        origin_known_q <= origin_desc_line_q[LATENCY].transp;
+      end
+
+      // Last origin read and the owned idle cycles after it
+      if (accepted_origin_read) begin
+        origin_addr_q        <= tbus_req_i.op.addr;
+        since_origin_q       <= AGE_W'(1);
+        quiet_since_origin_q <= 1'b1;
+      end else begin
+        if (since_origin_q != '1) since_origin_q <= since_origin_q + 1'b1;
+        quiet_since_origin_q <= quiet_since_origin_q && named && own_gnt &&
+                                !tbus_req_i.op.en && !tbus_req_i.pair.en && fn_req_i.a.req;
+      end
+
+      // Transparent traffic seen since own rose
+      transparent_owned_q <= (named || own_gnt) &&
+          (transparent_owned_q || (named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.desc.transp));
     end
   end
 
@@ -297,6 +387,21 @@ module sno_fv_collar #(
                     : (mem_req.a.en && mem_req.a.we && mem_req.a.addr == pair_write_addr_q &&
                        mem_req.a.bwe == pair_write_mask_q)));
 
+  // Write data, from the pattern and the origin register only
+  test_write_data :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !test_write_q ||
+    (test_write_origin_q && !origin_known_q) ||
+    ((test_write_b_q ? mem_req.b.wdata : mem_req.a.wdata) ==
+     (((test_write_origin_q ? origin_model_q : '0) ^ test_write_data_q) & MASK)));
+
+  pair_write_data :
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !pair_write_q ||
+    (pair_write_b_q ? mem_req.b.wdata : mem_req.a.wdata) == pair_write_data_q);
+
+  origin_register :
+  assert property (@(posedge clk_i) !rst_n_i || !origin_known_q ||
+    u_collar.origin_q == origin_model_q);
+
   test_enables_only_on_writes :
   assert property (@(posedge clk_i) !rst_n_i || !own_gnt ||
     ((mem_req.a.we || mem_req.a.bwe == '0) && (mem_req.b.we || mem_req.b.bwe == '0)));
@@ -332,6 +437,26 @@ module sno_fv_collar #(
       cover_read_back : cover (tbus_rsp.rvalid && tbus_rsp.rdata != '0);
       cover_repair_write : cover (repair_write_q && named && own_gnt && tbus_rsp.repair != '0);
       cover_functional : cover ((fn_rsp.gnt_a || fn_rsp.gnt_b) && !own_gnt && past_valid_q);
+      cover_origin_write : cover (test_write_q && test_write_origin_q && past_valid_q &&
+                                  origin_known_q && origin_model_q != '0);
+      cover_sweep_step : cover (accepted_origin_write && tbus_req_i.op.desc.transp &&
+                                tbus_req_i.op.addr == origin_addr_q &&
+                                since_origin_q == AGE_W'(LATENCY + 1) && fn_req_i.a.req);
+      cover_paused_write : cover (accepted_origin_write && tbus_req_i.op.addr == origin_addr_q &&
+                                  quiet_since_origin_q && since_origin_q > AGE_W'(LATENCY + 1));
+      cover_release_after_transparent : cover (transparent_owned_q && !named && !own_gnt &&
+                                               fn_rsp.gnt_a);
+    end
+  end
+
+  // Only a dual-port collar writes the pair beside the main operation.
+  if (IS_DP) begin : g_dp_cover
+    always @(posedge clk_i) begin
+      if (rst_n_i) begin
+        cover_pair_beside_origin : cover (pair_write_q && past_valid_q && test_write_q &&
+                                          test_write_origin_q && origin_model_q != '0 &&
+                                          pair_write_data_q != '0);
+      end
     end
   end
 

@@ -20,7 +20,8 @@ module sno_sva_collar #(
     input mem_rsp_t  mem_rsp_i,
     input tbus_req_t tbus_req_i,
     input tbus_rsp_t tbus_rsp_o,
-    input logic      chain_update_i
+    input logic      chain_update_i,
+    input logic [sno_pkg::DATA_W-1:0] origin_q
 );
 
   import sno_pkg::*;
@@ -54,6 +55,17 @@ module sno_sva_collar #(
   logic               repair_update_q;
   logic [CHAIN_W-1:0] repair_written_q;
   sno_red_t           red_q;
+  // Write data and the origin register model
+  logic               write_origin_q;
+  logic [ DATA_W-1:0] write_data_q;
+  logic               pair_write_q;
+  logic               pair_write_b_q;
+  logic [ DATA_W-1:0] pair_data_q;
+  logic               accepted_origin_read;
+  logic [LATENCY+1:0] origin_line_q;
+  sno_desc_t [LATENCY+1:0] origin_desc_line_q;
+  logic [ DATA_W-1:0] origin_model_q;
+  logic               origin_known_q;
 
   function automatic logic [DATA_W-1:0] mask_pattern(sno_wmask_e wmask);
     logic [DATA_W-1:0] pattern;
@@ -67,10 +79,69 @@ module sno_sva_collar #(
     return pattern;
   endfunction
 
+  // Data pattern of a descriptor at the collar's width, before any origin
+  function automatic logic [DATA_W-1:0] data_pattern(sno_desc_t desc);
+    logic [DATA_W-1:0] pattern;
+    logic [       7:0] index;
+    logic              column;
+    logic              intra;
+    logic              plain;
+    logic              flip;
+    for (int b = 0; b < int'(DATA_W); b++) begin
+      index  = 8'(b);
+      column = desc.col_parity ^ (GEOM.mirror && desc.mirror_en && b < int'(GEOM.width) / 2);
+      intra  = desc.intra_k >= 4'd1 && desc.intra_k <= 4'(INTRA_MAX) &&
+               index[3'(desc.intra_k - 4'd1)];
+      unique case (desc.bg)
+        BG_CHECKER:     plain = desc.row_parity ^ column;
+        BG_INV_CHECKER: plain = !(desc.row_parity ^ column);
+        BG_ROW_STRIPE:  plain = desc.row_parity;
+        BG_COL_STRIPE:  plain = column;
+        BG_INTRA:       plain = intra;
+        default:        plain = 1'b0;
+      endcase
+      flip       = desc.bg == BG_SOLID || (desc.bg == BG_INTRA && intra);
+      pattern[b] = MASK[b] && (desc.transp ? flip && desc.invert : plain ^ desc.invert);
+    end
+    return pattern;
+  endfunction
+
   assign named         = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(LOCAL));
   assign own_gnt       = tbus_rsp_o.own_gnt;
   assign fn_read       = (fn_rsp_o.gnt_a && !fn_req_i.a.we) || (fn_rsp_o.gnt_b && !fn_req_i.b.we);
   assign accepted_read = named && own_gnt && tbus_req_i.op.en && !tbus_req_i.op.we;
+
+  assign accepted_origin_read = accepted_read && tbus_req_i.op.desc.origin;
+
+  // The model loads on the edge that ends cycle t + 1 + RL for an origin read
+  // accepted in t, and is known while the last origin read carried desc.transp.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      write_origin_q     <= 1'b0;
+      write_data_q       <= '0;
+      pair_write_q       <= 1'b0;
+      pair_write_b_q     <= 1'b0;
+      pair_data_q        <= '0;
+      origin_line_q      <= '0;
+      origin_desc_line_q <= '0;
+      origin_model_q     <= '0;
+      origin_known_q     <= 1'b1;
+    end else begin
+      write_origin_q     <= tbus_req_i.op.desc.origin;
+      write_data_q       <= data_pattern(tbus_req_i.op.desc);
+      pair_write_q       <= named && own_gnt && tbus_req_i.pair.en && tbus_req_i.pair.we && !IS_SP &&
+                            !(IS_2P && tbus_req_i.op.en && tbus_req_i.op.we);
+      pair_write_b_q     <= IS_2P || (IS_DP && !tbus_req_i.main_b);
+      pair_data_q        <= data_pattern(tbus_req_i.pair.desc);
+      origin_line_q      <= {origin_line_q[LATENCY:0], accepted_origin_read};
+      origin_desc_line_q <= {origin_desc_line_q[LATENCY:0], tbus_req_i.op.desc};
+      if (origin_line_q[LATENCY]) begin
+        origin_model_q <= ((read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) ^
+                           data_pattern(origin_desc_line_q[LATENCY])) & MASK;
+        origin_known_q <= origin_desc_line_q[LATENCY].transp;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -176,6 +247,24 @@ module sno_sva_collar #(
                            : (mem_req_o.a.en && mem_req_o.a.we && mem_req_o.a.bwe == write_mask_q)));
 
   // ==========================================================================
+  // Write data and origin register
+  // ==========================================================================
+
+  test_write_data_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    write_q && !(write_origin_q && !origin_known_q) |->
+    (write_b_q ? mem_req_o.b.wdata : mem_req_o.a.wdata) ==
+    (((write_origin_q ? origin_model_q : '0) ^ write_data_q) & MASK));
+
+  pair_write_data_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    pair_write_q |-> (pair_write_b_q ? mem_req_o.b.wdata : mem_req_o.a.wdata) == pair_data_q);
+
+  origin_register_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    origin_known_q |-> origin_q == origin_model_q);
+
+  // ==========================================================================
   // Repair writes
   // ==========================================================================
 
@@ -211,5 +300,6 @@ bind sno_collar sno_sva_collar #(
     .mem_rsp_i (mem_rsp_i),
     .tbus_req_i(tbus_req_i),
     .tbus_rsp_o    (tbus_rsp_o),
-    .chain_update_i(chain_update_i)
+    .chain_update_i(chain_update_i),
+    .origin_q      (origin_q)
 );

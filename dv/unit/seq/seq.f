@@ -7,3 +7,4 @@ rtl/sno_seq_transp.sv
 rtl/sno_seq.sv
 dv/unit/seq/tb_seq_pkg.sv
 dv/unit/seq/tb_seq.sv
+dv/formal/sva_seq.sv
