@@ -1145,6 +1145,7 @@ bit   test_found;
 `include "tb_transparent_boundary_tests.svh"
 `include "tb_transparent_cutoff_tests.svh"
 `include "tb_transparent_fault_tests.svh"
+`include "tb_pause_start_tests.svh"
 
 // ============================================================================
 // Main
