@@ -56,6 +56,10 @@ ELAB_FINDING := ^(Warning|ERROR):
 SYNTH_TOOL        := gatesyn
 SYNTH_THREADS     ?= $(JOBS)
 
+# units keeps the modules as groups of cells, for the cell report by unit
+# (cells.rpt). Its netlist is for counting only.
+SYNTH_HIERARCHY   ?= flat
+
 # Slow corner (SS, 0.63 V, 100 C), RVT, as the platform's WC_NLDM_LIB_FILES.
 # The first library sets the time unit (ps).
 ASAP7_LIB_DIR     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -80,7 +84,7 @@ SYNTH_MEMORY_BITS ?= 4096
 SYNTH_RUN          = gatesyn tools/synth.tcl top=$(2) sources="$(1)" sdc=$(3) \
                      clocks="$(4)" out=$(5) libs="$(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIBS)" \
                      dont_use="$(SYNTH_DONT_USE)" memory_bits=$(SYNTH_MEMORY_BITS) \
-                     threads=$(SYNTH_THREADS)
+                     threads=$(SYNTH_THREADS) hierarchy=$(SYNTH_HIERARCHY)
 
 # Messages listed after a run: latches, loops, undriven nets, constraints not
 # read and registers or ports without timing. The second set fails the run.

@@ -4,13 +4,13 @@
 
 # Run as: gatesyn tools/synth.tcl name=value ..
 # Names: top, sources (files and .f lists), sdc, out, libs, dont_use, clocks,
-# memory_bits, threads.
+# memory_bits, threads, hierarchy (flat or units).
 
 # ============================================================================
 # Arguments
 # ============================================================================
 
-array set option {dont_use {} memory_bits 4096 threads 1}
+array set option {dont_use {} memory_bits 4096 threads 1 hierarchy flat}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -25,6 +25,9 @@ foreach name {top sources sdc out libs clocks} {
 }
 set top $option(top)
 set out $option(out)
+if {$option(hierarchy) ni {flat units}} {
+  error "synth.tcl: hierarchy=$option(hierarchy) is neither flat nor units"
+}
 
 # File list: one path a line, with // and # comments, nested -f lists and
 # +define+ and +incdir+ words
@@ -74,6 +77,13 @@ set_memory_limit $option(memory_bits)
 # Registers keep the polarity of the text, so the netlist can be proved
 # register by register.
 set_design_rules -same_polarity
+
+# A units run keeps every module as a group of cells for the cell report by
+# unit, but optimises across the borders, so its total stays near the flat
+# one. Its netlist is for counting only.
+if {$option(hierarchy) eq "units"} {
+  set_keep_hierarchy -all -across
+}
 
 # ============================================================================
 # Design and constraints
