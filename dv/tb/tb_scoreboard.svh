@@ -992,29 +992,35 @@ class scoreboard;
 
   // Pause element in which issue stopped, or 0. It is the interrupted
   // element when one of its cycles is still due in the first cycle without
-  // issue. A PAUSE hold that began inside it stops it there, and one that
-  // ended before the abort starts the whole pause again.
+  // issue. A PAUSE whose cycle m + 3 finds the pause counting freezes the
+  // count from that cycle up to cycle m' + 3 of its RESUME, so a hold still
+  // in force at the stop names the element of the first cycle not counted.
   function int stop_pause(collar_track track, transp_gen reading, transp_op_t op);
     transp_track tp;
     longint      stop;
-    longint      base;
+    longint      from;
+    longint      frozen;
     longint      offset;
     longint      length;
     int          first;
     tp = track.tp;
     if (!op.address_first || op.step != 0 || op.gap_before == 0) return 0;
     stop   = tp.abort_last + 1;
-    base   = track.last_op_cycle + 1;
-    offset = -1;
+    from   = track.last_op_cycle + 1;
+    offset = 0;
+
+    // Pause cycles counted before the stop
     foreach (tp.hold_from[i]) begin
-      if (tp.hold_from[i] >= stop || tp.hold_from[i] >= base + op.gap_before) break;
+      frozen = tp.hold_from[i] - 1;
+      if (frozen >= stop || offset + frozen - from >= op.gap_before) break;
+      if (frozen > from) offset += frozen - from;
       if (tp.hold_until[i] >= stop) begin
-        offset = tp.hold_from[i] - base;
+        from = stop;
         break;
       end
-      base = tp.hold_until[i];
+      from = tp.hold_until[i];
     end
-    if (offset < 0) offset = stop - base;
+    offset += stop - from;
     if (offset < 0 || offset >= op.gap_before) return 0;
 
     // Pauses just ahead of the element, in issue order
@@ -1095,16 +1101,19 @@ class scoreboard;
     natural = due;
     detail  = "";
 
-    // Holds of a PAUSE, which the abort overrides. A read held inside a
-    // pause element waits the whole pause again, because the resume point
-    // names the pause element.
+    // Holds of a PAUSE, which the abort overrides. A read behind a pause
+    // element that still counts in cycle m + 3 keeps the rest of the count,
+    // so it moves by the m' - m + 1 cycles the hold takes out. Otherwise the
+    // pause counts in full from the RESUME.
     while (!tp.cut_decided && tp.hold_from.size() != 0 && due >= tp.hold_from[0]) begin
       if (tp.hold_until[0] == NEVER) begin
         return $sformatf("%s in cycle %0d, a PAUSE holds issue from cycle %0d", op_text(op),
                          cycle, tp.hold_from[0]);
       end
+      if (!op.we && tp.hold_from[0] > base) due += tp.hold_until[0] - tp.hold_from[0] + 1;
+      else if (op.we) due = (spacing > tp.hold_until[0]) ? spacing : tp.hold_until[0];
+      else due = tp.hold_until[0] + op.gap_before;
       base    = tp.hold_until[0];
-      due     = op.we ? ((spacing > base) ? spacing : base) : base + op.gap_before;
       detail  = $sformatf(", the RESUME allows cycle %0d", base);
       void'(tp.hold_from.pop_front());
       void'(tp.hold_until.pop_front());
