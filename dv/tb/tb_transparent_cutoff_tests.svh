@@ -350,17 +350,21 @@ task automatic test_transp_cutoff_pause_element();
   string         changed;
   int unsigned   gidx;
   int unsigned   length;
-  int unsigned   delays [2];
-  int unsigned   backs  [2];
+  int unsigned   delays [3];
+  int unsigned   backs  [3];
   int            after;
+  int            from;
   longint        span;
   longint        total;
   longint        span_ref;
   longint        total_ref;
   longint        due;
+  longint        last;
+  longint        latency;
   longint        shift;
   longint        pause_at;
   longint        resume_at;
+  bit            counting;
   bit            held;
   apb_regs.lock(8'h01);
   gidx   = sb.gidx_of(0, 6);
@@ -394,38 +398,67 @@ task automatic test_transp_cutoff_pause_element();
            length, total_ref, span_ref);
 
   // PAUSE early in the pause element with RESUME inside it, then PAUSE late
-  // with RESUME after its natural end. The resume point names the pause
-  // element, so it runs its whole length again from m + 4.
-  delays = '{40, 250};
-  backs  = '{80, 200};
+  // with RESUME after its natural end. Both find the pause counting in cycle
+  // m + 3, so element 3 moves by the m' - m + 1 cycles the hold takes out.
+  // The last run sends the PAUSE with two cycles of the pause left, so the
+  // pause ends unheld and issue stops from cycle m + 4 to m' + 4 instead.
+  delays  = '{40, 250, 0};
+  backs   = '{80, 200, 100};
+  latency = -1;
   foreach (delays[t]) begin
+    if (t == 2) begin
+      if (latency < 0 || latency > length - 1) begin
+        tb_fail($sformatf("acknowledge to PAUSE latency %0d, no late PAUSE can be aimed", latency));
+        break;
+      end
+      delays[t] = length - 1 - latency;
+    end
     name = $sformatf("PAUSE %0d cycles into the pause element", delays[t]);
     expected_held(apb_regs, gidx, held);
     pause_element_run(session, after - 1, delays[t], backs[t], span, total);
     if (probe_events.size() != 2 || probe_events[0].kind != SB_PAUSE ||
-        probe_events[1].kind != SB_RESUME) begin
-      tb_fail($sformatf("%s: %0d messages, expected PAUSE then RESUME", name, probe_events.size()));
+        probe_events[1].kind != SB_RESUME || probe_ops.size() <= after) begin
+      tb_fail($sformatf("%s: %0d messages and %0d operations, expected PAUSE then RESUME", name,
+                        probe_events.size(), probe_ops.size()));
       continue;
     end
     pause_at  = probe_events[0].cycle;
     resume_at = probe_events[1].cycle;
+    last      = probe_ops[after-1].cycle;
     due       = probe_ops[0].cycle + plan_ops[after].offset;
-    tb_check(probe_ops.size() > after && probe_ops[after-1].cycle <= pause_at + PAUSE_HOLD_AFTER - 1 &&
-             pause_at + PAUSE_HOLD_AFTER - 1 < due,
-             $sformatf("%s: PAUSE at +%0d did not land in the pause element, +%0d to +%0d", name,
-                       pause_at - probe_ops[0].cycle, plan_ops[after-1].offset + 1,
-                       plan_ops[after].offset - 1));
-    shift = resume_at + RESUME_OP_AFTER + length - due;
-    why   = trace_error(after, shift);
-    tb_check(why == "", $sformatf("%s, RESUME at +%0d: %s", name, resume_at - probe_ops[0].cycle,
-                                  why));
+    if (t == 0) latency = pause_at - last - delays[t];
+    counting  = last < pause_at + PAUSE_HOLD_AFTER - 1 && pause_at + PAUSE_HOLD_AFTER - 1 < due;
+
+    // Expected shift, and the first operation it applies to
+    if (t < 2) begin
+      tb_check(counting, $sformatf("%s: cycle m + 3 of the PAUSE at +%0d is not a pause cycle, +%0d to +%0d",
+                                   name, pause_at - probe_ops[0].cycle, last + 1 - probe_ops[0].cycle,
+                                   due - 1 - probe_ops[0].cycle));
+      from  = after;
+      shift = resume_at - pause_at + 1;
+    end else begin
+      tb_check(!counting && last < pause_at && pause_at < due,
+               $sformatf("%s: PAUSE at +%0d, expected inside the pause element at +%0d to +%0d with cycle m + 3 past it",
+                         name, pause_at - probe_ops[0].cycle, last + 1 - probe_ops[0].cycle,
+                         due - 1 - probe_ops[0].cycle));
+      from = after;
+      while (from < plan_ops.size() &&
+             probe_ops[0].cycle + plan_ops[from].offset < pause_at + PAUSE_HOLD_AFTER) begin
+        from++;
+      end
+      tb_check(from > after && from < plan_ops.size(),
+               $sformatf("%s: no operation of element 3 ahead of the hold, or none after it", name));
+      shift = resume_at + RESUME_OP_AFTER - (probe_ops[0].cycle + plan_ops[from].offset);
+    end
+    why = trace_error(from, shift);
+    tb_check(why == "", $sformatf("%s, PAUSE at +%0d, RESUME at +%0d: %s", name,
+                                  pause_at - probe_ops[0].cycle, resume_at - probe_ops[0].cycle, why));
     tb_check(total == total_ref + shift,
              $sformatf("%s: grant to RESULT %0d cycles, expected %0d + %0d", name, total, total_ref,
                        shift));
     $display("MEASURE: %s: PAUSE at +%0d, RESUME at +%0d, element 3 at +%0d, grant to RESULT %0d cycles (uncut %0d, %0d more)",
              name, pause_at - probe_ops[0].cycle, resume_at - probe_ops[0].cycle,
-             probe_ops.size() > after ? probe_ops[after].cycle - probe_ops[0].cycle : -1, total,
-             total_ref, total - total_ref);
+             probe_ops[after].cycle - probe_ops[0].cycle, total, total_ref, total - total_ref);
     tb_check(probe_changed(changed) == 0, $sformatf("%s: content changed, first %s", name, changed));
     check_results(apb_regs, session);
     check_fifo(apb_regs, 0);
