@@ -738,9 +738,12 @@ package tb_seq_pkg;
         if (next.address_first) begin
           tail.push_back(gap_item(0));
         end else begin
+          // The cut pass makes no signature compare, so its last operation
+          // carries no pass-last mark when the interrupted address ends it
           for (int unsigned r = position; r < items.size(); r++) begin
             tail.push_back(items[r]);
-            tail[$].op.last = 1'b0;
+            tail[$].op.last      = 1'b0;
+            tail[$].op.pass_last = 1'b0;
             if (!items[r].gap && items[r].address_last) break;
           end
         end
