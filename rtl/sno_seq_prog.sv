@@ -39,7 +39,28 @@ module sno_seq_prog (
 
   import sno_pkg::*;
 
-  localparam logic [31:0] PAIR_RESET = 32'(ALG_MATS_PLUS);
+  // A pair word with a reserved bit set is refused, so only its fields are
+  // stored and the reserved bits read as zero.
+  typedef struct packed {
+    logic       main_b;
+    logic       col_fast;
+    logic [3:0] intra_k;
+    logic [2:0] bg;
+    logic [2:0] alg;
+  } pair_fields_t;
+
+  localparam pair_fields_t PAIR_RESET = '{alg: 3'(ALG_MATS_PLUS), default: '0};
+
+  function automatic sno_pair_word_t pair_word(pair_fields_t fields);
+    sno_pair_word_t word;
+    word          = '0;
+    word.main_b   = fields.main_b;
+    word.col_fast = fields.col_fast;
+    word.intra_k  = fields.intra_k;
+    word.bg       = fields.bg;
+    word.alg      = fields.alg;
+    return word;
+  endfunction
 
   // ==========================================================================
   // Word legality
@@ -74,18 +95,15 @@ module sno_seq_prog (
           wdata_march.ops_m1,
           wdata_march.ops,
           wdata_pause.kind,
-          wdata_pause.cycles_m1,
-          wdata_pair.main_b,
-          wdata_pair.col_fast
+          wdata_pause.cycles_m1
       };
-
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  logic [MAX_ELEMENTS-1:0][31:0] prog_q;
-  logic [   MAX_PAIRS-1:0][31:0] pair_q;
+  logic         [MAX_ELEMENTS-1:0][31:0] prog_q;
+  pair_fields_t [   MAX_PAIRS-1:0]       pair_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -100,16 +118,20 @@ module sno_seq_prog (
       pair_q    <= '0;
       pair_q[0] <= PAIR_RESET;
     end else if (pair_we_i && pair_word_ok_o) begin
-      pair_q[pair_index_i] <= pair_wdata_i;
+      pair_q[pair_index_i].main_b   <= wdata_pair.main_b;
+      pair_q[pair_index_i].col_fast <= wdata_pair.col_fast;
+      pair_q[pair_index_i].intra_k  <= wdata_pair.intra_k;
+      pair_q[pair_index_i].bg       <= wdata_pair.bg;
+      pair_q[pair_index_i].alg      <= wdata_pair.alg;
     end
   end
 
   assign prog_rdata_o = prog_q[prog_index_i];
-  assign pair_rdata_o = pair_q[pair_index_i];
+  assign pair_rdata_o = pair_word(pair_q[pair_index_i]);
   assign prog_o       = prog_q;
 
   always_comb begin
-    for (int unsigned p = 0; p < MAX_PAIRS; p++) pairs_o[p] = sno_pair_word_t'(pair_q[p]);
+    for (int unsigned p = 0; p < MAX_PAIRS; p++) pairs_o[p] = pair_word(pair_q[p]);
   end
 
   // Pairs in use
