@@ -1013,9 +1013,9 @@ For each element, the addresses are visited in sweep order. At each
 address the operation list is run repeat_m1+1 times, each operation in
 turn. A pause element issues nothing for its length and then continues.
 A hold keeps the rest of its count for the resume. When a pause element
-still counts in cycle m + 3 of a PAUSE sent in cycle m, the cycles m + 3 to
+still counts in cycle m + 4 of a PAUSE sent in cycle m, the cycles m + 4 to
 m' + 3 of the RESUME sent in cycle m' are not counted, so the pause ends
-m' − m + 1 cycles later than without the hold.
+m' − m cycles later than without the hold.
 A stop on the nth fail keeps the rest of the count in the same way.
 A pause after the last March element of a program is not run, because no
 read could observe it.

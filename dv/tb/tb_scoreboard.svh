@@ -992,7 +992,7 @@ class scoreboard;
 
   // Pause element in which issue stopped, or 0. It is the interrupted
   // element when one of its cycles is still due in the first cycle without
-  // issue. A PAUSE whose cycle m + 3 finds the pause counting freezes the
+  // issue. A PAUSE whose cycle m + 4 finds the pause counting freezes the
   // count from that cycle up to cycle m' + 3 of its RESUME, so a hold still
   // in force at the stop names the element of the first cycle not counted.
   function int stop_pause(collar_track track, transp_gen reading, transp_op_t op);
@@ -1011,7 +1011,7 @@ class scoreboard;
 
     // Pause cycles counted before the stop
     foreach (tp.hold_from[i]) begin
-      frozen = tp.hold_from[i] - 1;
+      frozen = tp.hold_from[i];
       if (frozen >= stop || offset + frozen - from >= op.gap_before) break;
       if (frozen > from) offset += frozen - from;
       if (tp.hold_until[i] >= stop) begin
@@ -1102,15 +1102,15 @@ class scoreboard;
     detail  = "";
 
     // Holds of a PAUSE, which the abort overrides. A read behind a pause
-    // element that still counts in cycle m + 3 keeps the rest of the count,
-    // so it moves by the m' - m + 1 cycles the hold takes out. Otherwise the
+    // element that still counts in cycle m + 4 keeps the rest of the count,
+    // so it moves by the m' - m cycles the hold takes out. Otherwise the
     // pause counts in full from the RESUME.
     while (!tp.cut_decided && tp.hold_from.size() != 0 && due >= tp.hold_from[0]) begin
       if (tp.hold_until[0] == NEVER) begin
         return $sformatf("%s in cycle %0d, a PAUSE holds issue from cycle %0d", op_text(op),
                          cycle, tp.hold_from[0]);
       end
-      if (!op.we && tp.hold_from[0] > base) due += tp.hold_until[0] - tp.hold_from[0] + 1;
+      if (!op.we && tp.hold_from[0] > base) due += tp.hold_until[0] - tp.hold_from[0];
       else if (op.we) due = (spacing > tp.hold_until[0]) ? spacing : tp.hold_until[0];
       else due = tp.hold_until[0] + op.gap_before;
       base    = tp.hold_until[0];

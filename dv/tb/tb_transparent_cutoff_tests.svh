@@ -399,7 +399,7 @@ task automatic test_transp_cutoff_pause_element();
 
   // PAUSE early in the pause element with RESUME inside it, then PAUSE late
   // with RESUME after its natural end. Both find the pause counting in cycle
-  // m + 3, so element 3 moves by the m' - m + 1 cycles the hold takes out.
+  // m + 4, so element 3 moves by the m' - m cycles the hold takes out.
   // The last run sends the PAUSE with two cycles of the pause left, so the
   // pause ends unheld and issue stops from cycle m + 4 to m' + 4 instead.
   delays  = '{40, 250, 0};
@@ -427,18 +427,18 @@ task automatic test_transp_cutoff_pause_element();
     last      = probe_ops[after-1].cycle;
     due       = probe_ops[0].cycle + plan_ops[after].offset;
     if (t == 0) latency = pause_at - last - delays[t];
-    counting  = last < pause_at + PAUSE_HOLD_AFTER - 1 && pause_at + PAUSE_HOLD_AFTER - 1 < due;
+    counting  = last < pause_at + PAUSE_HOLD_AFTER && pause_at + PAUSE_HOLD_AFTER < due;
 
     // Expected shift, and the first operation it applies to
     if (t < 2) begin
-      tb_check(counting, $sformatf("%s: cycle m + 3 of the PAUSE at +%0d is not a pause cycle, +%0d to +%0d",
+      tb_check(counting, $sformatf("%s: cycle m + 4 of the PAUSE at +%0d is not a pause cycle, +%0d to +%0d",
                                    name, pause_at - probe_ops[0].cycle, last + 1 - probe_ops[0].cycle,
                                    due - 1 - probe_ops[0].cycle));
       from  = after;
-      shift = resume_at - pause_at + 1;
+      shift = resume_at - pause_at;
     end else begin
       tb_check(!counting && last < pause_at && pause_at < due,
-               $sformatf("%s: PAUSE at +%0d, expected inside the pause element at +%0d to +%0d with cycle m + 3 past it",
+               $sformatf("%s: PAUSE at +%0d, expected inside the pause element at +%0d to +%0d with cycle m + 4 past it",
                          name, pause_at - probe_ops[0].cycle, last + 1 - probe_ops[0].cycle,
                          due - 1 - probe_ops[0].cycle));
       from = after;
