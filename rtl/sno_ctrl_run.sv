@@ -188,8 +188,11 @@ module sno_ctrl_run
 
   // A collar is live from its grant until its result is decided, which is
   // when RESTORE or RESULT is entered. A verify pass may still follow the
-  // analysis, so messages taken there must act.
-  assign collar_live = (state_q == RUN_OWN) || (state_q == RUN_TEST) || (state_q == RUN_DRAIN) ||
+  // analysis, so messages taken there must act. The GRANT is taken a cycle
+  // before the state leaves RUN_WAIT_GRANT, so a message sent right after
+  // it is taken while grant_q is still set.
+  assign collar_live = (state_q == RUN_WAIT_GRANT && grant_q) || (state_q == RUN_OWN) ||
+                       (state_q == RUN_TEST) || (state_q == RUN_DRAIN) ||
                        (state_q == RUN_ANALYZE) || (state_q == RUN_APPLY);
   assign names_collar = collar_live && (down_q.collar == collar_q);
 
@@ -692,6 +695,16 @@ module sno_ctrl_run
       transparent_i
   ))
   else $error("sno_ctrl_run: transparent setting changed during a run");
+
+  // A PAUSE for the granted collar holds issue until its RESUME or RESULT,
+  // also when it is taken before the state leaves RUN_WAIT_GRANT
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   down_q.valid && down_q.kind == SB_PAUSE && down_q.collar == collar_q &&
+                   (grant_q || own_q) && !stopping &&
+                   !(state_q inside {RUN_RESTORE, RUN_RESULT}) |=>
+                   hold_o until (send_result || (down_q.valid && down_q.kind == SB_RESUME &&
+                                                 down_q.collar == collar_q && !stopping)))
+  else $error("sno_ctrl_run: PAUSE for the granted collar did not hold issue until its RESUME");
 `endif
 
 endmodule
