@@ -53,29 +53,80 @@ and on a constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
 
 The figures of the last ``make synth`` run are given below. The run took
-about 2 minutes on three threads, so the full build is synthesized whole and not
-unit by unit.
+about 7 minutes on two threads of a shared machine.
 
 ================================  ==========
 Figure                            Value
 ================================  ==========
-Cells                             324,074
-Registers                         58,581
-Cell area, macros included        47,465 um2
+Cells                             320,418
+Registers                         57,298
+Cell area, macros included        46,715 um2
 Register file macros              4 (917 um2)
-Worst setup slack, clk            +324 ps
-Worst setup slack, tck            +3,901 ps
-Layout estimate, clk              +79 ps
+Worst setup slack, clk            +424 ps
+Worst setup slack, tck            +3,902 ps
+Layout estimate, clk              +13 ps
 Latch, loop or undriven warnings  none
 Unconstrained ports or flops      none
 ================================  ==========
 
 The slacks of the table take the clocks as ideal and estimate wires by
-fan-out. The layout estimate also counts a clock tree, port buffers and wire
-loads by area. Its worst path runs from the operation register of a collar
-(``g_collar[61].u_collar.op_q``) through the background expander and the
-origin-relative write data to a macro request port (``mem_req_o``), which has
-an output delay of 900 ps.
+fan-out. The worst such path runs from the read flag of the fuse controller
+(``u_hub.u_fuse.fused_read_q``) to the applied flag of a repair table read
+(``u_hub.u_table.read_applied_q``). The layout estimate also counts a clock
+tree, port buffers and wire loads by area. Its worst path runs from the
+operation register of a collar (``g_collar[48].u_collar.op_q``) through the
+background expander and the origin-relative write data to a macro request
+port (``mem_req_o``), which has an output delay of 900 ps. The two runs before
+the last change, which did not touch the collar, gave this estimate 218 ps and
+262 ps, so it moves by about 250 ps between runs and this path is the first
+one to watch in layout.
+
+Cells per Unit
+--------------
+
+The netlist is flat, so the cells of each unit are counted in it. Every
+register counts in its own unit, and every other cell counts in the units
+whose registers or output ports it drives, in equal shares where it drives
+more than one. The figures are rounded, so a column can differ from the
+total by two cells. In release 1.0 the result register was part of run
+control.
+
+The cells of each unit in the ``make synth`` netlists of release 1.0 and of
+the current RTL are listed below.
+
+=============================  ===================  ===================  ========
+Unit                           1.0, ``make synth``  Now, ``make synth``  Change
+=============================  ===================  ===================  ========
+Collars (64)                   95,828               135,024              +39,196
+Collar repair registers        30,696               30,557               -139
+Comparator                     17,239               22,661               +5,422
+MISR                           0                    5,836                +5,836
+Fail FIFO                      30,022               30,533               +511
+Sequencer                      7,921                9,445                +1,524
+Transparent sequencer          0                    4,348                +4,348
+Program store                  12,941               10,163               -2,778
+Controller registers           27,890               28,858               +968
+Run control                    10,735               7,365                -3,370
+Controller result              0                    4,666                +4,666
+BIRA                           7,713                7,762                +49
+Controller node and rest       5,963                6,067                +104
+Scheduler                      5,096                5,308                +212
+Period timer                   0                    428                  +428
+Hub registers                  833                  955                  +122
+Fuse and repair table          6,537                6,542                +5
+Access, network and rest       3,960                3,901                -59
+Total                          263,372              320,418              +57,046
+=============================  ===================  ===================  ========
+
+Most of the growth is in the collars. Each collar has an origin register as
+wide as its macro (3,966 bits over the build) and a pipe that carries the
+origin mark and flip code of each read to its data (550 bits). Every bit of
+the width also needs the flip pattern XORed into the loaded word and the
+origin XORed into the write data. The comparator holds the predicted
+signature and the SIG_PRED and SIG_SEEN words (576 bits each over the four
+controllers) beside the MISR. The program store keeps only the fields of a
+pair word, because a word with a reserved bit set is refused, and this
+removed 1,280 registers.
 
 Memory Arrays
 -------------
