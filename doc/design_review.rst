@@ -184,3 +184,57 @@ TR-06 medium   A collar without a fused repair holds its entry with   The read-b
                against the entry with applied set gives held clear,   changes the table.
                so a transparent run drops repair_ready_o.
 ===== ======== ====================================================== ====================================================== ==============================
+
+Transparent RTL and testbench
+=============================
+
+The transparent RTL (sequencer, collar, MISR and comparator, period timer,
+held results in the hub) and its top-level tests were reviewed after they
+were built, against the specification. Each case was then made to happen on
+purpose in a directed test. The cases, their fixes and the tests that cover
+them are listed below.
+
+===== ======== ====================================================== ====================================================== ==============================
+Id    Severity Failing case                                           Fix                                                    Covered by
+===== ======== ====================================================== ====================================================== ==============================
+TC-01 low      The collar builds an origin XOR and an all-bits enable The paired write takes its own pattern and mask only.  formal collar (pair_write_data,
+               for the paired write of an interaction element, which  The collar and the sequencer assert that a paired      pair_write_enables), formal seq
+               rule T3 never lets a transparent form issue, beside    operation never carries desc.origin.                   (pair_never_origin),
+               the worst path of the layout estimate.                                                                        collar_unit, seq_transp
+TC-02 medium   The testbench accepts either readback value when       Only readback set is accepted, as rule 7 of section    top_transp_gnt_run,
+               own_gnt first rises in the cycle after an ABORT or     12.1 gives.                                            top_transp_gnt_watchdog,
+               ABORT_COLLAR, so a controller that got it wrong would                                                         top_transp_gnt_quiesce
+               pass.
+TC-03 medium   The testbench accepts the restore sweep of either      One sweep is expected, that of the pause element when  top_transp_pause_cut_up,
+               element when the first operation not issued follows a  one of its cycles is still due in cycle m + 5 and that top_transp_pause_cut_down
+               pause element.                                         of the March element after it otherwise.
+TC-04 high     A test pass cut off by an abort while only the rest of The sequencer drops the pass-last mark of a test pass  top_transp_cutoff_complete,
+               the interrupted address is left still compares its     cut off by an abort, and asserts that no test pass     top_transp_cutoff_fault,
+               signatures when that rest completes it. A cell read    ends with the mark while a sweep is pending.           top_transp_cutoff_pairs
+               wrongly before the abort gives FAIL_COUNT 1 and a
+               signature record, which the specification forbids.
+TC-05 medium   A PAUSE inside a pause element. The specification      The specification states that the pause keeps the rest top_transp_cutoff_pause,
+               named the pause element as the resume point, which     of its count and which cycles a PAUSE and its RESUME   seq_hold
+               reads as a restart of the whole pause, while the       take out of it, as the release 1.0 sequencer does.
+               sequencer of release 1.0 counts the rest of it. A      Behaviour is unchanged.
+               pause of 300 held for 80 cycles gave the next element
+               48 cycles earlier than the restart reading.
+TC-06 medium   A PAUSE sent in the cycle after GRANT is lost, in      The controller takes PAUSE, RESUME and ABORT_COLLAR    top_pause_start_resume,
+               every kind of session, because the controller took the from the GRANT on, while it still waits for own_gnt,   top_pause_start_abort,
+               three collar messages only once it owned the collar.   and asserts that a PAUSE for the granted collar holds  top_pause_start_transp_resume,
+               The first operation and about 20 more reach the macro  issue until its RESUME or RESULT.                      top_pause_start_transp_abort
+               while the client's acknowledge is low.
+TC-07 medium   No credit table for transparent sessions. In two seeds The classes each transparent built-in must detect from top_transparent_fault_mats,
+               no stuck-open fault and one of two write-destructive   any content are stated per pair kind with their reason top_transparent_fault_march_cm,
+               faults changed a signature, and no rule said whether   (doc/fault_coverage.rst). Stuck-open faults and        top_transparent_fault_march_ss,
+               they must.                                             couplings inside one word are not credited, and        top_transparent_sof_escape,
+                                                                      write-destructive faults only to March SS.             top_transparent_wdf_escape,
+                                                                                                                             fault_detection_transp_1 and 2
+===== ======== ====================================================== ====================================================== ==============================
+
+The hub sends RESUME only while a collar's acknowledge is high and its
+controller was last told to pause, and a quiesce timeout sends ABORT_COLLAR
+instead, so RESUME never follows ABORT_COLLAR for one grant. The watchdog
+ABORT meeting ABORT_COLLAR within one cycle, in both orders, is covered by
+top_transp_cutoff_crossed, and an acknowledge that returns after
+ABORT_COLLAR by top_transp_cutoff_late_ack.
