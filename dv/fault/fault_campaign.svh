@@ -543,3 +543,363 @@ class fault_batch;
     return value;
   endfunction
 endclass
+
+// ============================================================================
+// Transparent sessions
+// ============================================================================
+
+typedef enum {
+  TRANSP_MATS_PLUS,
+  TRANSP_MARCH_CM,
+  TRANSP_MARCH_SS
+} transp_algo_e;
+
+localparam int unsigned NUM_TRANSP = 3;
+
+// Pairs of a transparent session whose signature fail credits a class.
+// ON_SOLID_APART credits a coupling on the solid pair only when its
+// aggressor lies in another word.
+typedef enum {
+  ON_NONE,
+  ON_SOLID,
+  ON_SOLID_APART,
+  ON_ALL
+} transp_credit_e;
+
+// Credit of transparent sessions, doc/fault_coverage.rst section
+// "Transparent sessions". Rows follow fault_kind_e.
+localparam transp_credit_e TRANSP_CREDIT [NUM_KINDS][NUM_TRANSP] = '{
+  //  MATS+     March C-        March SS
+  '{ON_SOLID, ON_SOLID,       ON_SOLID      },  // SA0
+  '{ON_SOLID, ON_SOLID,       ON_SOLID      },  // SA1
+  '{ON_SOLID, ON_SOLID,       ON_SOLID      },  // TF up
+  '{ON_SOLID, ON_SOLID,       ON_SOLID      },  // TF down
+  '{ON_NONE,  ON_NONE,        ON_SOLID_APART},  // CFid
+  '{ON_NONE,  ON_NONE,        ON_ALL        },  // RDF
+  '{ON_NONE,  ON_NONE,        ON_NONE       },  // SOF
+  '{ON_NONE,  ON_SOLID,       ON_SOLID      },  // CFin
+  '{ON_NONE,  ON_SOLID_APART, ON_SOLID_APART},  // CFst
+  '{ON_NONE,  ON_NONE,        ON_NONE       },  // AND bridge
+  '{ON_NONE,  ON_NONE,        ON_NONE       },  // OR bridge
+  '{ON_NONE,  ON_ALL,         ON_ALL        },  // AF no cell
+  '{ON_NONE,  ON_ALL,         ON_ALL        },  // AF two cells
+  '{ON_NONE,  ON_ALL,         ON_ALL        },  // AF shared cell
+  '{ON_NONE,  ON_ALL,         ON_ALL        },  // AF other cell
+  '{ON_NONE,  ON_NONE,        ON_ALL        },  // DRDF
+  '{ON_NONE,  ON_NONE,        ON_SOLID      },  // WDF
+  '{ON_NONE,  ON_NONE,        ON_NONE       }   // intermittent
+};
+
+function automatic string transp_name(transp_algo_e algo);
+  case (algo)
+    TRANSP_MATS_PLUS: return "MATS+";
+    TRANSP_MARCH_CM:  return "March C-";
+    default:          return "March SS";
+  endcase
+endfunction
+
+function automatic sno_alg_e transp_alg(transp_algo_e algo);
+  case (algo)
+    TRANSP_MATS_PLUS: return ALG_MATS_PLUS;
+    TRANSP_MARCH_CM:  return ALG_MARCH_CM;
+    default:          return ALG_MARCH_SS;
+  endcase
+endfunction
+
+// Credit of one placed fault, with the word of its aggressor resolved
+function automatic transp_credit_e fault_credit(transp_algo_e algo, placed_fault fault);
+  transp_credit_e credit;
+  credit = TRANSP_CREDIT[fault.desc.kind][algo];
+  if (credit != ON_SOLID_APART) return credit;
+  return fault.words[0] == fault.words[1] ? ON_NONE : ON_SOLID;
+endfunction
+
+function automatic bit transp_credited(transp_algo_e algo, placed_fault fault);
+  return fault_credit(algo, fault) != ON_NONE;
+endfunction
+
+// Whether a signature fail of pair p credits the fault
+function automatic bit credit_pair(transp_algo_e algo, placed_fault fault, int unsigned pair);
+  case (fault_credit(algo, fault))
+    ON_SOLID: return pair == 0;
+    ON_ALL:   return 1'b1;
+    default:  return 1'b0;
+  endcase
+endfunction
+
+// Solid, then intra-word 1 to clog2(width), one address order
+function automatic pair_list_t transp_pairs(transp_algo_e algo, bit col_fast, int unsigned width);
+  pair_list_t pairs;
+  pairs.push_back(make_run(transp_alg(algo), BG_SOLID, col_fast));
+  for (int k = 1; k <= int'(clog2(width)); k++) begin
+    pairs.push_back(make_run(transp_alg(algo), BG_INTRA, col_fast, k));
+  end
+  return pairs;
+endfunction
+
+// Flip mask of a pair, bits at and above the width clear
+function automatic word_t transp_flip(run_pair_t pair, int unsigned width);
+  word_t mask;
+  mask = '0;
+  for (int b = 0; b < int'(width); b++) begin
+    if (pair.bg == BG_SOLID) mask[b] = 1'b1;
+    else mask[b] = ((b >> (pair.intra_k - 1)) & 1) != 0;
+  end
+  return mask;
+endfunction
+
+// Reads of the transparent form per word and element, with their flip. The
+// reads of one element at one address share a flip in the built-ins.
+function automatic void transp_form(transp_algo_e algo, output int unsigned reads[$],
+                                    output bit flips[$]);
+  case (algo)
+    TRANSP_MATS_PLUS: begin
+      reads = '{1, 1, 1};
+      flips = '{0, 1, 0};
+    end
+    TRANSP_MARCH_CM: begin
+      reads = '{1, 1, 1, 1, 1};
+      flips = '{0, 1, 0, 1, 0};
+    end
+    default: begin
+      reads = '{3, 3, 3, 3, 1};
+      flips = '{0, 1, 0, 1, 0};
+    end
+  endcase
+endfunction
+
+function automatic int unsigned transp_reads(transp_algo_e algo);
+  int unsigned reads [$];
+  bit          flips [$];
+  transp_form(algo, reads, flips);
+  return reads.sum();
+endfunction
+
+// Cycles per word of one pair, prediction and test pass
+function automatic int unsigned transp_cost(transp_algo_e algo, int unsigned latency);
+  case (algo)
+    TRANSP_MATS_PLUS: return 3 + 2 * (latency + 2) + 1;
+    TRANSP_MARCH_CM:  return 5 + 4 * (latency + 2) + 1;
+    default:          return 13 + 4 * (latency + 4) + 1;
+  endcase
+endfunction
+
+// ============================================================================
+// Signature
+// ============================================================================
+
+typedef logic [MISR_MAX_W-1:0] misr_t;
+
+// Feedback polynomial without its x^M term
+function automatic misr_t misr_poly(int unsigned width);
+  int unsigned middle;
+  misr_t       poly;
+  case (width)
+    32:      middle = 22;
+    48:      middle = 28;
+    64:      middle = 11;
+    80:      middle = 54;
+    96:      middle = 19;
+    112:     middle = 63;
+    128:     middle = 7;
+    default: middle = 11;
+  endcase
+  poly         = '0;
+  poly[0]      = 1'b1;
+  poly[1]      = 1'b1;
+  poly[middle] = 1'b1;
+  if (width == 48) poly[3] = 1'b1;
+  else poly[2] = 1'b1;
+  return poly;
+endfunction
+
+function automatic misr_t misr_step(misr_t state, word_t data, int unsigned width, misr_t poly);
+  misr_t next;
+  misr_t mask;
+  mask = '0;
+  for (int i = 0; i < int'(width); i++) mask[i] = 1'b1;
+  next = (state << 1) & mask;
+  if (state[width-1]) next ^= poly;
+  next ^= misr_t'(data);
+  return next & mask;
+endfunction
+
+// One pair as the read streams show it. error is the prediction stream XOR
+// the flip-corrected test stream, so difference is the predicted signature
+// XOR the seen one.
+typedef struct {
+  bit    sensitized;
+  misr_t predicted;
+  misr_t difference;
+} pair_stream_t;
+
+// Splits the reads of a session into the two passes of each pair. complete
+// is clear when the count is not exactly two passes per pair.
+function automatic void split_streams(word_t reads[$], transp_algo_e algo, pair_list_t pairs,
+                                      int unsigned depth, int unsigned width,
+                                      int unsigned misr_bits, output bit complete,
+                                      output pair_stream_t streams[$]);
+  int unsigned element_reads [$];
+  bit          flips         [$];
+  int unsigned per_pass;
+  int unsigned base;
+  int unsigned index;
+  misr_t       poly;
+  word_t       flip;
+  word_t       error;
+  pair_stream_t stream;
+  transp_form(algo, element_reads, flips);
+  per_pass = element_reads.sum() * depth;
+  poly     = misr_poly(misr_bits);
+  streams.delete();
+  complete = reads.size() == 2 * per_pass * pairs.size();
+  if (!complete) return;
+  foreach (pairs[p]) begin
+    flip              = transp_flip(pairs[p], width);
+    base              = 2 * per_pass * p;
+    index             = 0;
+    stream.sensitized = 1'b0;
+    stream.predicted  = '0;
+    stream.difference = '0;
+    foreach (element_reads[e]) begin
+      for (int i = 0; i < int'(element_reads[e] * depth); i++) begin
+        error = reads[base+index] ^ reads[base+per_pass+index] ^ (flips[e] ? flip : '0);
+        if (error != '0) stream.sensitized = 1'b1;
+        stream.predicted  = misr_step(stream.predicted, reads[base+index], misr_bits, poly);
+        stream.difference = misr_step(stream.difference, error, misr_bits, poly);
+        index++;
+      end
+    end
+    streams.push_back(stream);
+  end
+endfunction
+
+// ============================================================================
+// Transparent plan and tally
+// ============================================================================
+
+// Random content from a seed of the plan, independent of thread order
+function automatic word_t content_word(ref int unsigned state, word_t mask);
+  word_t word;
+  word = '0;
+  for (int i = 0; i < DATA_W; i += 32) begin
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    word = {word, state};
+  end
+  return word & mask;
+endfunction
+
+// One fault or bridge alone on its collar. Runs are indexed by algorithm
+// for faults and by scramble setting for bridges.
+class transp_case;
+  placed_fault fault;
+  bit          bridge;
+  int unsigned content_seed [NUM_TRANSP];
+  bit          col_fast     [NUM_TRANSP];
+  bit          tried        [NUM_TRANSP];
+  bit          detected     [NUM_TRANSP];
+  bit          aliased      [NUM_TRANSP];
+  bit          sensitized   [NUM_TRANSP];
+  string       failed_pairs [NUM_TRANSP];
+  bit          solid_hit    [2];
+  bit          any_hit      [2];
+
+  function new(placed_fault fault, bit bridge);
+    this.fault  = fault;
+    this.bridge = bridge;
+    for (int a = 0; a < NUM_TRANSP; a++) begin
+      content_seed[a] = $urandom() | 1;
+      col_fast[a]     = 1'($urandom_range(1));
+      tried[a]        = 1'b0;
+      detected[a]     = 1'b0;
+      aliased[a]      = 1'b0;
+      sensitized[a]   = 1'b0;
+      failed_pairs[a] = "";
+    end
+    solid_hit = '{0, 0};
+    any_hit   = '{0, 0};
+  endfunction
+
+  function int unsigned signature();
+    int unsigned value;
+    value = fault.signature() + bridge;
+    foreach (content_seed[a]) value = value * 16777619 ^ (content_seed[a] + col_fast[a]);
+    return value;
+  endfunction
+endclass
+
+class transp_tally;
+  int unsigned tried        [NUM_KINDS][NUM_TRANSP];
+  int unsigned detected     [NUM_KINDS][NUM_TRANSP];
+  int unsigned aliased      [NUM_KINDS][NUM_TRANSP];
+  int unsigned faults;
+  string       misses       [$];
+
+  function new();
+    foreach (tried[k, a]) begin
+      tried[k][a]    = 0;
+      detected[k][a] = 0;
+      aliased[k][a]  = 0;
+    end
+    faults = 0;
+  endfunction
+
+  function void add(transp_case run);
+    string cause;
+    faults++;
+    for (int a = 0; a < NUM_TRANSP; a++) begin
+      if (!run.tried[a]) continue;
+      tried[run.fault.desc.kind][a]++;
+      if (run.detected[a]) begin
+        detected[run.fault.desc.kind][a]++;
+        continue;
+      end
+      if (run.aliased[a]) aliased[run.fault.desc.kind][a]++;
+      cause = run.aliased[a] ? "aliased in the MISR" :
+          (run.sensitized[a] ? "signature fail on a pair not credited" : "not sensitized");
+      misses.push_back($sformatf("%s, %s, %s, %s%s", run.fault.describe(),
+                                 transp_name(transp_algo_e'(a)),
+                                 run.col_fast[a] ? "column-fast" : "row-fast", cause,
+                                 run.failed_pairs[a] == "" ? "" :
+                                 {", failing pairs ", run.failed_pairs[a]}));
+    end
+  endfunction
+
+  function int unsigned total(bit hits, int unsigned algo = NUM_TRANSP);
+    int unsigned sum;
+    sum = 0;
+    foreach (tried[k, a]) begin
+      if (algo != NUM_TRANSP && a != algo) continue;
+      sum += hits ? detected[k][a] : tried[k][a];
+    end
+    return sum;
+  endfunction
+
+  function int unsigned total_aliased();
+    int unsigned sum;
+    sum = 0;
+    foreach (aliased[k, a]) sum += aliased[k][a];
+    return sum;
+  endfunction
+
+  function void print_table();
+    string line;
+    $display("INFO: transparent sessions, detected / credited faults by class and algorithm");
+    line = {"INFO:   ", pad("class", 16)};
+    for (int a = 0; a < NUM_TRANSP; a++) line = {line, pad(transp_name(transp_algo_e'(a)), 14)};
+    $display("%s", line);
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      bit any;
+      any  = 1'b0;
+      line = {"INFO:   ", pad(kind_name(fault_kind_e'(k)), 16)};
+      for (int a = 0; a < NUM_TRANSP; a++) begin
+        if (tried[k][a] != 0) any = 1'b1;
+        line = {line, pad(tried[k][a] == 0 ? "-" : $sformatf("%0d/%0d", detected[k][a],
+                                                             tried[k][a]), 14)};
+      end
+      if (any) $display("%s", line);
+    end
+  endfunction
+endclass

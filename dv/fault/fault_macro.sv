@@ -46,10 +46,12 @@ module fault_macro
       if (req.a.en === 1'b1 && req.a.we !== 1'b1) begin
         pipe_a[LATENCY-1]  = mem.read(int'(req.a.addr), 1'b0);
         valid_a[LATENCY-1] = 1'b1;
+        if (read_logging[GIDX]) read_log[GIDX].push_back(pipe_a[LATENCY-1]);
       end
       if (req.b.en === 1'b1 && req.b.we !== 1'b1) begin
         pipe_b[LATENCY-1]  = mem.read(int'(req.b.addr), 1'b1);
         valid_b[LATENCY-1] = 1'b1;
+        if (read_logging[GIDX]) read_log[GIDX].push_back(pipe_b[LATENCY-1]);
       end
       if (req.a.en === 1'b1 && req.a.we === 1'b1) mem.write(int'(req.a.addr), req.a.wdata, req.a.bwe);
       if (req.b.en === 1'b1 && req.b.we === 1'b1) mem.write(int'(req.b.addr), req.b.wdata, req.b.bwe);

@@ -12,4 +12,8 @@ package fault_pkg;
   // One macro model per collar, indexed by the global collar index
   macro_model memories [MAX_COLLARS];
 
+  // Read data of each macro in issue order while a transparent session runs
+  bit         read_logging [MAX_COLLARS];
+  word_t      read_log     [MAX_COLLARS][$];
+
 endpackage

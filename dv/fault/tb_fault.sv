@@ -609,6 +609,8 @@ module tb_fault;
     end
   endfunction
 
+  `include "tb_fault_transparent.svh"
+
   // ==========================================================================
   // Controller threads
   // ==========================================================================
@@ -660,6 +662,7 @@ module tb_fault;
     string       bridge_misses    [2][$];
     bit          same;
     bit          march;
+    int unsigned transparent;
 
     rst_n   = 1'b1;
     cycle   = 0;
@@ -668,12 +671,20 @@ module tb_fault;
     if (!$value$plusargs("bridges=%d", bridge_target)) bridge_target = 400;
     if (!$value$plusargs("per_run=%d", faults_per_run)) faults_per_run = 12;
     if (!$value$plusargs("apb_idle=%d", apb_idle)) apb_idle = 0;
+    if (!$value$plusargs("transparent=%d", transparent)) transparent = 0;
+    if (!$value$plusargs("parts=%d", plan_parts)) plan_parts = 1;
+    if (!$value$plusargs("part=%d", plan_part)) plan_part = 1;
     pool = '{FAULT_SA0, FAULT_SA1, FAULT_TF_UP, FAULT_TF_DOWN, FAULT_SOF, FAULT_CFIN, FAULT_CFID,
              FAULT_CFST, FAULT_AF_NONE, FAULT_AF_MULTI, FAULT_AF_SHARED, FAULT_AF_REMAP,
              FAULT_RDF, FAULT_DRDF, FAULT_WDF};
 
-    draw_plan(pool);
-    print_plan();
+    if (transparent != 0) begin
+      draw_transp_plan(pool);
+      print_transp_plan();
+    end else begin
+      draw_plan(pool);
+      print_plan();
+    end
 
     for (int g = 0; g < N; g++) begin
       macro_geometry geo;
@@ -701,6 +712,16 @@ module tb_fault;
       scramble_now[c]   = 1'b1;
       pair_count_now[c] = 1;
       for (int p = 0; p < MAX_PAIRS; p++) pair_word_now[c][p] = 'x;
+    end
+
+    if (transparent != 0) begin
+      transparent_campaign();
+      if (tb_errors == 0) $display("PASS: transparent fault detection");
+      else begin
+        $display("FAIL: transparent fault detection with %0d errors", tb_errors);
+        $error("transparent fault detection failed");
+      end
+      $finish;
     end
 
     start = cycle;
