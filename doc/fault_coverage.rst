@@ -368,8 +368,9 @@ Collar Depth  Width  Faults Bridges
 7      256    136    564    56
 ====== ====== ====== ====== =======
 
-The plusargs of the testbench are listed below. The test of the test list
-uses the defaults.
+The plusargs of the testbench are listed below. The line fault_detection
+of the test list uses the defaults, and the transparent lines set
+transparent, parts and part.
 
 ============ ======= ==========================================================
 Plusarg      Default Meaning
@@ -378,12 +379,86 @@ faults       4,000   Faults drawn from the credited classes
 bridges      400     Neighbor bridges
 per_run      12      Largest batch on one collar
 apb_idle     0       Idle cycles of the APB port after every access
+transparent  0       When nonzero, run the measurement of transparent sessions
+                     instead (section 7.1)
+parts        1       Tests that share the transparent plan
+part         1       Which of them runs, 1 to parts. It takes every parts-th
+                     fault and bridge of the plan, starting at number part.
 ============ ======= ==========================================================
 
 A nonzero apb_idle moves every session in time without touching the plan.
 Runs of 600 faults and 60 bridges at seed 1 with apb_idle 0 and 4 gave the
 same digest and the same detection and bridge figures. Only the session
 count, the pair-field reads and the overflow reruns differed.
+
+Transparent plan
+----------------
+
+The measurement of transparent sessions draws a plan of its own from the
+seed, with the same 15 classes and placement rules: 4,000 faults, then 400
+bridges. A signature fail does not say which cell failed, so every fault
+runs alone on its collar. Each fault goes to the collar with the least
+estimated work, where a session is estimated at 1,500 cycles plus the pair
+count times the pair cost per word of the specification (section
+"Prediction and test passes") times the depth. Every session of the plan
+has a content seed and an address order of its own. Before the session
+the macro is filled from its content seed, that fault-free content is kept
+and the fault is then placed.
+
+A fault runs a transparent session of every built-in that section 4
+credits with it. A fault that no built-in is credited with (SOF, and CFst
+or CFid with the aggressor in the victim's word) runs March SS for
+information only. Every session runs, with scrambling on, the solid pair
+followed by the intra-word pairs 1 to clog2(w), all in one address order,
+and it is never aborted. Each bridge runs March C- on the same list once
+with scrambling on and once with it off.
+
+A fault is detected by a built-in when the RESULT of its session is FAIL
+and a signature record names a pair on which section 4 credits the fault.
+Stuck-at and transition faults, CFin, CFst, CFid and WDF count on the
+solid pair only, the decoder faults, RDF and DRDF on any pair. A credited
+fault without such a record is a miss, and that includes MISR aliasing.
+
+The testbench logs the read data of the macro during the session and
+splits it into the prediction and test passes of each pair. The error
+stream of a pair is the prediction stream XOR the test stream with the
+flip of each read removed. A pair with a zero error stream was not
+sensitized. A pair with a nonzero error stream that compacts to zero
+aliased in the MISR. Every session is checked as listed below, and any
+failed check fails the test.
+
+- Exactly two passes of reads reach the macro for each pair.
+- A pair makes a signature record exactly when its compacted error stream
+  is nonzero. The record has zero in word 0 and in every field of word 1
+  but valid, signature, collar, pair and background, with the pairs in
+  increasing order and nothing lost to overflow.
+- The RESULT has transparent set, BIRA status NONE, error NONE, no
+  pair_na, and verdict FAIL exactly when a record was made.
+- SIG_INFO gives the MISR width of the build and the first failing pair.
+  SIG_PRED equals the signature of its prediction stream, and SIG_PRED XOR
+  SIG_SEEN its compacted error stream.
+- Every word outside the words of the fault holds its fault-free content
+  again after the session.
+
+Before its first fault each controller runs March SS on its fault-free
+collar from random content, which must pass and leave every word as it was.
+
+The split of the transparent plan at seed 1 (digest 59429a89) is given
+below. Collar 6, the smallest, takes the most faults because the work is
+balanced.
+
+====== ====== ====== ======= ====== =======
+Collar Depth  Width  Latency Faults Bridges
+====== ====== ====== ======= ====== =======
+0      1,536  64     1       86     9
+1      256    40     2       441    43
+2      896    22     3       131    13
+3      256    40     1       500    52
+4      960    96     2       102    11
+5      192    24     3       607    56
+6      96     13     1       1,746  175
+7      256    136    1       387    41
+====== ====== ====== ======= ====== =======
 
 Results
 =======
@@ -420,6 +495,61 @@ single-background trials are stuck-open faults on a solid background, and
 the checkerboard pair of the same session caught every one of them. The run
 time is set by register traffic on the one APB port, which is busy for
 about 89 % of the simulated cycles.
+
+Results of transparent sessions
+-------------------------------
+
+The transparent measurement is run by the lines fault_detection_transp_1
+and fault_detection_transp_2 of the test list (``make test``). Both draw
+the plan of section 7.1 at seed 1 with a random start state of sno_top,
+and each runs every second fault and bridge of it, so that the two run
+side by side and each stays well inside the time limit of a test. Each
+fault counts once for every built-in credited with it. Every miss is
+printed with its class, cells, built-in, address order and whether it was
+not sensitized or aliased, and each test fails below 99 %. The results of
+the two tests together are given below.
+
+=================================== ==============================================
+Quantity                            Result
+=================================== ==============================================
+Plan digest, seed 1                 59429a89
+Credited faults detected            7,394 of 7,394 (100.00 %)
+MATS+                               1,034 of 1,034 (SAF, TF)
+March C-                            2,619 of 2,619
+March SS                            3,741 of 3,741
+Target                              At least 99 %, met
+Misses                              None, so none aliased
+Pairs whose record disagreed with   None
+the read streams
+Faults credited to no built-in      4 of 259 detected by March SS, for information
+                                    (2 of 257 SOF, 2 of 2 CFst in one word)
+Sessions                            8,461 with 34,180 signature records
+Simulated time                      50.2 million clk cycles for the whole plan in
+                                    one run, 26.3 and 25.8 million for the two
+                                    tests
+Run time                            1,106 s for the whole plan in one run, 561 and
+                                    518 s for the two tests run side by side, all
+                                    under the simulator on a loaded host
+=================================== ==============================================
+
+Every credited class was detected by every built-in credited with it, on a
+pair on which it is credited, each class between 245 and 302 times per
+built-in. Two of the 257 stuck-open faults changed a signature. The two
+same-word CFst faults that the plan drew were detected, although no
+built-in is credited with them. The bridge results of the same runs are
+given below.
+
+=============================== =============== ===============
+Run                             Scramble on     Scramble off
+=============================== =============== ===============
+March C-, solid and intra-word  400 (100 %)     400 (100 %)
+March C-, solid pair            400             400
+=============================== =============== ===============
+
+The plan holds no bridge inside one word, so the loss at the mirror
+boundary that section 9 describes is not measured in transparent sessions.
+A run of the whole plan in one test came close to the limit of 1,500 s per
+test on a loaded host, which is why it is split over two tests.
 
 Bridge coverage
 ===============
