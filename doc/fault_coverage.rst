@@ -147,8 +147,9 @@ March SS    SAF, TF, CFin, CFid and CFst with the        AF (all four), RDF, DRD
 =========== ============================================ ========================
 
 The transparent MATS+ is ⇑(r,w̄); ⇓(r̄,w); ⇕(r), the form of the six-operation
-MATS+, and keeps its credit. March C- and March SS lose SOF and the couplings
-between two cells of one word. Bridges and the intermittent cell are credited
+MATS+, and keeps its credit. March C- and March SS lose SOF, and the state
+and idempotent couplings between two cells of one word. An inversion coupling
+keeps its credit inside one word. Bridges and the intermittent cell are credited
 to no transparent built-in either. The reason for each class is given below.
 A read "reads ā" when it returns ā once its flip is removed, while the
 prediction pass read a at the same place.
