@@ -53,33 +53,34 @@ and on a constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
 
 The figures of the last ``make synth`` run are given below. The run took
-about 7 minutes on two threads of a shared machine.
+about 2 minutes on three threads.
 
 ================================  ==========
 Figure                            Value
 ================================  ==========
-Cells                             320,418
+Cells                             319,738
 Registers                         57,298
-Cell area, macros included        46,715 um2
+Cell area, macros included        46,716 um2
 Register file macros              4 (917 um2)
-Worst setup slack, clk            +424 ps
+Worst setup slack, clk            +530 ps
 Worst setup slack, tck            +3,902 ps
-Layout estimate, clk              +13 ps
+Layout estimate, clk              +16 ps
 Latch, loop or undriven warnings  none
 Unconstrained ports or flops      none
 ================================  ==========
 
 The slacks of the table take the clocks as ideal and estimate wires by
-fan-out. The worst such path runs from the read flag of the fuse controller
-(``u_hub.u_fuse.fused_read_q``) to the applied flag of a repair table read
-(``u_hub.u_table.read_applied_q``). The layout estimate also counts a clock
-tree, port buffers and wire loads by area. Its worst path runs from the
-operation register of a collar (``g_collar[48].u_collar.op_q``) through the
-background expander and the origin-relative write data to a macro request
-port (``mem_req_o``), which has an output delay of 900 ps. The two runs before
-the last change, which did not touch the collar, gave this estimate 218 ps and
-262 ps, so it moves by about 250 ps between runs and this path is the first
-one to watch in layout.
+fan-out. The worst such path runs from the next pair entry of a sequencer
+(``u_seq.next_entry_q``) through the element lookup to the read map of the
+first element in the transparent sequencer (``u_transp.first_map_q``). The
+layout estimate also counts a clock tree, port buffers and wire loads by
+area. Its worst path runs from the operation register of a collar
+(``g_collar[61].u_collar.op_q``) through the background expander and the
+origin-relative write data to a macro request port (``mem_req_o``), which has
+an output delay of 900 ps. Over the last four runs this estimate lay between
+13 ps and 262 ps, and it fell below 20 ps with the smaller program store,
+which is far from this path. This path is therefore the first one to watch
+in layout.
 
 Cells per Unit
 --------------
@@ -97,25 +98,25 @@ the current RTL are listed below.
 =============================  ===================  ===================  ========
 Unit                           1.0, ``make synth``  Now, ``make synth``  Change
 =============================  ===================  ===================  ========
-Collars (64)                   95,828               135,024              +39,196
-Collar repair registers        30,696               30,557               -139
-Comparator                     17,239               22,661               +5,422
-MISR                           0                    5,836                +5,836
-Fail FIFO                      30,022               30,533               +511
-Sequencer                      7,921                9,445                +1,524
-Transparent sequencer          0                    4,348                +4,348
-Program store                  12,941               10,163               -2,778
-Controller registers           27,890               28,858               +968
-Run control                    10,735               7,365                -3,370
-Controller result              0                    4,666                +4,666
-BIRA                           7,713                7,762                +49
-Controller node and rest       5,963                6,067                +104
-Scheduler                      5,096                5,308                +212
-Period timer                   0                    428                  +428
-Hub registers                  833                  955                  +122
-Fuse and repair table          6,537                6,542                +5
-Access, network and rest       3,960                3,901                -59
-Total                          263,372              320,418              +57,046
+Collars (64)                   95,828               135,247              +39,419
+Collar repair registers        30,696               30,040               -656
+Comparator                     17,239               22,680               +5,441
+MISR                           0                    5,784                +5,784
+Fail FIFO                      30,022               30,486               +464
+Sequencer                      7,921                9,466                +1,545
+Transparent sequencer          0                    4,375                +4,375
+Program store                  12,941               10,222               -2,719
+Controller registers           27,890               28,531               +641
+Run control                    10,735               7,294                -3,441
+Controller result              0                    4,717                +4,717
+BIRA                           7,713                7,788                +75
+Controller node and rest       5,963                6,040                +77
+Scheduler                      5,096                5,212                +116
+Period timer                   0                    431                  +431
+Hub registers                  833                  941                  +108
+Fuse and repair table          6,537                6,579                +42
+Access, network and rest       3,960                3,905                -55
+Total                          263,372              319,738              +56,366
 =============================  ===================  ===================  ========
 
 Most of the growth is in the collars. Each collar has an origin register as
