@@ -23,7 +23,7 @@ sno_top through its JTAG and APB ports, with behavioural macro models that
 carry physical faults, functional clients and a scoreboard that follows
 every operation on the macro port of each watched collar.
 
-Simulation is backed by formal proofs of seven units (doc/formal.rst) and by
+Simulation is backed by formal proofs of eight units (doc/formal.rst) and by
 Murphi models of the ring and sideband protocols (doc/models.rst). The
 proofs hold the invariants that random simulation reaches least often, and
 the models fix the ordering and replay rules that the RTL follows.
@@ -405,6 +405,47 @@ top_period_fail_hold                5    X       A failing in-field run survives
 top_period_reset                    6    X       Core reset in mid-count, skips while the power-up load runs
 top_held_infield_abort              1    X       ABORT crossing the GRANT of an in-field run keeps REPAIR_HELD
 top_held_abort_before_grant         1    X       The same for an ordinary run
+top_transparent_fault_mats          1    X       One fault of each class credited to transparent MATS+ on
+                                                 solid pairs, row-fast and column-fast: FAIL and one signature
+                                                 record per failing pair
+top_transparent_fault_march_cm      2    X       The same for March C-, with decoder faults on intra-word
+                                                 pairs
+top_transparent_fault_march_ss      3    X       The same for March SS, with read- and write-destructive
+                                                 faults and a coupling only the down elements sensitize
+top_transparent_sof_escape          4    X       A stuck-open cell passes inside the address order and fails
+                                                 at its first and last word, for each built-in
+top_transparent_wdf_escape          5    X       Write-destructive cells pass MATS+ and March C-, and a bit
+                                                 outside F of an intra-word pair fails only for one content
+top_transp_cutoff_fault             1    X       A cell read wrongly before RUN_ABORT or the watchdog cuts the
+                                                 test pass: no record, counters and SIG registers clear,
+                                                 ABORTED result, content restored
+top_transp_cutoff_complete          6    X       The same when the rest of the interrupted address completes
+                                                 the pass
+top_transp_cutoff_pairs             2    X       A mismatch in the pair before the abort keeps its one record
+                                                 and the SIG registers
+top_transp_cutoff_pause             3    X       PAUSE and RESUME inside a pause element: the pause keeps the
+                                                 rest of its count, exact cycles to the RESULT
+top_transp_cutoff_crossed           4    X       The watchdog ABORT and a quiesce-timeout ABORT_COLLAR within
+                                                 one cycle, both orders: one RESULT, its reason, weight and
+                                                 quiesce released once
+top_transp_cutoff_late_ack          5    X       An acknowledge that returns during the sweep after
+                                                 ABORT_COLLAR: no further message
+top_transp_gnt_run                  1    X       own_gnt first high in the cycle after the ABORT of RUN_ABORT,
+                                                 and one cycle either side: readback, held, REPAIR_HELD,
+                                                 repair_ready_o
+top_transp_gnt_watchdog             2    X       The same for the watchdog ABORT
+top_transp_gnt_quiesce              3    X       The same for a quiesce-timeout ABORT_COLLAR
+top_transp_pause_cut_up             1    X       RUN_ABORT with cycle m + 5 on the first and last cycle of a
+                                                 pause element and on the operation after it, ahead of an up
+                                                 element: one sweep, its direction, flips and cycles
+top_transp_pause_cut_down           2    X       The same ahead of a down element
+top_pause_start_resume              1    X       March C-: a PAUSE in every cycle from GRANT + 1 to the third
+                                                 operation, then RESUME: no operation while held, the rest
+                                                 delayed by the hold
+top_pause_start_abort               2    X       The same ended by a quiesce timeout: ABORTED result, release
+top_pause_start_transp_resume       3    X       top_pause_start_resume in a transparent MATS+ session
+top_pause_start_transp_abort        4    X       top_pause_start_abort in a transparent MATS+ session, content
+                                                 kept
 =================================== ==== ======= =============================================================
 
 tb_fault
@@ -419,6 +460,9 @@ Test                       Seed Start          Checks
 ========================== ==== ============== ======================================================================
 fault_detection            1    sno_top        4,000 faults of the credited classes and 400 bridges, each record
                                                explained by an injected fault
+fault_detection_transp_1   1    sno_top        The transparent plan of 4,000 faults and 400 bridges from random
+                                               content, every second fault and bridge, each alone on its collar
+fault_detection_transp_2   1    sno_top        The other half of the same plan
 ========================== ==== ============== ======================================================================
 
 Features
@@ -736,12 +780,14 @@ No. Invariant                  Tests                              Proofs and ass
                                clients)                           sva_collar.sv, formal sched
                                                                   (granted_collar_quiesced),
                                                                   sideband model
-5   After a transparent run of top_transparent_* and top_transp_* RTL assertions of sno_collar        None
-    a fault-free memory,       (content snapshot at own_gnt       (origin_write_data,
-    completed or aborted at    compared at release), collar       origin_loads_on_data_cycle) and
-    any cycle, every word      (origin register)                  sno_seq_transp (spacing); no proof
-    holds its value at the                                        yet
-    grant
+5   After a transparent run of top_transparent_* and top_transp_* formal collar (origin_register,     cg_transp_abort
+    a fault-free memory,       (content snapshot at own_gnt       test_write_data, pair_write_data,
+    completed or aborted at    compared at release), collar       no_functional_while_owned), formal
+    any cycle, every word      (origin register)                  seq (origin_write_spaced,
+    holds its value at the                                        pair_never_origin, bounded at 34
+    grant, and no functional                                      cycles), sva_collar.sv, sva_seq.sv
+    request is granted in
+    between
 === ========================== ================================== ================================== ===============
 
 Corner cases
@@ -782,6 +828,9 @@ March C- on 16,384 words       Grant to result within 10n + 32  make test (top_c
 March SS on 16,384 words       Grant to result within 22n + 32  make test (top_cycles_16k)   22n + 24, no idle cycle
 Fault detection                At least 99 % of 4,000 credited  make test (fault_detection)  8,595 of 8,595 credited faults
                                faults                                                        (100.00 %)
+Fault detection, transparent   At least 99 % of 4,000 credited  make test                    7,394 of 7,394 credited faults
+sessions                       faults from random content,      (fault_detection_transp_1    (100.00 %), none aliased
+                               aliasing counted as a miss       and 2)
 Repair analysis                At least 98 % of the repairable  make test (bira_unit)        1,995 of 1,995 repairable maps
                                maps among 2,000, no                                          among 3,450, no false repair
                                unrepairable map called
