@@ -234,22 +234,25 @@ joined to the grid on M4 and M5. The routed netlist is then proved equal to
 the RTL. A run fails on an unrouted net, a router DRC violation, negative
 setup or hold slack at either corner, or a failed proof.
 
-The results of the last ``make pnr`` run are given below. That run was made
-on the RTL before transparent March and the period timer were added. Neither
-``make pnr`` nor ``make gate`` has been run on the present RTL.
+The results of the last ``make pnr`` run are given below. It was made on
+the present RTL, with transparent March, the period timer and the fixes of
+their review. The layout estimate of ``make synth`` named the collar's
+origin-relative write data to the macro port as its worst path, and the
+reduced build holds that path in both of its collars. It meets the clock
+with the margin listed.
 
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +897 ps             +1,093 ps
-Worst hold slack, WC            +57.2 ps            +26.5 ps
-Worst setup slack, BC           +1,044 ps           +1,626 ps
-Worst hold slack, BC            +23.4 ps            +16.3 ps
-Cells after synthesis           38,033              16,736
-Standard cells after layout     45,550              21,541
+Worst setup slack, WC           +912 ps             +1,124 ps
+Worst hold slack, WC            +54.7 ps            +22.7 ps
+Worst setup slack, BC           +1,051 ps           +1,645 ps
+Worst hold slack, BC            +23.0 ps            +19.1 ps
+Cells after synthesis           43,991              17,379
+Standard cells after layout     52,525              22,496
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  6,613 um2           3,978 um2
-Core utilization                43%                 43%
+Area after layout, with macros  7,486 um2           4,113 um2
+Core utilization                43%                 44%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
 Antenna violations              0                   0
@@ -285,14 +288,15 @@ and checks the results, BIRA allocations, table entries, REPAIR_HELD, fail
 records and counters against the reference model. The same test runs in
 ``make test`` on the RTL as ``top_gate_session_ports``.
 
-The results of the last ``make gate`` run are given below.
+The results of the last ``make gate`` run, on the present RTL, are given
+below. The wall times were taken on a shared machine.
 
 ====================================  ============  ============
 Check                                 RTL           Netlist
 ====================================  ============  ============
 Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
-Wall time of the run                  13 s          52 s
+Wall time of the run                  86 s          174 s
 ====================================  ============  ============
 
 Open Items
