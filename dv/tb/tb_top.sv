@@ -467,18 +467,22 @@ module tb_top;
     end else begin
       flit = dut.ring_hop[0];
       if (flit.valid) begin
+        // Every packet on link 0 is a request of the master, whatever its
+        // type field reads, so a first send whose type was damaged is not lost
         if (flit.sop) begin
-          header         = sno_pkt_hdr_t'(flit.data);
-          request_open  = header.ptype == PKT_READ || header.ptype == PKT_WRITE;
+          request_open  = 1'b1;
           request_cycle = cycle;
           request_flits.delete();
         end
         if (request_open) request_flits.push_back(flit.data);
         if (flit.eop && request_open) begin
           request_open = 1'b0;
+          header       = sno_pkt_hdr_t'(request_flits[0]);
           // A request damaged on link 0 hides its node, so every node starts over
           if (hop0_corrupt_cycle >= request_cycle) begin
             foreach (request_seen[c]) request_seen[c] = 1'b0;
+          end else if (header.ptype != PKT_READ && header.ptype != PKT_WRITE) begin
+            tb_fail($sformatf("master sent packet %h that is not a request", request_flits[0]));
           end else if (request_flits.size() >= 3) begin
             check_request(request_flits);
           end
