@@ -1146,6 +1146,7 @@ bit   test_found;
 `include "tb_transparent_cutoff_tests.svh"
 `include "tb_transparent_fault_tests.svh"
 `include "tb_pause_start_tests.svh"
+`include "tb_mutant_tests.svh"
 `include "tb_ring_retry_tests.svh"
 
 // ============================================================================
