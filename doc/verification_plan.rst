@@ -970,12 +970,39 @@ make coverage        yes The tests of the list not marked nocov under Verilator,
                          counting
 ==================== === ==========================================================================================
 
-The mutant table holds 30 rows over the units of dv/mutants/units.list,
-each naming the test that must kill it. Two rows whose lines were rewritten
-left the table and two rows were drawn in their place. The status of each
-row is that of the last make mutants run, recorded in the table. A row that
-survives fails the run unless it is waived (at most two) or shown
-equivalent.
+The mutant table holds 40 rows over the units of dv/mutants/units.list,
+each naming the test that must kill it. The first 30 were drawn over the
+whole RTL of release 1.0. Two of them left the table when their lines were
+rewritten, and two rows were drawn in their place. The other ten were drawn
+with ``draw.py --since 9dc5e35`` over the lines added or changed since that
+release, five from the 290 control lines and five from the 123 datapath
+lines of that pool. A file shared by several units, such as sno_misr.sv, is
+given to the smallest enabled unit whose file list holds it.
+
+The outcome of the table is summarized below.
+
+=========== ===== ====== ========== ======
+Range       Rows  Killed Equivalent Waived
+=========== ===== ====== ========== ======
+M01 to M32  30    24     5          1
+M33 to M42  10    9      0          1
+=========== ===== ====== ========== ======
+
+Of the ten later rows, eight were killed by the test named when they were
+drawn. M42, a write to SIG_PRED or SIG_SEEN taken as OK, survived top_locks
+and is killed by top_ctrl_read_only, which was added for it. M35 sets the
+MISR to all ones at reset and is waived, because the first read of every
+prediction and test pass clears the MISR, so the reset value reaches no
+output. A proof on sno_cmp alone cannot show this, since its inputs are
+free to end a pass that never began. The table has now used both of its
+waivers.
+
+``make mutants`` runs every row of an enabled unit, and ``ROWS`` (for
+example ``ROWS=M33-M42``) keeps it to the rows named. The ten later rows
+took 421 s with ``JOBS=4`` on a shared host, the baseline runs of their
+eight tests included. The status of each row is that of the last
+make mutants run, recorded in the table. A row that survives fails the run
+unless it is waived (at most two) or shown equivalent.
 
 Not checked
 ===========
