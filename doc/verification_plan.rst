@@ -276,6 +276,12 @@ top_locks                  1    X              Lock rules, JTAG force, LOCK_EVEN
                                                writes to an idle controller
 top_ring_corrupt           1    X              Register traffic with 1 packet in 500 corrupted, a burst past the
                                                retry limit, resent FIFO pops
+top_ring_retry             1    X              A type bit of a first send to node 0 flipped on link 0 for reads and
+                                               writes: one resend with retry set, sequence numbers run on, NET_RETRY
+                                               and NODE_DROP counts
+top_ctrl_read_only         1    X              Every read-only controller register written over APB and the
+                                               signature registers over JTAG after a failing transparent run:
+                                               ILLEGAL, contents kept
 top_bira_mats              1    X              Repairable and unrepairable maps under March C- against the exhaustive
                                                allocator
 top_diag_stop              1    X              Stop on the third fail, writes while stopped, resume to the end
@@ -928,8 +934,8 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci`` and runs 64 of the 126 tests. The
-62 tests marked ``nocov`` are left out so that CI stays well inside two
+``make coverage`` is part of ``make ci`` and runs 64 of the 150 tests. The
+86 tests marked ``nocov`` are left out so that CI stays well inside two
 hours on two cores, and doc/known_issues.rst gives what they were measured
 to add. Of the transparent, in-field and timer tests, one or two of each
 kind run under coverage. The cover points of transparent runs and the
@@ -959,7 +965,7 @@ make lint            yes Lint of the default build, of each unit build that has 
                          dv/tests/cases, each of which must be rejected by its own cfg_check rule
 make elab            yes Synthesis elaboration of the same builds for latches, loops and undriven or multiply
                          driven nets
-make formal          yes Every task of the seven proofs of dv/formal, with covers that reach every property trigger
+make formal          yes Every task of the eight proofs of dv/formal, with covers that reach every property trigger
                          and bound (doc/formal.rst)
 make mutants         yes Each row of dv/mutants/mutants.tsv planted in a copy of rtl/ must make its named test fail
 make access-openocd  yes IDCODE and ACCESS scans through OpenOCD against the access unit
