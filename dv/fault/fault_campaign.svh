@@ -639,13 +639,7 @@ endfunction
 
 // Flip mask of a pair, bits at and above the width clear
 function automatic word_t transp_flip(run_pair_t pair, int unsigned width);
-  word_t mask;
-  mask = '0;
-  for (int b = 0; b < int'(width); b++) begin
-    if (pair.bg == BG_SOLID) mask[b] = 1'b1;
-    else mask[b] = ((b >> (pair.intra_k - 1)) & 1) != 0;
-  end
-  return mask;
+  return word_t'(flip_mask(pair.bg, 4'(pair.intra_k), WIDTH_W'(width)));
 endfunction
 
 // Reads of the transparent form per word and element, with their flip. The
