@@ -662,13 +662,18 @@ class macro_model;
   endfunction
 
   // Words that differ from another model as the ports see them, then spare
-  // row words and spare column cells counted once per cell. A main cell
-  // behind an enabled spare is left out, because writes still reach it and
-  // no read returns it.
+  // row words and spare column cells counted once per cell. A main or spare
+  // row cell behind an enabled spare column is left out, because writes
+  // still reach it and no read returns it.
   function int unsigned content_diffs(macro_model other, output string first);
     int unsigned total;
-    total = 0;
-    first = "";
+    word_t       hidden;
+    total  = 0;
+    first  = "";
+    hidden = '0;
+    for (int s = 0; s < MAX_SPARE_COLS; s++) begin
+      if (red.col_en[s] && red.col_io[s] < geo.width) hidden[red.col_io[s]] = 1'b1;
+    end
     foreach (words[i]) begin
       if (peek(i) != other.peek(i)) begin
         if (total == 0) first = $sformatf("word %0d is %h, was %h", i, peek(i), other.peek(i));
@@ -676,7 +681,7 @@ class macro_model;
       end
     end
     foreach (spare_words[s, i]) begin
-      if (spare_words[s][i] != other.spare_words[s][i]) begin
+      if ((spare_words[s][i] & ~hidden) != (other.spare_words[s][i] & ~hidden)) begin
         if (total == 0) begin
           first = $sformatf("spare row %0d position %0d is %h, was %h", s, i, spare_words[s][i],
                             other.spare_words[s][i]);
