@@ -1,4 +1,4 @@
-# Sinoite-MBIST 1.0
+# Sinoite-MBIST 1.1
 
 Sinoite-MBIST is a memory built-in self-test and repair subsystem for the
 SRAMs of a chip. A hub takes register accesses from a JTAG TAP or an APB4
@@ -33,14 +33,11 @@ fail capture into a FIFO.
 
 ## Features
 
-Release 1.0 contains every feature of the first release of the interface
-specification (doc/interface.rst), which gives every port, register and
-rule. Transparent March and in-field runs with a period timer (section 16)
-have been added since, with their RTL, tests and cover points. Their
-fault-detection figures, proofs, planted faults and layout are not done
-yet.
-These, the known weaknesses and the tests that make coverage leaves out are
-listed in doc/known_issues.rst.
+Release 1.1 contains every feature of the interface specification
+(doc/interface.rst), which gives every port, register and rule. It adds
+transparent March and in-field runs with a period timer (section 16) to the
+features of release 1.0. The known weaknesses and the tests that make
+coverage leaves out are listed in doc/known_issues.rst.
 
 | Feature | Where |
 |---|---|
@@ -71,13 +68,18 @@ targets are the customer's.
 | Content after transparent runs, completed or aborted | every word as at the grant | unchanged in every run of every port type, RL 1 to 3, widths 8 to 144 | make test (top_transparent_*, top_transp_*) |
 | Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs (not transparent) | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
 | Neighbor bridges, March C- solid and checkerboard, scramble on / off | report | 100% / 99.50%; plain checkerboard test 100% / 70.75% | make test (fault_detection) |
+| Fault detection in transparent sessions, 4,000 faults drawn before the run, random content, classes credited per transparent built-in, MISR aliasing counted as a miss | at least 99% | 100.00% (7,394 of 7,394 credited faults), none aliased | make test (fault_detection_transp_1 and _2) |
+| Neighbor bridges in transparent sessions, scramble on / off | report | 100% / 100% (400 of 400 each) | make test (fault_detection_transp_1 and _2) |
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
-| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles | make test (top_robustness_1, top_robustness_2) |
+| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build | 3.0 ns | +324 ps slack | make synth |
-| Layout, reduced build and hub, WC and BC, RTL before transparent March | no negative slack, no DRC, every net routed | clean at both corners, worst setup +897 ps, worst hold +16.3 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
-| Line and branch coverage, 64 of the 126 tests | 90% each | 93.8% lines, 95.2% branches | make coverage |
-| Cover points of the verification plan, transparent runs and the period timer included | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
+| Core clock, slow corner, full build | 3.0 ns | +530 ps slack | make synth |
+| Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +912 ps, worst hold +19.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
+| Line and branch coverage, the 64 tests not marked nocov (last recorded run, on the RTL before the fixes of the transparent review) | 90% each | 93.8% lines, 95.2% branches | make coverage |
+| Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
+| Formal proofs, 26 tasks | every task proved | 26 of 26 | make formal |
+| Planted faults, 40 rows | each killed, proved equivalent or waived, at most two waived | 33 killed, 5 equivalent, 2 waived | make mutants |
 
 ## Use
 
@@ -90,8 +92,13 @@ test of the TAP (`make access-openocd`), `make coverage` (the tests not
 marked nocov under Verilator, with line, branch and cover-point counting)
 and `make test` (unit and top-level tests in the simulator, dv/tests.list,
 on the default build, the four sweep builds of rtl/builds and the reduced
-build). The last `make ci`, run by .ci/run on a clean clone, took 28 minutes
-on 8 cores and 74 minutes on 2 cores. The verification plan is
+build). Before the closure of transparent March, `make ci`, run by .ci/run
+on a clean clone, took 28 minutes on 8 cores and 74 minutes on 2 cores. On
+the present tree, .ci/run on 8 cores took 64 s for lint, 4 s for elab,
+109 s for formal and 355 s for mutants, and make coverage ran for more
+than 34 minutes, most of it the Verilator build of the top-level
+testbench. make test alone took 17 minutes on 8 jobs of a shared machine.
+The two-core time was not measured on this tree. The verification plan is
 doc/verification_plan.rst. `make model` runs the Murphi models of the ring
 and sideband protocols (doc/models.rst) and is not part of CI. The tools
 that run each step, and their versions, are listed in tools/README.rst.
