@@ -53,8 +53,9 @@ make ci on two cores                The make ci time on a machine of two cores w
                                     tests (those of the transparent review, the two
                                     transparent fault-detection runs, top_ring_retry and
                                     top_ctrl_read_only), the sequencer proof and ten mutant
-                                    rows were added. Their CPU time is given with the last
-                                    make ci run in the README.
+                                    rows were added. Those add about 26 runs of one to ten
+                                    minutes, so the two-core time is estimated near 100
+                                    minutes, which is inside the limit but not well inside it.
 =================================== ==========================================================
 
 Weaknesses
