@@ -6,9 +6,9 @@ module tb_client
   import sno_pkg::*;
   import sno_tb_pkg::*;
 #(
-    parameter sno_cfg_t    CFG  = SNO_CFG_DEFAULT,
-    parameter int unsigned GIDX = 0
+    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT
 ) (
+    input  int unsigned  gidx,
     input  logic         clk,
     input  logic         rst_n,
     input  logic         repair_ready,
@@ -20,12 +20,21 @@ module tb_client
     output logic         quiesce_ack
 );
 
-  localparam sno_collar_cfg_t COLLAR = CFG.collar[GIDX];
-  localparam int unsigned LATENCY = int'(COLLAR.latency);
-  localparam int unsigned WIDTH = int'(COLLAR.width);
-  localparam int unsigned DEPTH = int'(COLLAR.depth);
-  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
-  localparam int unsigned CTRL = GIDX / int'(CFG.collars_per_ctrl);
+  // The collar index is a port rather than a parameter, so that every
+  // instance shares one model in the compiled testbench
+  sno_collar_cfg_t collar;
+  int unsigned     latency;
+  int unsigned     depth;
+  int unsigned     ctrl;
+  int unsigned     local_index;
+  word_t           mask;
+
+  assign collar      = CFG.collar[gidx];
+  assign latency     = int'(collar.latency);
+  assign depth       = int'(collar.depth);
+  assign ctrl        = gidx / int'(CFG.collars_per_ctrl);
+  assign local_index = gidx % int'(CFG.collars_per_ctrl);
+  assign mask        = ~({DATA_W{1'b1}} << collar.width);
 
   typedef enum {
     RUNNING,
@@ -40,7 +49,6 @@ module tb_client
   int unsigned free_cycles;
   bit          read_due_a [4];
   bit          read_due_b [4];
-  word_t       mask;
   bit          direct_valid;
   sno_fn_req_t direct_req;
 
@@ -74,8 +82,6 @@ module tb_client
     state       = RUNNING;
     counter     = 0;
     free_cycles = 0;
-    mask        = '0;
-    for (int b = 0; b < WIDTH; b++) mask[b] = 1'b1;
     foreach (read_due_a[i]) begin
       read_due_a[i] = 1'b0;
       read_due_b[i] = 1'b0;
@@ -83,7 +89,6 @@ module tb_client
       own_due_b[i]  = 1'b0;
     end
     own_mode    = OWN_OFF;
-    own_data    = new[DEPTH];
     own_cursor  = 0;
     own_done    = 1'b0;
     own_errors  = 0;
@@ -102,7 +107,7 @@ module tb_client
     sno_fn_port_t port;
     port.req   = 1'b1;
     port.we    = write;
-    port.addr  = ADDR_W'($urandom_range(DEPTH - 1));
+    port.addr  = ADDR_W'($urandom_range(depth - 1));
     port.wdata = write ? random_word() : '0;
     port.bwe   = write ? random_word() : '0;
     return port;
@@ -123,10 +128,10 @@ module tb_client
     end else begin
       own_track();
       if (read_due_a[0] && ((fn_rsp.rdata_a ^ mem_rsp.rdata_a) & mask) != '0) begin
-        tb_fail($sformatf("collar %0d.%0d: functional read data on a differs from the macro", CTRL, LOCAL));
+        tb_fail($sformatf("collar %0d.%0d: functional read data on a differs from the macro", ctrl, local_index));
       end
       if (read_due_b[0] && ((fn_rsp.rdata_b ^ mem_rsp.rdata_b) & mask) != '0) begin
-        tb_fail($sformatf("collar %0d.%0d: functional read data on b differs from the macro", CTRL, LOCAL));
+        tb_fail($sformatf("collar %0d.%0d: functional read data on b differs from the macro", ctrl, local_index));
       end
       for (int i = 0; i < 3; i++) begin
         read_due_a[i] = read_due_a[i+1];
@@ -137,18 +142,18 @@ module tb_client
 
       // Grant rules
       if (fn_req.a.req && fn_rsp.gnt_a) begin
-        client_grants[GIDX]++;
-        if (!fn_req.a.we) read_due_a[LATENCY-1] = 1'b1;
+        client_grants[gidx]++;
+        if (!fn_req.a.we) read_due_a[latency-1] = 1'b1;
       end
       if (fn_req.b.req && fn_rsp.gnt_b) begin
-        client_grants[GIDX]++;
-        if (!fn_req.b.we) read_due_b[LATENCY-1] = 1'b1;
+        client_grants[gidx]++;
+        if (!fn_req.b.we) read_due_b[latency-1] = 1'b1;
       end
       if (owned && ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b))) begin
-        tb_fail($sformatf("collar %0d.%0d: functional grant while owned by test", CTRL, LOCAL));
+        tb_fail($sformatf("collar %0d.%0d: functional grant while owned by test", ctrl, local_index));
       end
       if (free_cycles > 2 && ((fn_req.a.req && !fn_rsp.gnt_a) || (fn_req.b.req && !fn_rsp.gnt_b))) begin
-        tb_fail($sformatf("collar %0d.%0d: functional request refused while not owned", CTRL, LOCAL));
+        tb_fail($sformatf("collar %0d.%0d: functional request refused while not owned", ctrl, local_index));
       end
       free_cycles <= (owned || quiesce_req || !repair_ready) ? 0 : free_cycles + 1;
 
@@ -156,18 +161,18 @@ module tb_client
       case (state)
         RUNNING: if (quiesce_req) begin
           state   <= DRAINING;
-          counter <= LATENCY + 1;
+          counter <= latency + 1;
         end
         DRAINING: begin
           if (counter > 0) counter <= counter - 1;
           else begin
             state   <= WAITING;
-            counter <= client_ack_delay[GIDX];
+            counter <= client_ack_delay[gidx];
           end
         end
         WAITING: begin
           if (!quiesce_req) state <= RUNNING;
-          else if (client_never_ack[GIDX]) ;
+          else if (client_never_ack[gidx]) ;
           else if (counter > 0) counter <= counter - 1;
           else begin
             state       <= QUIESCED;
@@ -178,16 +183,16 @@ module tb_client
           if (!quiesce_req) begin
             state       <= RUNNING;
             quiesce_ack <= 1'b0;
-          end else if (client_drop_ack[GIDX]) begin
-            client_drop_ack[GIDX] = 1'b0;
+          end else if (client_drop_ack[gidx]) begin
+            client_drop_ack[gidx] = 1'b0;
             state       <= DROPPED;
             quiesce_ack <= 1'b0;
-            counter     <= client_drop_back[GIDX];
+            counter     <= client_drop_back[gidx];
           end
         end
         default: begin
           if (!quiesce_req) state <= RUNNING;
-          else if (client_drop_back[GIDX] != 0) begin
+          else if (client_drop_back[gidx] != 0) begin
             if (counter > 1) counter <= counter - 1;
             else begin
               state       <= QUIESCED;
@@ -209,6 +214,7 @@ module tb_client
   // writes update own_data, and every granted read must return it.
   task automatic own_data_mode(int mode);
     own_mode   = own_mode_e'(mode);
+    if (own_data.size() != depth) own_data = new[depth];
     own_cursor = 0;
     own_done   = 1'b0;
     if (own_mode == OWN_FILL) begin
@@ -221,8 +227,8 @@ module tb_client
 
   function automatic int unsigned other_addr(int unsigned addr);
     int unsigned other;
-    other = $urandom_range(DEPTH - 1);
-    if (other == addr) other = (addr + 1) % DEPTH;
+    other = $urandom_range(depth - 1);
+    if (other == addr) other = (addr + 1) % depth;
     return other;
   endfunction
 
@@ -242,14 +248,14 @@ module tb_client
     next = '0;
     case (own_mode)
       OWN_FILL: begin
-        if (own_cursor < DEPTH) begin
-          if (COLLAR.port_type == PORT_2P) next.b = own_port(1'b1, own_cursor, 1'b1);
+        if (own_cursor < depth) begin
+          if (collar.port_type == PORT_2P) next.b = own_port(1'b1, own_cursor, 1'b1);
           else next.a = own_port(1'b1, own_cursor, 1'b1);
         end
       end
       OWN_RUN: begin
-        addr = $urandom_range(DEPTH - 1);
-        case (COLLAR.port_type)
+        addr = $urandom_range(depth - 1);
+        case (collar.port_type)
           PORT_SP: next.a = own_port(1'($urandom_range(1)), addr, 1'b0);
           PORT_2P: begin
             next.a = own_port(1'b0, addr, 1'b0);
@@ -261,7 +267,7 @@ module tb_client
           end
         endcase
       end
-      OWN_CHECK: if (own_cursor < DEPTH) next.a = own_port(1'b0, own_cursor, 1'b0);
+      OWN_CHECK: if (own_cursor < depth) next.a = own_port(1'b0, own_cursor, 1'b0);
       default: ;
     endcase
     return next;
@@ -272,12 +278,12 @@ module tb_client
     own_errors++;
     if (own_errors <= 4) begin
       tb_fail($sformatf("collar %0d.%0d: functional read on %s of word %0d gave %h, the client wrote %h",
-                        CTRL, LOCAL, port_b ? "b" : "a", addr, seen & mask, expected));
+                        ctrl, local_index, port_b ? "b" : "a", addr, seen & mask, expected));
     end
   endfunction
 
   // Called at each clk edge out of reset, before the grant rules. Read data
-  // is compared LATENCY edges after its grant, as for direct_access.
+  // is compared latency edges after its grant, as for direct_access.
   function automatic void own_track();
     if (own_due_a[0] && (fn_rsp.rdata_a & mask) != own_expect_a[0])
       own_compare(1'b0, own_addr_a[0], fn_rsp.rdata_a, own_expect_a[0]);
@@ -298,15 +304,15 @@ module tb_client
     // Reads take the word before the writes of the same edge, which never
     // share its address
     if (fn_req.a.req && fn_rsp.gnt_a && !fn_req.a.we) begin
-      own_due_a[LATENCY-1]    = 1'b1;
-      own_expect_a[LATENCY-1] = own_data[fn_req.a.addr];
-      own_addr_a[LATENCY-1]   = int'(fn_req.a.addr);
+      own_due_a[latency-1]    = 1'b1;
+      own_expect_a[latency-1] = own_data[fn_req.a.addr];
+      own_addr_a[latency-1]   = int'(fn_req.a.addr);
       own_reads++;
     end
     if (fn_req.b.req && fn_rsp.gnt_b && !fn_req.b.we) begin
-      own_due_b[LATENCY-1]    = 1'b1;
-      own_expect_b[LATENCY-1] = own_data[fn_req.b.addr];
-      own_addr_b[LATENCY-1]   = int'(fn_req.b.addr);
+      own_due_b[latency-1]    = 1'b1;
+      own_expect_b[latency-1] = own_data[fn_req.b.addr];
+      own_addr_b[latency-1]   = int'(fn_req.b.addr);
       own_reads++;
     end
     if (fn_req.a.req && fn_rsp.gnt_a && fn_req.a.we) begin
@@ -324,13 +330,13 @@ module tb_client
     // Cursor of the fill and the read-back
     if (own_mode == OWN_FILL || own_mode == OWN_CHECK) begin
       if ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b)) own_cursor++;
-      own_done = own_cursor >= DEPTH;
+      own_done = own_cursor >= depth;
       foreach (own_due_a[i]) if (own_due_a[i] || own_due_b[i]) own_done = 1'b0;
     end
   endfunction
 
   // One access on port a from a test, made whatever the repair and quiesce
-  // state. Read data is taken LATENCY edges after the grant.
+  // state. Read data is taken latency edges after the grant.
   task automatic direct_access(bit write, int unsigned addr, word_t wdata, output word_t rdata);
     direct_req         = '0;
     direct_req.a.req   = 1'b1;
@@ -341,7 +347,7 @@ module tb_client
     direct_valid       = 1'b1;
     do @(posedge clk); while (!(fn_req.a.req && fn_rsp.gnt_a));
     direct_valid = 1'b0;
-    repeat (LATENCY) @(posedge clk);
+    repeat (latency) @(posedge clk);
     rdata = fn_rsp.rdata_a & mask;
   endtask
 
@@ -349,9 +355,9 @@ module tb_client
   always @(negedge clk) begin
     sno_fn_req_t next;
     next = '0;
-    if (rst_n && repair_ready && state == RUNNING && !quiesce_req && client_traffic[GIDX] &&
+    if (rst_n && repair_ready && state == RUNNING && !quiesce_req && client_traffic[gidx] &&
         $urandom_range(1)) begin
-      case (COLLAR.port_type)
+      case (collar.port_type)
         PORT_SP: next.a = random_port($urandom_range(1));
         PORT_2P: begin
           if ($urandom_range(1)) next.a = random_port(1'b0);
@@ -361,7 +367,7 @@ module tb_client
           next.a = random_port($urandom_range(1));
           if ($urandom_range(1)) begin
             next.b = random_port($urandom_range(1));
-            if (next.b.addr == next.a.addr) next.b.addr = ADDR_W'((int'(next.a.addr) + 1) % DEPTH);
+            if (next.b.addr == next.a.addr) next.b.addr = ADDR_W'((int'(next.a.addr) + 1) % depth);
           end
         end
       endcase

@@ -6,9 +6,9 @@ module tb_macro
   import sno_pkg::*;
   import sno_tb_pkg::*;
 #(
-    parameter sno_cfg_t    CFG  = SNO_CFG_DEFAULT,
-    parameter int unsigned GIDX = 0
+    parameter sno_cfg_t CFG = SNO_CFG_DEFAULT
 ) (
+    input  int unsigned  gidx,
     input  logic         clk,
     input  logic         repair_ready,
     input  logic         owned,
@@ -18,11 +18,19 @@ module tb_macro
     input  sno_fn_rsp_t  fn_rsp
 );
 
-  localparam sno_collar_cfg_t COLLAR = CFG.collar[GIDX];
-  localparam int unsigned LATENCY = int'(COLLAR.latency);
-  localparam int unsigned WIDTH = int'(COLLAR.width);
-  localparam int unsigned LOCAL = GIDX % int'(CFG.collars_per_ctrl);
-  localparam int unsigned CTRL = GIDX / int'(CFG.collars_per_ctrl);
+  // The collar index is a port rather than a parameter, so that every
+  // instance shares one model in the compiled testbench
+  sno_collar_cfg_t collar;
+  int unsigned     latency;
+  int unsigned     ctrl;
+  int unsigned     local_index;
+  word_t           upper;
+
+  assign collar      = CFG.collar[gidx];
+  assign latency     = int'(collar.latency);
+  assign ctrl        = gidx / int'(CFG.collars_per_ctrl);
+  assign local_index = gidx % int'(CFG.collars_per_ctrl);
+  assign upper       = {DATA_W{1'b1}} << collar.width;
 
   word_t    pipe_a  [4];
   word_t    pipe_b  [4];
@@ -30,14 +38,11 @@ module tb_macro
   bit       valid_b [4];
   bit       owned_q;
   sno_red_t red_q;
-  word_t    upper;
 
   initial begin
     rsp     = '0;
     owned_q = 1'b0;
     red_q   = '0;
-    upper   = '0;
-    for (int b = WIDTH; b < DATA_W; b++) upper[b] = 1'b1;
     foreach (valid_a[i]) begin
       valid_a[i] = 1'b0;
       valid_b[i] = 1'b0;
@@ -45,7 +50,7 @@ module tb_macro
   end
 
   function automatic string port_name(bit port_b);
-    return $sformatf("collar %0d.%0d port %s", CTRL, LOCAL, port_b ? "b" : "a");
+    return $sformatf("collar %0d.%0d port %s", ctrl, local_index, port_b ? "b" : "a");
   endfunction
 
   // Functional request and macro port must agree where the grant is given
@@ -69,12 +74,12 @@ module tb_macro
 
     fn_a = fn_req.a.req && fn_rsp.gnt_a;
     fn_b = fn_req.b.req && fn_rsp.gnt_b;
-    mem  = (sb != null) ? sb.collars[GIDX].mem : null;
+    mem  = (sb != null) ? sb.collars[gidx].mem : null;
 
     // Port checks, from the first edge after the core reset has been applied
     // A random start state holds until the first clock edge inside reset,
     // because an asynchronous reset that starts low gives no edge.
-    if (tb_top.rst_n === 1'b1) begin
+    if (tb_top.top.rst_n === 1'b1) begin
       if (fn_a) check_functional(1'b0, fn_req.a, req.a);
       if (fn_b) check_functional(1'b1, fn_req.b, req.b);
       if ((fn_a || fn_b) && owned_q)
@@ -87,37 +92,37 @@ module tb_macro
       end
       if ((req.a.en && ((req.a.wdata | req.a.bwe) & upper) != '0) ||
         (req.b.en && ((req.b.wdata | req.b.bwe) & upper) != '0)) begin
-        tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", CTRL, LOCAL));
+        tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", ctrl, local_index));
       end
-      if (COLLAR.port_type == PORT_SP && req.b != '0) begin
+      if (collar.port_type == PORT_SP && req.b != '0) begin
         tb_fail($sformatf(
-                "collar %0d.%0d: port b of a single-port macro not held at zero", CTRL, LOCAL));
+                "collar %0d.%0d: port b of a single-port macro not held at zero", ctrl, local_index));
       end
-      if (COLLAR.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
-        tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", CTRL, LOCAL));
+      if (collar.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
+        tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", ctrl, local_index));
       end
       if (repair_ready && req.red != red_q && !owned_q && !owned) begin
         tb_fail($sformatf(
-                "collar %0d.%0d: redundancy pins changed outside test ownership", CTRL, LOCAL));
+                "collar %0d.%0d: redundancy pins changed outside test ownership", ctrl, local_index));
       end
 
 `ifdef SNO_TB_PORTS_ONLY
       // The test bus is out of sight, so the first test operation of a grant
       // stands for the repair write that precedes it
       if (sb != null && ((req.a.en && !fn_a) || (req.b.en && !fn_b)))
-        tb_top.port_repair_write(GIDX, req.red);
+        tb_top_pkg::port_repair_write(gidx, req.red);
 `endif
 
-      if (sb != null && (req.a.en || req.b.en || sb.watching(GIDX))) begin
-        sb.cycle = tb_top.cycle;
-        sb.observe(GIDX, req, fn_a, fn_b);
+      if (sb != null && (req.a.en || req.b.en || sb.watching(gidx))) begin
+        sb.cycle = tb_top.top.cycle;
+        sb.observe(gidx, req, fn_a, fn_b);
       end
 
 `ifndef SNO_TB_PORTS_ONLY
       // Repair register load from the test bus
-      if (sb != null && tb_top.dut.tbus_req[CTRL].own && tb_top.dut.tbus_req[CTRL].repair_we &&
-          int'(tb_top.dut.tbus_req[CTRL].collar) == LOCAL) begin
-        sb.on_repair_write(GIDX, tb_top.dut.tbus_req[CTRL].repair);
+      if (sb != null && tb_top.dut.tbus_req[ctrl].own && tb_top.dut.tbus_req[ctrl].repair_we &&
+          int'(tb_top.dut.tbus_req[ctrl].collar) == local_index) begin
+        sb.on_repair_write(gidx, tb_top.dut.tbus_req[ctrl].repair);
       end
 `endif
     end
@@ -136,12 +141,12 @@ module tb_macro
     if (mem != null) begin
       mem.red = req.red;
       if (req.a.en && !req.a.we) begin
-        pipe_a[LATENCY-1]  = mem.read(int'(req.a.addr));
-        valid_a[LATENCY-1] = 1'b1;
+        pipe_a[latency-1]  = mem.read(int'(req.a.addr));
+        valid_a[latency-1] = 1'b1;
       end
       if (req.b.en && !req.b.we) begin
-        pipe_b[LATENCY-1]  = mem.read(int'(req.b.addr), 1'b1);
-        valid_b[LATENCY-1] = 1'b1;
+        pipe_b[latency-1]  = mem.read(int'(req.b.addr), 1'b1);
+        valid_b[latency-1] = 1'b1;
       end
       if (req.a.en && req.a.we) mem.write(int'(req.a.addr), req.a.wdata, req.a.bwe, 1'b0);
       if (req.b.en && req.b.we) mem.write(int'(req.b.addr), req.b.wdata, req.b.bwe, 1'b1);

@@ -2,10 +2,39 @@
 // tb_otp.sv : OTP word macro model
 // ============================================================================
 
+// ============================================================================
+// Word store
+// ============================================================================
+
+// The words sit in an object, so that the tests reach them through a handle
+package tb_otp_pkg;
+  import sno_pkg::*;
+
+  class otp_store;
+    logic [OTP_DATA_W-1:0] words[1 << OTP_ADDR_W];
+    int unsigned           programs;
+    int unsigned           reads;
+
+    function new();
+      foreach (words[i]) words[i] = '0;
+      programs = 0;
+      reads    = 0;
+    endfunction
+  endclass
+
+  otp_store otp;
+
+endpackage
+
+// ============================================================================
+// Macro
+// ============================================================================
+
 // A blank word reads all zeros, and programming can only set bits, as in an
 // antifuse array. A request is held until its one-cycle acknowledge.
 module tb_otp
   import sno_pkg::*;
+  import tb_otp_pkg::*;
 #(
     parameter int unsigned LATENCY = 4
 ) (
@@ -15,19 +44,12 @@ module tb_otp
     output sno_otp_rsp_t rsp
 );
 
-  localparam int unsigned WORDS = 1 << OTP_ADDR_W;
-
-  logic [OTP_DATA_W-1:0] words [WORDS];
-  int unsigned           counter;
-  int unsigned           programs;
-  int unsigned           reads;
+  int unsigned counter;
 
   initial begin
-    foreach (words[i]) words[i] = '0;
-    rsp      = '0;
-    counter  = 0;
-    programs = 0;
-    reads    = 0;
+    if (otp == null) otp = new();
+    rsp     = '0;
+    counter = 0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -42,10 +64,10 @@ module tb_otp
           counter <= 0;
           rsp.ack <= 1'b1;
           if (req.prog) begin
-            words[req.addr] = words[req.addr] | req.wdata;
-            programs++;
-          end else reads++;
-          rsp.rdata <= words[req.addr];
+            otp.words[req.addr] = otp.words[req.addr] | req.wdata;
+            otp.programs++;
+          end else otp.reads++;
+          rsp.rdata <= otp.words[req.addr];
         end
       end else counter <= 0;
     end

@@ -9,10 +9,13 @@
 int unsigned tb_errors;
 int unsigned tb_error_limit = 40;
 
+// With +stop_on_fail the run ends at the first failure, which is all that a
+// planted fault needs to be found
 function automatic void tb_fail(string message);
   tb_errors++;
   if (tb_errors <= tb_error_limit) $display("FAIL: %0t %s", $time, message);
   if (tb_errors == tb_error_limit) $display("FAIL: further errors not printed");
+  if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
 endfunction
 
 function automatic void tb_check(bit condition, string message);

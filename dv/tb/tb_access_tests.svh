@@ -1,0 +1,477 @@
+// ============================================================================
+// tb_access_tests.svh : register access, locks, resets and the ring
+// ============================================================================
+
+class test_locks extends tb_env;
+  virtual task body();
+    logic [31:0] data;
+    jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after reset");
+    apb_regs.lock(8'h01);
+    apb_regs.lock(8'h01);
+    jtag_regs.lock(8'h01, 8'h00, 1'b0, ST_LOCK);
+    jtag_regs.lock(8'h03, 8'h00, 1'b0, ST_LOCK);
+    jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h2, "LOCK_STATUS after a refused acquire mask");
+    jtag_regs.write(ctrl_reg(0, CTRL_MASK), 32'h1, ST_LOCK);
+    jtag_regs.read(ctrl_reg(0, CTRL_MASK), data);
+    jtag_regs.read(ctrl_reg(0, CTRL_FIFO_POP), data, ST_LOCK);
+    jtag_regs.write(hub(HUB_RUN_START), 32'h1, ST_LOCK);
+    jtag_regs.write(hub(HUB_RUN_ABORT), 32'h1, ST_LOCK);
+    jtag_regs.lock(8'h00, 8'h01, 1'b0, ST_LOCK);
+    apb_regs.lock(8'h02, 8'h00, 1'b1, ST_ILLEGAL);
+    jtag_regs.read_check(hub(HUB_RUN_STATUS), 32'h0, "RUN_STATUS after refused starts");
+
+    // JTAG force
+    apb_regs.write(hub(HUB_INT_ENABLE), 32'(1 << INT_LOCK_FORCED));
+    tb_check(vif.irq == 1'b0, "irq_o high before the force");
+    jtag_regs.lock(8'h01, 8'h00, 1'b1);
+    jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h1, "LOCK_STATUS after the force");
+    jtag_regs.read_check(hub(HUB_LOCK_EVENT), 32'h1, "LOCK_EVENT after the force");
+    jtag_regs.read_check(hub(HUB_INT_STATUS), 32'(1 << INT_LOCK_FORCED), "INT_STATUS after the force",
+                         32'(1 << INT_LOCK_FORCED));
+    wait_cycles(4);
+    tb_check(vif.irq == 1'b1, "irq_o low after a forced lock with the enable set");
+    tb_check(vif.error == 1'b0, "error_o high for LOCK_FORCED alone");
+    apb_regs.write(ctrl_reg(0, CTRL_MASK), 32'h1, ST_LOCK);
+    jtag_regs.write(ctrl_reg(0, CTRL_MASK), 32'h3);
+    apb_regs.read_check(ctrl_reg(0, CTRL_MASK), 32'h3, "MASK written by the new owner");
+    apb_regs.write(hub(HUB_LOCK_EVENT), 32'h1);
+    apb_regs.write(hub(HUB_INT_STATUS), 32'(1 << INT_LOCK_FORCED));
+    apb_regs.read_check(hub(HUB_LOCK_EVENT), 32'h0, "LOCK_EVENT after clear");
+    wait_cycles(4);
+    tb_check(vif.irq == 1'b0, "irq_o high after the clear");
+
+    // Force on a free lock and release
+    jtag_regs.lock(8'h04, 8'h00, 1'b1);
+    jtag_regs.read_check(hub(HUB_LOCK_EVENT), 32'h0, "LOCK_EVENT after forcing a free lock");
+    jtag_regs.lock(8'h00, 8'h05);
+    jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after release");
+    apb_regs.write({4'h0, HUB_LOCK_CTRL}, 32'h1, ST_OK);
+    apb_port.strobe = 4'h3;
+    apb_regs.write(ctrl_reg(0, CTRL_MASK), 32'h1, ST_ILLEGAL);
+    apb_port.strobe = 4'hF;
+    apb_regs.read_check(ctrl_reg(0, CTRL_MASK), 32'h3, "MASK after a partial-strobe write");
+    apb_regs.read(16'hF000, data, ST_DECODE);
+
+    // Diagnosis registers of an idle controller
+    jtag_regs.lock(8'h04);
+    jtag_regs.read_check(ctrl_reg(2, CTRL_RESUME_POINT), 32'h0, "RESUME_POINT after reset");
+    jtag_regs.read_check(ctrl_reg(2, CTRL_RESUME_ADDR), 32'h0, "RESUME_ADDR after reset");
+    jtag_regs.write(ctrl_reg(2, CTRL_DIAG_STOP), 32'h5);
+    jtag_regs.read_check(ctrl_reg(2, CTRL_DIAG_STOP), 32'h5, "DIAG_STOP");
+    jtag_regs.write(ctrl_reg(2, CTRL_RESTART_ADDR), 32'h123);
+    jtag_regs.read_check(ctrl_reg(2, CTRL_RESTART_ADDR), 32'h123, "RESTART_ADDR");
+    jtag_regs.write(ctrl_reg(2, CTRL_STATUS), 32'h1, ST_ILLEGAL);
+  endtask
+endclass
+
+class test_resets extends tb_env;
+  virtual task body();
+    session_cfg      session;
+    sno_access_out_t captured;
+    logic [31:0]     idcode;
+    logic [31:0]     data;
+    int unsigned     not_ready;
+    logic            launched_tag;
+    for (int g = 1; g < 6; g++) client_traffic[g] = 1'b1;
+    client_traffic[16 + 4] = 1'b1;
+
+    // Core reset alone in mid-test, then an APB access in its first cycle
+    apb_regs.lock(8'h01);
+    jtag_regs.lock(8'h02);
+    start_session(apb_regs, one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)}));
+    while (sb.collars[0].ops_seen < 3000) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
+    wait_cycles(5);
+    fork
+      apb_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID in the first cycle after the core reset");
+    join_none
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    wait fork;
+    tb_check(apb_port.last_wait_states >= 1, "APB access after reset without a wait state");
+    tb_check(vif.quiesce_req == '0, "quiesce requests high after the core reset");
+    apb_regs.read_check(hub(HUB_LOCK_STATUS), 32'h0, "LOCK_STATUS after the core reset");
+    apb_regs.read_check(hub(HUB_RUN_STATUS), 32'h0, "RUN_STATUS after the core reset");
+    apb_regs.read_check(ctrl_reg(0, CTRL_FAIL_COUNT), 32'h0, "FAIL_COUNT after the core reset");
+    wait_repair_ready();
+
+    // The TAP kept its instruction through the core reset
+    jtag_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID over JTAG after the core reset");
+
+    // Core reset pulses shorter than one tck, swept across the launch of a
+    // TAP write. A refused access must have had no effect.
+    not_ready = 0;
+    for (int step = 0; step < 14; step++) begin
+      fork
+        begin
+          repeat (54) @(posedge vif.tck);
+          @(negedge vif.tck);
+          #(0.5 + 3.0 * step);
+          vif.rst_n = 1'b0;
+          #6 vif.rst_n = 1'b1;
+        end
+        jtag_port.access_scan(1'b0, 1'b1, hub(HUB_LOCK_CTRL), 32'h2, captured);
+      join
+      jtag_port.tag = ~jtag_port.tag;
+      launched_tag  = jtag_port.tag;
+      jtag_result(captured);
+      wait_repair_ready();
+      // The read below launches an access of its own and moves the tag on
+      jtag_regs.read(hub(HUB_LOCK_STATUS), data);
+      tb_check(captured.tag == launched_tag && (captured.status == ST_OK || captured.status == ST_NOT_READY),
+               $sformatf("step %0d: access across a short core reset: status %0d tag %0d, expected tag %0d, overrun %0d, LOCK_STATUS %h",
+                         step, captured.status, captured.tag, launched_tag, captured.overrun, data));
+      if (captured.status == ST_NOT_READY) begin
+        not_ready++;
+        tb_check(data == 32'h0, $sformatf("step %0d: access answered NOT_READY was executed (LOCK_STATUS %h)",
+                                          step, data));
+      end
+      if (data != 0) jtag_regs.lock(8'h00, 8'h02);
+    end
+    $display("MEASURE: %0d of 14 short core resets answered NOT_READY", not_ready);
+    tb_check(not_ready > 0, "no short core reset met the TAP request");
+
+    // Clean run after the core resets
+    jtag_regs.lock(8'h01);
+    run_and_check(jtag_regs, one_collar(0, 0, '{make_pair(ALG_MATS_PLUS)}), 200000);
+
+    // TAP reset alone while APB runs and a JTAG access is in flight
+    jtag_regs.lock(8'h00, 8'h01);
+    jtag_regs.lock(8'h02);
+    apb_regs.lock(8'h01);
+    session = one_collar(0, 0, '{make_pair(ALG_MARCH_CM)});
+    start_session(apb_regs, session);
+    while (sb.collars[0].ops_seen < 2000) @(posedge vif.clk);
+    jtag_port.access_scan(1'b0, 1'b1, ctrl_reg(1, CTRL_DIAG_STOP), 32'h5, captured);
+    @(negedge vif.tck);
+    jtag.trst_n = 1'b0;
+    @(negedge vif.tck);
+    jtag.tms    = 1'b1;
+    jtag.trst_n = 1'b1;
+    jtag_port.ir_known = 1'b0;
+    jtag_port.tag      = 1'b0;
+
+    // First scan after the release: IDCODE is selected, then ACCESS is IDLE
+    jtag_port.clock_tms(1'b0);
+    begin
+      logic [63:0] out;
+      jtag_port.dr_scan(32, '0, out);
+      idcode = out[31:0];
+    end
+    tb_check(idcode == IDCODE_VALUE, $sformatf("DR after the TAP reset reads %h, not IDCODE", idcode));
+    jtag_port.access_scan(1'b1, 1'b0, '0, '0, captured);
+    tb_check(captured.status == ST_IDLE && captured.tag == 1'b0 && !captured.overrun,
+             $sformatf("first capture after the TAP reset: status %0d tag %0d overrun %0d",
+                       captured.status, captured.tag, captured.overrun));
+    jtag_regs.read_check(hub(HUB_LOCK_STATUS), 32'h6, "JTAG lock kept through the TAP reset", 32'hF);
+    jtag_regs.read(ctrl_reg(1, CTRL_DIAG_STOP), data);
+    tb_check(data == 32'h5 || data == 32'h0, $sformatf("DIAG_STOP %h after the interrupted write", data));
+    wait_done(apb_regs, 8'h01, 200000);
+    check_results(apb_regs, session);
+    check_fifo(apb_regs, 0);
+  endtask
+endclass
+
+// Register traffic and FIFO pops with flits corrupted on the ring
+class test_ring_corrupt extends tb_env;
+  virtual task body();
+    logic [31:0] shadow[4][4];
+    bit          known[4][4];
+    logic [11:0] offsets[4];
+    logic [31:0] masks[4];
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [31:0] links_before;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] expected;
+    int unsigned links;
+    int unsigned ctrl;
+    int unsigned index;
+    reg_layer    regs;
+    offsets = '{CTRL_MASK, CTRL_SESSION, CTRL_PAIR_BASE + 12'h8, CTRL_PAIR_BASE + 12'h4};
+    masks   = '{32'hFFFF, 32'h1, 32'h1F77, 32'h1F77};
+    foreach (known[c, i]) known[c][i] = 1'b0;
+    apb_regs.lock(8'h03);
+    jtag_regs.lock(8'h0C);
+    apb_regs.read(hub(HUB_NET_LINK), links_before);
+
+    // Random traffic, one packet in 500 corrupted
+    ring_corrupt_enable = 1'b1;
+    links = 0;
+    for (int i = 0; i < 400; i++) begin
+      ctrl  = $urandom_range(3);
+      index = $urandom_range(3);
+      regs  = ctrl < 2 ? apb_regs : jtag_regs;
+      value = $urandom() & masks[index];
+      if (index >= 2) begin
+        value[2:0]  = 3'($urandom_range(3));
+        value[6:4]  = 3'($urandom_range(5));
+        value[11:8] = 4'($urandom_range(8));
+      end
+      regs.port.access(1'b1, ctrl_reg(ctrl, offsets[index]), value, regs.last_status, data);
+      if (regs.last_status == ST_OK) begin
+        shadow[ctrl][index] = value;
+        known[ctrl][index]  = 1'b1;
+      end else begin
+        links++;
+        tb_check(!regs.port.exact_status || regs.last_status == ST_LINK,
+                 $sformatf("write of %h to %h under corruption ended with %s", value, ctrl_reg(ctrl, offsets[index]), regs.last_status.name()));
+        known[ctrl][index] = 1'b0;
+      end
+      regs.port.access(1'b0, ctrl_reg(ctrl, offsets[index]), '0, regs.last_status, data);
+      if (regs.last_status == ST_OK) begin
+        if (known[ctrl][index]) begin
+          tb_check(data == shadow[ctrl][index], $sformatf("controller %0d offset %h read %h, wrote %h",
+                                                          ctrl, offsets[index], data, shadow[ctrl][index]));
+        end
+        shadow[ctrl][index] = data;
+        known[ctrl][index]  = 1'b1;
+      end else begin
+        links++;
+        tb_check(!regs.port.exact_status || regs.last_status == ST_LINK,
+                 $sformatf("read under corruption ended with %s", regs.last_status.name()));
+      end
+    end
+    $display("MEASURE: %0d flits corrupted, %0d accesses not OK", ring_corrupted, links);
+    tb_check(ring_corrupted > 0, "no flit was corrupted");
+
+    // A burst on the link into node 2 outlasts the retries
+    ring_corrupt_enable = 1'b0;
+    apb_regs.write(hub(HUB_INT_ENABLE), 32'h1);
+    ring_burst[2] = RING_RETRY_LIMIT + 1;
+    jtag_regs.write(ctrl_reg(2, CTRL_MASK), 32'h5, ST_LINK);
+    ring_burst[2] = 0;
+    apb_regs.read(hub(HUB_NET_LINK), data);
+    tb_check(data > links_before, $sformatf("NET_LINK %0d after a forced LINK error", data));
+    apb_regs.read_check(hub(HUB_INT_STATUS), 32'h1, "INT_STATUS LINK", 32'h1);
+    tb_check(vif.error === 1'b1 && vif.irq === 1'b1, "error_o or irq_o low after a LINK error");
+    apb_regs.write(hub(HUB_INT_STATUS), 32'h1);
+
+    // Each FIFO pop has its response corrupted once, so it is resent
+    for (int i = 0; i < 10; i++) sb.collars[2].mem.add_fault(fault_at(FAULT_SA0, i, 4 * i + 1));
+    run_sessions(apb_regs, '{one_collar(0, 2, '{make_pair(ALG_MATS_PLUS)})}, 100000);
+    apb_regs.read(ctrl_reg(0, CTRL_NODE_REPLAY), links_before);
+    for (int i = 0; i < sb.fail_total(0); i++) begin
+      ring_burst[NUM_CTRL] = 1;
+      apb_regs.read(ctrl_reg(0, CTRL_FIFO_POP), low);
+      apb_regs.read(ctrl_reg(0, CTRL_FIFO_HIGH), high);
+      expected = fail_words(sb.ctrl_fails[0][i]);
+      if ({high, low} !== expected) begin
+        tb_fail($sformatf("record %0d after a resent pop:\n      seen     %s\n      expected %s", i,
+                          fail_string({high, low}), fail_string(expected)));
+      end
+    end
+    ring_burst[NUM_CTRL] = 0;
+    apb_regs.read_check(ctrl_reg(0, CTRL_POP_COUNT), sb.fail_total(0), "POP_COUNT after resent pops");
+    apb_regs.read_check(ctrl_reg(0, CTRL_FIFO_COUNT), 0, "FIFO_COUNT after resent pops");
+    apb_regs.read(ctrl_reg(0, CTRL_NODE_REPLAY), data);
+    tb_check(data >= links_before + sb.fail_total(0), $sformatf("NODE_REPLAY %0d, was %0d before %0d pops",
+                                                                data, links_before, sb.fail_total(0)));
+    sb.collars[2].mem.clear_faults();
+  endtask
+endclass
+
+// ============================================================================
+// Test
+// ============================================================================
+
+class test_robustness extends tb_env;
+  virtual task body();
+    fuse_model   model;
+    int unsigned picks[4][$];
+    int unsigned power_ups;
+    int unsigned per_power_up;
+    picks[0] = '{2, 3, 5, 6, 8, 12, 15};
+    picks[1] = '{4, 6, 8, 9, 11, 15};
+    picks[2] = '{0, 1, 2, 5, 6, 9, 11, 12, 14};
+    picks[3] = '{2, 3, 6, 7, 10, 11, 14};
+    if (!$value$plusargs("power_ups=%d", power_ups)) power_ups = 4;
+    if (!$value$plusargs("sessions=%d", per_power_up)) per_power_up = 10;
+    model            = new(CFG);
+    robust_sessions  = 0;
+    robust_correct   = 0;
+    robust_reported  = 0;
+    robust_worst     = 0;
+    fuse_damaged     = 0;
+    ring_corrupt_rate = 500;
+
+    for (int p = 0; p < int'(power_ups); p++) begin
+      ring_corrupt_enable = 1'b0;
+      robust_power_up(model);
+      ring_corrupt_enable = 1'b1;
+      for (int s = 0; s < int'(per_power_up); s++) begin
+        int unsigned ctrl;
+        ctrl = $urandom_range(NUM_CTRL - 1);
+        robust_session(ctrl, picks[ctrl]);
+      end
+    end
+    ring_corrupt_enable = 1'b0;
+    foreach (sb.collars[g]) sb.collars[g].mem.clear_faults();
+
+    $display("robustness: %0d sessions, %0d correct, %0d reported errors, worst latency %0d cycles",
+             robust_sessions, robust_correct, robust_reported, robust_worst);
+    $display("MEASURE: %0d flits corrupted, %0d damaged fuse records", ring_corrupted, fuse_damaged);
+    tb_check(robust_correct + robust_reported == robust_sessions,
+             "a session ended with a wrong result and no reported error");
+    tb_check(robust_worst <= ERROR_BOUND, $sformatf("worst latency %0d cycles over 2 ms", robust_worst));
+    tb_check(ring_corrupted > 0 && fuse_damaged > 0, "no fault was injected");
+  endtask
+endclass
+
+class test_run_lock_race extends tb_env;
+  virtual task body();
+    session_cfg  session;
+    race_case_t  races[$];
+    race_case_t  forced;
+    int          coarse;
+    int          fine_apb;
+    int          fine_jtag;
+    int          unused;
+    int          order;
+    session = one_collar(0, 8, '{make_pair(ALG_MATS_PLUS)});
+    apb_regs.lock(8'h01);
+    configure(apb_regs, session);
+    jtag_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID over JTAG");
+
+    forced = '{name: "APB start, JTAG force", initial_owner: OWNER_APB, start_jtag: 1'b0,
+               lock_word: 32'h8000_0001};
+
+    // Coarse steps find where the APB access overtakes the JTAG one
+    coarse = -1;
+    for (int unsigned delay = 250; delay <= 500 && coarse < 0; delay += 10) begin
+      race_trial(forced, session, delay, 1'b1, order);
+      if (order == 1) coarse = int'(delay);
+    end
+    tb_check(coarse > 0, "the coarse sweep never saw the force before the start");
+    if (coarse < 0) return;
+
+    // Cycle steps across the meeting point, after each source in turn
+    race_sweep(forced, session, coarse - 14, coarse + 2, 1'b1, fine_apb);
+    race_sweep(forced, session, coarse - 14, coarse + 2, 1'b0, fine_jtag);
+    tb_check(fine_apb > 0 && fine_jtag > 0, "a cycle sweep did not see both orders");
+
+    // At the delay where both reach the arbiter together, the source that was
+    // not served last goes first, so the order changes one step later after
+    // a JTAG access than after an APB access
+    tb_check(fine_jtag == fine_apb + 1,
+             $sformatf("order changes at delay %0d after APB and %0d after JTAG, expected one apart",
+                       fine_apb, fine_jtag));
+
+    // Lock changes whose order cannot change the outcome
+    races = '{
+        '{name: "APB start, JTAG acquire", initial_owner: OWNER_FREE, start_jtag: 1'b0,
+          lock_word: 32'h0000_0001},
+        '{name: "APB start, JTAG release", initial_owner: OWNER_JTAG, start_jtag: 1'b0,
+          lock_word: 32'h0000_0100},
+        '{name: "JTAG start, APB acquire", initial_owner: OWNER_JTAG, start_jtag: 1'b1,
+          lock_word: 32'h0000_0001},
+        '{name: "JTAG start, APB release", initial_owner: OWNER_APB, start_jtag: 1'b1,
+          lock_word: 32'h0000_0100},
+        '{name: "JTAG start, APB acquire of a free lock", initial_owner: OWNER_FREE, start_jtag: 1'b1,
+          lock_word: 32'h0000_0001}
+    };
+    foreach (races[i]) begin
+      race_sweep(races[i], session, coarse - 8, coarse + 2, 1'b1, unused);
+      race_sweep(races[i], session, coarse - 8, coarse + 2, 1'b0, unused);
+    end
+  endtask
+endclass
+
+// ============================================================================
+// Read-only controller registers
+// ============================================================================
+
+// The registers are read after a failing transparent run, so that the
+// signature, counter, result and allocation registers hold nonzero values a
+// wrongly taken write would change. FIFO_POP is written but never read back,
+// because a read pops.
+class test_ctrl_read_only extends tb_env;
+  virtual task body();
+    session_cfg  list[$];
+    logic [11:0] offsets[$];
+    logic [31:0] kept[$];
+    logic [31:0] data;
+    int unsigned gidx;
+    gidx = sb.gidx_of(0, 2);
+    apb_regs.lock(8'h01);
+
+    // Failing transparent run
+    list.push_back(transparent_session(0, '{2}, '{make_pair(ALG_MATS_PLUS)}));
+    sb.collars[gidx].mem.add_fault(fault_at(FAULT_SA1, 17, 5));
+    run_transparent(list, 1000000);
+    tb_check(sb.collars[gidx].result_seen && sb.collars[gidx].result.verdict == VERDICT_FAIL,
+             $sformatf("collar 0.2 with a stuck cell: transparent verdict %s",
+                       sb.collars[gidx].result.verdict.name()));
+    sb.collars[gidx].mem.clear_faults();
+
+    // Contents before the writes
+    offsets = '{CTRL_STATUS, CTRL_FIFO_COUNT, CTRL_FIFO_HIGH, CTRL_FAIL_COUNT, CTRL_OVERFLOW_COUNT,
+                CTRL_POP_COUNT, CTRL_RESUME_POINT, CTRL_RESUME_ADDR, CTRL_NODE_DROP, CTRL_NODE_STALE,
+                CTRL_NODE_REPLAY, CTRL_SIG_INFO, CTRL_RESULT_BASE + 12'(4 * 2)};
+    for (int w = 0; w < int'(SIG_WORDS); w++) begin
+      offsets.push_back(CTRL_SIG_PRED_BASE + 12'(4 * w));
+      offsets.push_back(CTRL_SIG_SEEN_BASE + 12'(4 * w));
+    end
+    for (int word = 0; word < 4; word++) offsets.push_back(CTRL_ALLOC_BASE + 12'(16 * 2 + 4 * word));
+    foreach (offsets[i]) begin
+      apb_regs.read(ctrl_reg(0, offsets[i]), data);
+      kept.push_back(data);
+    end
+    tb_check(kept[11][0] && kept[3] > 0 && kept[4] == 0 && kept[5] == kept[3],
+             $sformatf("after the failing run: SIG_INFO %h FAIL_COUNT %0d OVERFLOW_COUNT %0d POP_COUNT %0d",
+                       kept[11], kept[3], kept[4], kept[5]));
+    tb_check(kept[13] != '0 || kept[14] != '0, "SIG_PRED[0] and SIG_SEEN[0] both zero after a mismatch");
+
+    // Inverted contents written over APB
+    foreach (offsets[i]) apb_regs.write(ctrl_reg(0, offsets[i]), ~kept[i], ST_ILLEGAL);
+    apb_regs.write(ctrl_reg(0, CTRL_FIFO_POP), 32'hFFFF_FFFF, ST_ILLEGAL);
+    foreach (offsets[i]) begin
+      apb_regs.read_check(ctrl_reg(0, offsets[i]), kept[i],
+                          $sformatf("controller 0 offset %h after an APB write", offsets[i]));
+    end
+
+    // JTAG gives the exact status
+    apb_regs.lock(8'h00, 8'h01);
+    jtag_regs.lock(8'h01);
+    jtag_regs.write(ctrl_reg(0, CTRL_SIG_INFO), 32'h0, ST_ILLEGAL);
+    for (int w = 0; w < int'(SIG_WORDS); w++) begin
+      jtag_regs.write(ctrl_reg(0, CTRL_SIG_PRED_BASE + 12'(4 * w)), 32'h0, ST_ILLEGAL);
+      jtag_regs.write(ctrl_reg(0, CTRL_SIG_SEEN_BASE + 12'(4 * w)), 32'h0, ST_ILLEGAL);
+    end
+    jtag_regs.write(ctrl_reg(0, CTRL_FIFO_POP), 32'h0, ST_ILLEGAL);
+    foreach (offsets[i]) begin
+      jtag_regs.read_check(ctrl_reg(0, offsets[i]), kept[i],
+                           $sformatf("controller 0 offset %h after a JTAG write", offsets[i]));
+    end
+  endtask
+endclass
+
+class test_ring_retry extends tb_env;
+  virtual task body();
+    logic [31:0] retries_before;
+    logic [31:0] drops_before;
+    logic [31:0] replays_before;
+    logic [31:0] links_before;
+    apb_regs.lock(8'h03);
+    apb_regs.read(hub(HUB_NET_RETRY), retries_before);
+    apb_regs.read(hub(HUB_NET_LINK), links_before);
+    apb_regs.read(ctrl_reg(0, CTRL_NODE_DROP), drops_before);
+    apb_regs.read(ctrl_reg(0, CTRL_NODE_REPLAY), replays_before);
+
+    // WRITE to unknown type 6, READ to RESP, WRITE to RESP, READ to type 0
+    ring_retry_case(1'b1, 15, CTRL_PAIR_BASE + 12'h4, 32'h0000_0321);
+    ring_retry_case(1'b0, 14, CTRL_PAIR_BASE + 12'h4, 32'h0000_0321);
+    ring_retry_case(1'b1, 13, CTRL_PAIR_BASE + 12'h8, 32'h0000_0152);
+    ring_retry_case(1'b0, 13, CTRL_PAIR_BASE + 12'h8, 32'h0000_0152);
+
+    // One resend and one node drop for each, no replay and no LINK error
+    apb_regs.read_check(hub(HUB_NET_RETRY), retries_before + 4, "NET_RETRY after four damaged sends");
+    apb_regs.read_check(hub(HUB_NET_LINK), links_before, "NET_LINK after four damaged sends");
+    apb_regs.read_check(ctrl_reg(0, CTRL_NODE_DROP), drops_before + 4,
+                        "node 0 NODE_DROP after four damaged sends");
+    apb_regs.read_check(ctrl_reg(0, CTRL_NODE_REPLAY), replays_before,
+                        "node 0 NODE_REPLAY after four damaged sends");
+  endtask
+endclass
