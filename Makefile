@@ -12,6 +12,8 @@ TEST_LIST     := dv/tests.list
 TEST_TIMEOUT  ?= 1500
 SIM_CACHE     ?= $(BUILD)/simcache
 TEST_SIM      ?= default
+# Plusargs added to every run, for example +stop_on_fail
+TEST_PLUSARGS ?=
 WAIVERS       := rtl/lint_waivers.vlt
 MUTANT_TABLE  := dv/mutants/mutants.tsv
 MACRO_MODELS  := rtl/models/macros.f
@@ -32,24 +34,28 @@ SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test coverage cov-benches model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
+.PHONY: ci lint elab test test-rest coverage cov-benches model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
 
 # ============================================================================
 # Continuous integration
 # ============================================================================
 
-# Every check runs even after one fails, so one run reports them all. The
-# tests go last because their summary is the closing line of the run.
+# Every check runs even after one fails, so one run reports them all. Each
+# test of the list runs once: make coverage runs the tests of the covered
+# testbenches under Verilator, and make test-rest runs the others in the
+# simulator. The closing line counts the verdicts of both.
 MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
-CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd coverage test
+CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd coverage test-rest
 
-ci:
+ci: $(BUILD)/tests.mk
 	@status=0; \
 	for target in $(CI_TARGETS); do \
 	  echo "==== make $$target"; start=$$(date +%s); \
 	  $(MAKE) -k --no-print-directory $$target || status=1; \
 	  echo "==== make $$target: $$(( $$(date +%s) - start )) s"; \
 	done; \
+	$(call TEST_SUMMARY,ci,$(foreach test,$(TESTS),$(if $(filter $(test),$(COV_TESTS)),$(COV_BUILD),$(BUILD))/test/$(test).result)) \
+	  || status=1; \
 	exit $$status
 
 versions:
@@ -194,10 +200,10 @@ TEST_BUILD    = mkdir -p $(call VTEST_DIR,$(1)) && flock $(call VTEST_DIR,$(1))/
                 -f $($(1).list) $(VERILATOR_TEST_SOURCES) -Mdir $(call VTEST_DIR,$(1)) -o sim
 TEST_RUN      = $(call VTEST_DIR,$(1))/sim +verilator+seed+$($(1).seed) \
                 $(if $($(1).init),+verilator+rand+reset+2) \
-                +verilator+coverage+file+$(BUILD)/vtest/$(1).dat $($(1).args)
+                +verilator+coverage+file+$(BUILD)/vtest/$(1).dat $($(1).args) $(TEST_PLUSARGS)
 else
 TEST_BUILD    = $(call SIM_BUILD,$($(1).list),$($(1).top))
-TEST_RUN      = $(call SIM_RUN,$($(1).list),$($(1).top),$($(1).seed),$($(1).init),$($(1).args))
+TEST_RUN      = $(call SIM_RUN,$($(1).list),$($(1).top),$($(1).seed),$($(1).init),$($(1).args) $(TEST_PLUSARGS))
 endif
 
 # A test passes when it builds, exits 0 within TEST_TIMEOUT and its log has a
@@ -219,27 +225,40 @@ $(BUILD)/test/%.result: FORCE | $(BUILD)/tests.mk
 	fi; \
 	echo "$$verdict|$$(( $$(date +%s) - start ))" > $@
 
+# $(call TEST_SUMMARY,label,result files): a line per test and the count.
+# A missing result file is a failure.
+define TEST_SUMMARY
+passed=0; failed=0; known=0; \
+for file in $(2); do \
+  name=$$(basename $$file .result); verdict="no result"; seconds=-; \
+  [ -f $$file ] && IFS='|' read -r verdict seconds < $$file; \
+  case " $(XFAIL) " in *" $$name "*) xfail=1 ;; *) xfail=0 ;; esac; \
+  if [ "$$verdict" = pass ]; then \
+    passed=$$((passed + 1)); \
+    if [ $$xfail = 1 ]; then note="  listed as xfail, drop the mark"; else note=""; fi; \
+    printf '  PASS   %-36s %5s s%s\n' $$name $$seconds "$$note"; \
+  elif [ $$xfail = 1 ]; then \
+    known=$$((known + 1)); \
+    printf '  XFAIL  %-36s %5s s  %s\n' $$name $$seconds "$$verdict"; \
+  else \
+    failed=$$((failed + 1)); \
+    printf '  FAIL   %-36s %5s s  %s, see %s\n' $$name $$seconds "$$verdict" $${file%.result}.log; \
+  fi; \
+done; \
+if [ $$known -ne 0 ]; then echo "$(1): $$known known failures (xfail) not counted below"; fi; \
+echo "$(1): $$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ] && [ $$passed -ne 0 ]
+endef
+
+# Every test of the list in the simulator
 test: $(BUILD)/tests.mk $(TESTS:%=$(BUILD)/test/%.result)
 	@[ -n "$(strip $(TESTS))" ] || { echo "test: $(TEST_LIST) lists no test"; exit 1; }
-	@passed=0; failed=0; known=0; \
-	for name in $(TESTS); do \
-	  IFS='|' read -r verdict seconds < $(BUILD)/test/$$name.result; \
-	  case " $(XFAIL) " in *" $$name "*) xfail=1 ;; *) xfail=0 ;; esac; \
-	  if [ "$$verdict" = pass ]; then \
-	    passed=$$((passed + 1)); \
-	    if [ $$xfail = 1 ]; then note="  listed as xfail, drop the mark"; else note=""; fi; \
-	    printf '  PASS   %-36s %5s s%s\n' $$name $$seconds "$$note"; \
-	  elif [ $$xfail = 1 ]; then \
-	    known=$$((known + 1)); \
-	    printf '  XFAIL  %-36s %5s s  %s\n' $$name $$seconds "$$verdict"; \
-	  else \
-	    failed=$$((failed + 1)); \
-	    printf '  FAIL   %-36s %5s s  %s, see $(BUILD)/test/%s.log\n' $$name $$seconds "$$verdict" $$name; \
-	  fi; \
-	done; \
-	if [ $$known -ne 0 ]; then echo "test: $$known known failures (xfail) not counted below"; fi; \
-	echo "test: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@$(call TEST_SUMMARY,test,$(TESTS:%=$(BUILD)/test/%.result))
+
+# The tests that make coverage leaves out, in the simulator
+test-rest: $(BUILD)/tests.mk $(NOCOV:%=$(BUILD)/test/%.result)
+	@[ -n "$(strip $(NOCOV))" ] || { echo "test-rest: no test outside make coverage"; exit 0; }
+	@$(call TEST_SUMMARY,test-rest,$(NOCOV:%=$(BUILD)/test/%.result))
 
 # ============================================================================
 # Coverage
@@ -263,7 +282,10 @@ COV_TESTS      = $(filter-out $(NOCOV),$(TESTS))
 # The model code is compiled at -O1 and the constructors at -O0. At -O0 a
 # top-level test ran eight times slower for 60 % of the build time. Line and
 # branch counters are kept out of the testbenches (dv/cov/cov.vlt).
-COV_FLAGS     := --coverage-line --coverage-user \
+# The generated C++ is cut into files of about 20,000 lines and compiled in
+# JOBS groups, so that the compile of one testbench uses every core.
+COV_SPLIT     := --output-split 20000 --output-split-cfuncs 2000 -j $(JOBS)
+COV_FLAGS     := --coverage-line --coverage-user $(COV_SPLIT) \
                  $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # The Verilator wrapper also reads VERILATOR_TEST_FLAGS from the environment,

@@ -101,7 +101,7 @@ run_one() {
   elif [ "$limit" = - ]; then
     verdict="no baseline"
   else
-    make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" "build/test/$test.result" > "$dir/make.log" 2>&1 || true
+    make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" TEST_PLUSARGS=+stop_on_fail "build/test/$test.result" > "$dir/make.log" 2>&1 || true
     if [ ! -f "$dir/build/test/$test.result" ]; then
       verdict="no result"
     else

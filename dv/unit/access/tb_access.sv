@@ -86,6 +86,7 @@ module tb_access;
   function automatic void fail(string text);
     errors++;
     $error("FAIL %s", text);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   task automatic check(bit condition, string text);

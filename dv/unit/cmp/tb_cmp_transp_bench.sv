@@ -174,6 +174,7 @@ module tb_cmp_transp_bench #(
   function automatic void fail(string message);
     errors++;
     $error("cmp %0d cycle %0d: %s", IDX, cycle, message);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   function automatic sno_collar_cfg_t geometry(int unsigned index);

@@ -120,6 +120,7 @@ module tb_collar_bench #(
   function automatic void fail(string message);
     errors++;
     $error("collar %0d cycle %0d: %s", GIDX, cycle, message);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   function automatic sno_red_t decode_repair(logic [CHAIN_W-1:0] word);

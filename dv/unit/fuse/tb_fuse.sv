@@ -38,6 +38,7 @@ module tb_fuse;
   function automatic void fail(string text);
     failures++;
     $error("%s", text);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   // ==========================================================================

@@ -160,6 +160,7 @@ package tb_net_pkg;
     function automatic void fail(string label, string message);
       errors++;
       $error("%s: %s", label, message);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
     endfunction
   endclass
 

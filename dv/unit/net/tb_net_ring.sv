@@ -295,6 +295,7 @@ module tb_net_ring #(
   function automatic void fail(string message);
     errors++;
     $error("%s: %s", name, message);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   always @(negedge clk_i) errors_o <= errors + board.errors;

@@ -17,6 +17,7 @@ module tb_sched;
   function automatic void fail(string text);
     failures++;
     $error("%s", text);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   // ==========================================================================

@@ -179,6 +179,7 @@ module tb_seq;
   function automatic void fail(string text);
     errors++;
     $error("tb_seq: %s", text);
+    if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failure");
   endfunction
 
   task automatic reset_dut();
