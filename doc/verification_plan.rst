@@ -907,10 +907,11 @@ for a collar whose RESULT has been sent.
 
 ``make coverage`` runs every test of the list that is not marked ``nocov``
 under Verilator (``--coverage-line --coverage-user``, assertions on) and
-merges the data of the passing tests. The tests of one file list share one
-build, and the builds and runs are parallel make targets. The data of each
-test holds every line, branch and bin of its build, also those at count
-zero, so code that no test reaches counts as missed. Line and branch
+merges the data of the passing tests. Each testbench is built once, and
+each of its tests runs once, so the verdict of a test and its counts come
+from the same run. The builds and runs are parallel make targets. The data
+of each test holds every line, branch and bin of its build, also those at
+count zero, so code that no test reaches counts as missed. Line and branch
 coverage is reported for the files of ``rtl/`` only, merged over all
 instances. A branch is an arm of an ``if``, ``case`` or conditional
 operator. Annotated sources are written to ``build/coverage/annotate``.
@@ -934,22 +935,28 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci`` and runs 64 of the 150 tests. The
-86 tests marked ``nocov`` are left out so that CI stays well inside two
-hours on two cores, and doc/known_issues.rst gives what they were measured
-to add. Of the transparent, in-field and timer tests, one or two of each
-kind run under coverage. The cover points of transparent runs and the
+``make coverage`` is part of ``make ci``. It runs every test of the list
+except the 11 marked ``nocov``, which run on build configurations of their
+own (the four sweep builds, the reduced build, the two ports-only builds
+and the ring build of the three fault-detection runs). ``make ci`` runs
+those 11 in the simulator (``make test-rest``), so every test of the list
+runs once per CI run. ``make test`` runs the whole list in the simulator and
+is not part of ``make ci``. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
 taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
 mask kind of each pair, the transparent verdicts and pair_na, each refusal
-cause, periods started and skipped, and each skip cause. Seven of them need top-level builds of their own and three
-need the fault and collar testbenches. The default top-level build took 28
-CPU-minutes in Verilator, the other top-level builds are of its kind, and
-the collar testbench gives 635 MB of C++. The other 23 run on the default
-top-level build, and their runs together take more than an hour of CPU
-time. The model code is compiled at -O1, because at -O0 a top-level test
-ran eight times slower for 60 % of the build time.
+cause, periods started and skipped, and each skip cause.
+
+The top-level tests are classes of one package (dv/tb/tb_top_pkg.sv), each
+extending the environment class tb_env and selected by ``+test=NAME``, so
+the code of every test is compiled once. The environment reaches the design
+through the virtual interface of dv/tb/tb_top_if.sv, and the testbench
+module keeps only the clocks, the design, one macro and client model per
+collar, the forces that a class cannot make and the port assertions. The
+macro and client models take the collar index as a port, so every instance
+shares one compiled model. The model code is compiled at -O1, because at
+-O0 a top-level test ran eight times slower for 60 % of the build time.
 
 Other checks
 ============
@@ -974,6 +981,8 @@ make gate            no  top_gate_session_ports on the RTL of the reduced build 
                          netlist from X: every control output known after reset, then a JTAG and an APB session
 make coverage        yes The tests of the list not marked nocov under Verilator, with line, branch and cover point
                          counting
+make test-rest       yes The tests marked nocov in the simulator
+make test            no  Every test of the list in the simulator
 ==================== === ==========================================================================================
 
 The mutant table holds 40 rows over the units of dv/mutants/units.list,
@@ -1040,7 +1049,8 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 33 tests marked nocov (doc/known_issues.rst), so
-                                     code that only the sweep, reduced and ports-only builds reach is not counted.
+Coverage                             make coverage leaves out the 11 tests marked nocov (doc/known_issues.rst), so
+                                     code that only the sweep, reduced, ports-only and ring builds reach is not
+                                     counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
 ==================================== ==============================================================================
