@@ -506,7 +506,8 @@ Feature                                Tests                              Proofs
 ====================================== ================================== ======================== ======================================
 Configuration rules (cfg_check)        make lint (one rejected case per   None                     None
                                        rule in dv/tests/cases, one legal
-                                       limit case)
+                                       limit case and one with ROM
+                                       collars)
 sno_top ports and observed nets        top                                None                     None
 Unit boundary rules                    net (register answers within       formal net_node, formal  None
                                        REG_RSP_MAX), access               access_arb

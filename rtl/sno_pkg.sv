@@ -22,6 +22,10 @@ package sno_pkg;
   localparam int unsigned MAX_PAIRS = 16;
   localparam int unsigned MAX_REPEAT = 16;
   localparam int unsigned FIFO_DEPTH = 32;
+  localparam int unsigned MISR_MIN_W = 32;
+  localparam int unsigned MISR_STEP = 16;
+  localparam int unsigned MISR_MAX_W = MAX_WIDTH;
+  localparam int unsigned SIG_WORDS = (MISR_MAX_W + 31) / 32;
 
   localparam int unsigned ADDR_W = 14;
   localparam int unsigned DEPTH_W = 15;
@@ -70,24 +74,27 @@ package sno_pkg;
   // Configuration
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    PORT_SP = 2'd0,
-    PORT_2P = 2'd1,
-    PORT_DP = 2'd2
+  // Codes 4 to 7 are undefined and rejected by cfg_check.
+  typedef enum logic [2:0] {
+    PORT_SP  = 3'd0,
+    PORT_2P  = 3'd1,
+    PORT_DP  = 3'd2,
+    PORT_ROM = 3'd3
   } sno_port_type_e;
 
   // Logical row bit i is driven by physical row bit row_perm[i].
   typedef logic [ROW_W-1:0][PERM_W-1:0] sno_row_perm_t;
 
   typedef struct packed {
-    sno_port_type_e      port_type;
-    logic [DEPTH_W-1:0]  depth;
-    logic [WIDTH_W-1:0]  width;
-    logic [LAT_W-1:0]    latency;
-    logic [MUX_W-1:0]    mux;
-    sno_row_perm_t       row_perm;
-    logic                mirror;
-    logic [WEIGHT_W-1:0] weight;
+    sno_port_type_e        port_type;
+    logic [DEPTH_W-1:0]    depth;
+    logic [WIDTH_W-1:0]    width;
+    logic [LAT_W-1:0]      latency;
+    logic [MUX_W-1:0]      mux;
+    sno_row_perm_t         row_perm;
+    logic                  mirror;
+    logic [WEIGHT_W-1:0]   weight;
+    logic [MISR_MAX_W-1:0] rom_signature;
   } sno_collar_cfg_t;
 
   typedef struct packed {
@@ -144,14 +151,15 @@ package sno_pkg;
       sno_port_type_e port_type, int unsigned depth, int unsigned width, int unsigned latency,
       int unsigned mux, sno_row_perm_t row_perm, bit mirror, int unsigned weight);
     sno_collar_cfg_t entry;
-    entry.port_type = port_type;
-    entry.depth     = DEPTH_W'(depth);
-    entry.width     = WIDTH_W'(width);
-    entry.latency   = LAT_W'(latency);
-    entry.mux       = MUX_W'(mux);
-    entry.row_perm  = row_perm;
-    entry.mirror    = mirror;
-    entry.weight    = WEIGHT_W'(weight);
+    entry.port_type     = port_type;
+    entry.depth         = DEPTH_W'(depth);
+    entry.width         = WIDTH_W'(width);
+    entry.latency       = LAT_W'(latency);
+    entry.mux           = MUX_W'(mux);
+    entry.row_perm      = row_perm;
+    entry.mirror        = mirror;
+    entry.weight        = WEIGHT_W'(weight);
+    entry.rom_signature = '0;
     return entry;
   endfunction
 
@@ -367,6 +375,21 @@ package sno_pkg;
   localparam sno_cfg_t SNO_CFG_SMALL = small_cfg();
 
   // ==========================================================================
+  // Signature width
+  // ==========================================================================
+
+  // Widest collar of a build rounded up to the MISR table's step, at least
+  // MISR_MIN_W
+  function automatic int unsigned misr_width(sno_cfg_t cfg);
+    int unsigned widest;
+    widest = MISR_MIN_W;
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      if (int'(cfg.collar[i].width) > widest) widest = int'(cfg.collar[i].width);
+    end
+    return ((widest + MISR_STEP - 1) / MISR_STEP) * MISR_STEP;
+  endfunction
+
+  // ==========================================================================
   // Configuration rules
   // ==========================================================================
 
@@ -381,14 +404,17 @@ package sno_pkg;
     CFG_BAD_LATENCY      = 7,
     CFG_BAD_MUX          = 8,
     CFG_BAD_PERMUTATION  = 9,
-    CFG_BAD_FAIL_LIST    = 10
+    CFG_BAD_FAIL_LIST    = 10,
+    CFG_STRAY_SIGNATURE  = 11,
+    CFG_WIDE_SIGNATURE   = 12,
+    CFG_NO_CHAIN         = 13
   } sno_cfg_check_e;
 
   function automatic sno_cfg_check_e cfg_check_collar(sno_collar_cfg_t entry);
     int unsigned rows;
     int unsigned free_bits;
     logic [ROW_W-1:0] seen;
-    if (entry.port_type == 2'd3) return CFG_BAD_PORT_TYPE;
+    if (entry.port_type > PORT_ROM) return CFG_BAD_PORT_TYPE;
     if (entry.depth < DEPTH_W'(MIN_DEPTH) || entry.depth > DEPTH_W'(MAX_DEPTH))
       return CFG_BAD_DEPTH;
     if (entry.width < WIDTH_W'(MIN_WIDTH) || entry.width > WIDTH_W'(MAX_WIDTH))
@@ -407,11 +433,14 @@ package sno_pkg;
         seen[entry.row_perm[i]] = 1'b1;
       end
     end
+    if (entry.port_type != PORT_ROM && entry.rom_signature != '0) return CFG_STRAY_SIGNATURE;
     return CFG_OK;
   endfunction
 
   function automatic sno_cfg_check_e cfg_check(sno_cfg_t cfg);
     sno_cfg_check_e result;
+    int unsigned    misr_bits;
+    int unsigned    chain_collars;
     if (cfg.num_ctrl < 4'd1 || cfg.num_ctrl > 4'(MAX_CTRL)) return CFG_BAD_CTRL_COUNT;
     if (cfg.collars_per_ctrl < 5'd1 || cfg.collars_per_ctrl > 5'(MAX_COLLARS_PER_CTRL)) begin
       return CFG_BAD_COLLAR_COUNT;
@@ -426,6 +455,19 @@ package sno_pkg;
       result = cfg_check_collar(cfg.collar[i]);
       if (result != CFG_OK) return result;
     end
+
+    // ROM constants within the MISR of the build
+    misr_bits = misr_width(cfg);
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      if ((cfg.collar[i].rom_signature >> misr_bits) != '0) return CFG_WIDE_SIGNATURE;
+    end
+
+    // The repair chain needs at least one stage.
+    chain_collars = 0;
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      if (cfg.collar[i].port_type != PORT_ROM) chain_collars++;
+    end
+    if (chain_collars == 0) return CFG_NO_CHAIN;
     return CFG_OK;
   endfunction
 
@@ -742,26 +784,6 @@ package sno_pkg;
       else mask[b] = 1'b0;
     end
     return mask;
-  endfunction
-
-  // ==========================================================================
-  // Transparent signature
-  // ==========================================================================
-
-  localparam int unsigned MISR_MIN_W = 32;
-  localparam int unsigned MISR_STEP = 16;
-  localparam int unsigned MISR_MAX_W = MAX_WIDTH;
-  localparam int unsigned SIG_WORDS = (MISR_MAX_W + 31) / 32;
-
-  // Widest collar of a build rounded up to the MISR table's step, at least
-  // MISR_MIN_W
-  function automatic int unsigned misr_width(sno_cfg_t cfg);
-    int unsigned widest;
-    widest = MISR_MIN_W;
-    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
-      if (int'(cfg.collar[i].width) > widest) widest = int'(cfg.collar[i].width);
-    end
-    return ((widest + MISR_STEP - 1) / MISR_STEP) * MISR_STEP;
   endfunction
 
   // ==========================================================================
