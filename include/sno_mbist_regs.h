@@ -140,10 +140,13 @@
 #define SNO_CTRL_SIG_INFO            0x06Cu
 #define SNO_CTRL_SIG_PRED(w)         (0x070u + 4u * (uint32_t)(w))
 #define SNO_CTRL_SIG_SEEN(w)         (0x090u + 4u * (uint32_t)(w))
+#define SNO_CTRL_SIG_LAST_INFO       0x0ACu
+#define SNO_CTRL_SIG_LAST(w)         (0x0B0u + 4u * (uint32_t)(w))
 #define SNO_CTRL_PAIR(p)             (0x100u + 4u * (uint32_t)(p))
 #define SNO_CTRL_PROG(e)             (0x180u + 4u * (uint32_t)(e))
 #define SNO_CTRL_RESULT(k)           (0x200u + 4u * (uint32_t)(k))
 #define SNO_CTRL_ALLOC(k, word)      (0x300u + 16u * (uint32_t)(k) + 4u * (uint32_t)(word))
+#define SNO_CTRL_SIG_EXPECT(k, word) (0x400u + 32u * (uint32_t)(k) + 4u * (uint32_t)(word))
 
 /* STATUS fields */
 #define SNO_STATUS_STATE(v)          ((v) & 0x3u)
@@ -168,11 +171,12 @@
 #define SNO_TRULE_READ_AFTER         5u
 #define SNO_TRULE_LAST_READS         6u
 
-/* Transparent refusal, STATUS bits 23:21 */
+/* Session refusal, STATUS bits 23:21 */
 #define SNO_REFUSE_NONE              0u
 #define SNO_REFUSE_ALGORITHM         1u
 #define SNO_REFUSE_BACKGROUND        2u
 #define SNO_REFUSE_DIAGNOSIS         3u
+#define SNO_REFUSE_SIGNATURE         4u
 
 /* SESSION bits */
 #define SNO_SESSION_SCRAMBLE         (1u << 0)
@@ -186,6 +190,16 @@
 #define SNO_SIG_MISR_WIDTH(v)        (((v) >> 16) & 0xFFu)
 #define SNO_SIG_WORDS                5u
 
+/* SIG_LAST_INFO fields, and words of SIG_LAST */
+#define SNO_SIG_LAST_VALID           (1u << 0)
+#define SNO_SIG_LAST_MISMATCH        (1u << 1)
+#define SNO_SIG_LAST_COLLAR(v)       (((v) >> 4) & 0xFu)
+#define SNO_SIG_LAST_PAIR(v)         (((v) >> 8) & 0xFu)
+
+/* SIG_EXPECT entry: words 0 to SNO_SIG_WORDS-1 hold the signature, then valid */
+#define SNO_SIG_EXPECT_VALID_WORD    5u
+#define SNO_SIG_EXPECT_VALID         (1u << 0)
+
 /* Pair entry */
 #define SNO_PAIR(alg, bg, k, col_fast, main_b)                                    \
   (((uint32_t)(alg) & 0x7u) | (((uint32_t)(bg) & 0x7u) << 4) |                    \
@@ -196,6 +210,7 @@
 #define SNO_ALG_MARCH_CM             2u
 #define SNO_ALG_MARCH_SS             3u
 #define SNO_ALG_BWE                  4u
+#define SNO_ALG_SIGNATURE            5u
 #define SNO_BG_SOLID                 0u
 #define SNO_BG_CHECKER               1u
 #define SNO_BG_INV_CHECKER           2u

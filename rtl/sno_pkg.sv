@@ -638,10 +638,17 @@ package sno_pkg;
   localparam logic [11:0] CTRL_SIG_INFO = 12'h06C;
   localparam logic [11:0] CTRL_SIG_PRED_BASE = 12'h070;
   localparam logic [11:0] CTRL_SIG_SEEN_BASE = 12'h090;
+  localparam logic [11:0] CTRL_SIG_LAST_INFO = 12'h0AC;
+  localparam logic [11:0] CTRL_SIG_LAST_BASE = 12'h0B0;
   localparam logic [11:0] CTRL_PAIR_BASE = 12'h100;
   localparam logic [11:0] CTRL_PROG_BASE = 12'h180;
   localparam logic [11:0] CTRL_RESULT_BASE = 12'h200;
   localparam logic [11:0] CTRL_ALLOC_BASE = 12'h300;
+  localparam logic [11:0] CTRL_SIG_EXPECT_BASE = 12'h400;
+
+  // SIG_EXPECT entry k: SIG_WORDS signature words, then the valid word
+  localparam int unsigned SIG_EXPECT_STRIDE = 32;
+  localparam int unsigned SIG_EXPECT_VALID_WORD = SIG_WORDS;
 
   // SESSION bits
   localparam int unsigned SESSION_SCRAMBLE = 0;
@@ -685,12 +692,14 @@ package sno_pkg;
     logic [PAUSE_W-1:0] cycles_m1;
   } sno_pause_word_t;
 
+  // A SIGNATURE pair word has bg, intra_k and col_fast zero.
   typedef enum logic [2:0] {
     ALG_USER      = 3'd0,
     ALG_MATS_PLUS = 3'd1,
     ALG_MARCH_CM  = 3'd2,
     ALG_MARCH_SS  = 3'd3,
-    ALG_BWE       = 3'd4
+    ALG_BWE       = 3'd4,
+    ALG_SIGNATURE = 3'd5
   } sno_alg_e;
 
   typedef enum logic [2:0] {
@@ -740,12 +749,13 @@ package sno_pkg;
     TRULE_LAST_READS  = 3'd6
   } sno_trule_e;
 
-  // Why a transparent session did not start
+  // Why a session did not start
   typedef enum logic [2:0] {
     REFUSE_NONE       = 3'd0,
     REFUSE_ALGORITHM  = 3'd1,
     REFUSE_BACKGROUND = 3'd2,
-    REFUSE_DIAGNOSIS  = 3'd3
+    REFUSE_DIAGNOSIS  = 3'd3,
+    REFUSE_SIGNATURE  = 3'd4
   } sno_refusal_e;
 
   // ==========================================================================
