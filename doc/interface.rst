@@ -16,7 +16,8 @@ algorithms on the collars of its cluster, one collar at a time, at one
 memory operation per cycle. A collar sits between a memory macro and its
 functional client and multiplexes test and functional traffic. Section 16
 adds transparent March, which tests a memory without destroying its
-content, and in-field runs started by a period timer.
+content, and in-field runs started by a period timer. Section 17 adds the
+signature test of ROMs and of tables held in RAMs and register files.
 
 The block diagram of the reference top (sno_top) is shown below.
 
@@ -65,18 +66,21 @@ collar[i]           see below    One entry per collar, global index i
 Collar i belongs to controller ``i / collars_per_ctrl`` with local index
 ``i % collars_per_ctrl``. The fields of a collar entry are listed below.
 
-=========== =============== ================================================
-Field       Range           Meaning
-=========== =============== ================================================
-port_type   SP, 2P, DP      Single-port, 1R1W two-port, true dual-port
-depth       64 to 16,384    Words, a multiple of mux
-width       8 to 144        Data bits
-latency     1 to 3          Read latency RL in clk cycles
-mux         4, 8, 16        Column mux factor
-row_perm    12 × 4 bits     Logical row bit i is physical row bit row_perm[i]
-mirror      0, 1            Lower half of the IOs is mirrored
-weight      0 to 255        Power weight
-=========== =============== ================================================
+============= =============== ================================================
+Field         Range           Meaning
+============= =============== ================================================
+port_type     SP, 2P, DP, ROM Single-port, 1R1W two-port, true dual-port,
+                              read-only (section 17.1)
+depth         64 to 16,384    Words, a multiple of mux
+width         8 to 144        Data bits
+latency       1 to 3          Read latency RL in clk cycles
+mux           4, 8, 16        Column mux factor
+row_perm      12 × 4 bits     Logical row bit i is physical row bit row_perm[i]
+mirror        0, 1            Lower half of the IOs is mirrored
+weight        0 to 255        Power weight
+rom_signature 144 bits        Expected signature of a ROM collar, zero for
+                              every other collar (section 17.1)
+============= =============== ================================================
 
 The memory has ``rows = depth / mux`` physical rows, which need not be a
 power of two. Let z be the number of trailing zero bits of rows. The
@@ -258,6 +262,8 @@ SP        read and write              unused, held at zero
 2P        read port (we always low)   write port (we high whenever en)
 DP        read and write              read and write
 ========= =========================== ==========================================
+
+A ROM collar uses its macro port as section 17.1 gives.
 
 The redundancy pins (``sno_red_t``) carry, for each spare row s,
 ``row_en[s]`` and the row address ``row_addr[s]`` it replaces, and for each
@@ -575,7 +581,7 @@ Offset Name              Access Reset   Fields
                                         16:14 reject reason, 19:17 first
                                         transparent rule broken, 20 program
                                         has a transparent form, 23:21
-                                        transparent refusal
+                                        session refusal
 0x004  MASK              RW C   all     15:0 collars to test, reset to every
                                         collar of the controller
 0x008  SESSION           RW C   1       0 scramble enable, 1 transparent
@@ -605,11 +611,18 @@ Offset Name              Access Reset   Fields
                                         0x070 + 4·w, w = 0 to 4
 0x090  SIG_SEEN[w]       R      0       Seen signature bits 32w+31:32w,
                                         0x090 + 4·w, w = 0 to 4
+0x0AC  SIG_LAST_INFO     R      0       0 valid, 1 mismatch, 7:4 collar, 11:8
+                                        pair (section 17.4)
+0x0B0  SIG_LAST[w]       R      0       Signature bits 32w+31:32w of the last
+                                        signature pass compared, 0x0B0 + 4·w,
+                                        w = 0 to 4
 0x100  PAIR[p]           RW C   see     Pair entry p, 0x100 + 4·p
 0x180  PROG[e]           RW C   0       Element word e, 0x180 + 4·e
 0x200  RESULT[k]         R      0       Result of collar k, 0x200 + 4·k
 0x300  ALLOC[k]          R      0       Allocation of collar k, four words at
                                         0x300 + 16·k, layout of section 12.1
+0x400  SIG_EXPECT[k]     RW C   see     Expected signature of collar k, six
+                                        words at 0x400 + 32·k (section 17.4)
 ====== ================= ====== ======= =========================================
 
 PAIR[0] resets to MATS+ on a solid background, row-fast, port A. The other
@@ -630,7 +643,7 @@ or a nonzero reserved bit is ILLEGAL.
 Bits   Field     Values
 ====== ========= =============================================================
 2:0    alg       0 user program, 1 MATS+, 2 March C-, 3 March SS, 4 BWE,
-                 5 to 7 reserved
+                 5 SIGNATURE (section 17.3), 6 and 7 reserved
 6:4    bg        0 solid, 1 checkerboard, 2 inverse checkerboard, 3 row stripe,
                  4 column stripe, 5 intra-word, 6 and 7 reserved
 11:8   intra_k   Intra-word pattern 0 to 8, 9 to 15 reserved
@@ -935,7 +948,7 @@ not owned or being drained and the port exists for the collar's type. The
 request passes to the macro through one multiplexer level, and read data
 passes straight from the macro to fn_rsp, RL cycles after the granted
 request. Bit-write enables pass through. Ungranted requests never reach the
-macro.
+macro. A ROM collar grants reads only (section 17.1).
 
 When a functional and a test request meet on one collar in one cycle, the
 owner decides: while own is high for the collar the functional request is
@@ -944,8 +957,9 @@ not granted, and otherwise the test request is not applied.
 Repair register
 ---------------
 
-Each collar has a shift stage and an update stage, each CHAIN_W bits wide
-(the spare entries and the applied flag of ``sno_repair_t``). The update
+Each collar that is not a ROM has a shift stage and an update stage, each
+CHAIN_W bits wide (the spare entries and the applied flag of
+``sno_repair_t``). A ROM collar has neither (section 17.7). The update
 stage drives the redundancy pins: a spare is enabled when its state is
 USED. The update stage is written in two ways only. chain_update_i copies
 the shift stage, and a test bus ``repair_we`` pulse loads
@@ -968,6 +982,7 @@ Session
 
 A session on a controller tests the collars of MASK in ascending local
 index. For each collar it runs every pair entry 0 to PAIR_COUNT−1 in order.
+A ROM collar runs its signature pass instead (section 17.3).
 A pair whose main port is B is not applicable on a single-port collar. It
 is skipped, and pair_na is set in the collar's result.
 
@@ -1131,8 +1146,8 @@ Word   Bits   Field            Meaning
 1      25:23  bg               Background code
 1      26     port             1 when the read was on port b
 1      27     intermittent     Repeat reads disagreed
-1      28     signature        Signature fail of a transparent pair (section
-                               16.5)
+1      28     signature        Signature fail of a transparent pair or of a
+                               signature pass (sections 16.5 and 17.5)
 1      31     valid            1 when the pop removed a record
 ====== ====== ================ =============================================
 
@@ -1284,6 +1299,8 @@ Code Name              Reported in
 0    NONE
 1    ILLEGAL_PROGRAM   STATUS session error, RUN_STATUS error, INT_RUN_ERROR,
                        also for a transparent session refused (section 16.3)
+                       and a session naming SIGNATURE that is not
+                       transparent (section 17.3)
 2    BUDGET            RESULT error with verdict DENIED
 3    QUIESCE_TIMEOUT   RESULT error with verdict DENIED or ABORTED
 4    WATCHDOG          RESULT error, RUN_STATUS error, INT_WATCHDOG
@@ -1345,6 +1362,19 @@ RUN_START write in the cycle of a period expiry The write is executed first, the
                                                 running
 PERIOD write while the timer counts             The count restarts from zero with
                                                 the new period
+SIG_EXPECT write and START on one controller    A write executed before the cycle
+                                                in which START is taken is used by
+                                                the session, later ones are BUSY
+                                                until DONE (section 17.4)
+PAUSE in a signature pass                       Issue stops and the MISR holds,
+                                                RESUME continues (section 17.6)
+ABORT, ABORT_COLLAR or watchdog in a signature  No compare and no record unless
+pass                                            the last read was issued, then
+                                                ABORTED without a sweep
+                                                (section 17.6)
+ROM signature record that reaches DIAG_STOP     STOPPED after the compare, a
+                                                resume sends the RESULT (section
+                                                17.6)
 =============================================== ===================================
 
 Transparent March
@@ -1650,3 +1680,311 @@ write in the cycle of an expiry is executed first.
 
 INT_STATUS bit TRANSP_FAIL is set by every transparent RESULT with verdict
 FAIL, in-field or not, and drives error_o.
+
+Signature test
+==============
+
+A signature pass reads every word of a memory twice without writing,
+compacts the read data in the controller's MISR and compares the signature
+with an expected one. It is the only test of a ROM collar. On a RAM or
+register file it checks, without changing it, that a table loaded by
+software is still intact. A session with no ROM collar in MASK and no
+SIGNATURE pair behaves exactly as the rest of this document says.
+
+ROM collars
+-----------
+
+A collar entry with port_type ROM (code 3) describes a read-only memory
+with one read port, no write port, no bit-write enables and no redundancy
+pins. Its depth, width, latency, mux, row_perm, mirror and weight follow the
+ranges and rules of section 2, and the spare counts of the build do not
+apply to it. Its rom_signature is the signature of its content under the
+rules of section 17.2. It is a constant of the build, because the content
+is fixed with the netlist. The field is 144 bits wide, the largest M of any
+build. Zero is a legal value, because a ROM whose words are all zero has
+that signature.
+
+cfg_check also applies the rules listed below, and stops elaboration with
+the rule number given. Port type codes 4 to 7 are rejected by rule 4.
+
+==== ======================= ==================================================
+Rule Name                    Rejected configuration
+==== ======================= ==================================================
+11   CFG_STRAY_SIGNATURE     A collar that is not ROM has a nonzero
+                             rom_signature
+12   CFG_WIDE_SIGNATURE      A ROM collar's rom_signature has a bit set at or
+                             above M
+13   CFG_NO_CHAIN            Every collar is ROM, so the repair chain would
+                             have no stage
+==== ======================= ==================================================
+
+Rule 11 makes a constant that was left behind when an entry changed its
+type show up at elaboration.
+
+A ROM collar uses its ports as listed below.
+
+=================== ===========================================================
+Port                Use
+=================== ===========================================================
+Macro port a        Reads only. we, wdata and bwe are held at zero
+Macro port b        Unused, held at zero
+Redundancy pins     Held at zero
+fn_req a            Reads only. A request with we high is never granted and
+                    never reaches the macro
+fn_req b            Never granted
+chain_i, chain_o    chain_o is chain_i. The chain strobes are ignored
+=================== ===========================================================
+
+A functional read on port a is granted as section 9.3 says, and test
+ownership works as section 9.1 says. The controller sends a ROM collar
+reads only, and the collar applies no write to its macro whatever the test
+bus carries. A ROM collar has no repair register, so ``tbus_rsp.repair`` is
+zero and a ``repair_we`` pulse is ignored. Its update stage net of section
+3.1 does not exist, and chain[i+1] equals chain[i] for a ROM collar i.
+
+Signature pass
+--------------
+
+A signature pass is the March sequence ⇑(r); ⇓(r) over the logical
+addresses 0 to n − 1, where n is the collar's depth. The macro sees the
+addresses 0, 1, ..., n − 1 and then n − 1, n − 2, ..., 0, one read per
+cycle. The 2n reads are on the test bus in 2n consecutive cycles, with no
+idle cycle at the direction change and no write. The scramble table and
+the SESSION scramble bit do not change the addresses, so the signature
+depends on the content alone. The up sweep is element 0 and the down sweep
+element 1, and the sweep index of a read is its address.
+
+The reads are on port a of a ROM, single-port or 1R1W collar. On a
+dual-port collar they are on the pair's main port, which is port b when
+main_b is set. No read raises a fail and BIRA takes no input.
+
+The pass uses the MISR of section 16.5, with its width M and its polynomial
+table, and the widths of ROM collars count toward M. The MISR is zero
+before the first read. Each read, in issue order, takes the state S to S'
+by the equation of section 16.5 with no flip pattern, so D is the read data
+below the collar's width, zero-extended to M bits. After the last read, S
+is the seen signature. For a memory whose word k holds a[k], the seen
+signature is therefore the MISR state after the words a[0] to a[n − 1] and
+then a[n − 1] to a[0].
+
+When the last read of the pass is on the test bus in cycle t, the seen
+signature is compared with the expected one in stage S6+RL of that read
+(cycle t + 4 + RL). A mismatch makes the signature record of section 17.5
+in stage S7+RL (cycle t + 5 + RL), where a fail of that read would be
+recorded. The passes of one collar follow each other with no idle cycle.
+
+From GRANT to RESULT, a collar of n words at RL 2 whose only pass is one
+signature pass takes at most 2n + 32 cycles.
+
+Where a pass runs
+-----------------
+
+A ROM collar of MASK runs exactly one signature pass against its
+rom_signature in every session that admits it, whether normal, transparent,
+in-field or power-on. The pair list is not applied to it, so no pair sets
+pair_na or interact_na on it.
+
+In a transparent session a pair entry may name SIGNATURE (algorithm 5). On
+a collar that is not a ROM the pair runs one signature pass against the
+collar's SIG_EXPECT entry when that entry is valid. When the entry is not
+valid the pair is not applicable. It is skipped and sets pair_na, so it
+never passes without a compare. A SIGNATURE pair writes nothing and is its
+own transparent form. It runs no prediction pass and no restore sweep, the
+background and zero-mask rules of section 16 do not apply to it, and it
+runs in in-field runs and under the period timer as any transparent pair
+does. Main port B on a single-port collar makes it not applicable as
+section 10.1 says, and on a 1R1W collar main_b has no effect.
+
+SIGNATURE is refused in a session that is not transparent, because it
+would read what the destructive pairs left and its record could meet a
+verify pass. The refusals are listed below.
+
+============================================== ====================================
+Case                                           Outcome
+============================================== ====================================
+PAIR write naming SIGNATURE with a nonzero bg, ILLEGAL, the entry keeps its value
+intra_k or order field
+START of a session that is not transparent,    No collar admitted, DONE at once
+with a pair below PAIR_COUNT naming SIGNATURE  with session error ILLEGAL_PROGRAM
+SIGNATURE pair on a collar whose SIG_EXPECT    Skipped, pair_na set
+entry is not valid
+SIG_EXPECT write while the controller runs     BUSY (section 17.4)
+============================================== ====================================
+
+STATUS bits 23:21 read 4 (SIGNATURE) after every START that is not
+transparent and has a pair below PAIR_COUNT naming SIGNATURE, whatever else
+the pairs hold. An in-field START of such a session still ends with
+NOT_TRANSPARENT, which is checked first (section 16.9).
+
+Registers
+---------
+
+SIG_EXPECT holds one entry per collar of the controller, entry k for local
+collar k below collars_per_ctrl. Entry k takes the six words at
+0x400 + 32·k listed below. An access to an entry at or above
+collars_per_ctrl, or to words 6 and 7 of an entry, is DECODE.
+
+====== ====== =================================================================
+Word   Bits   Field
+====== ====== =================================================================
+0 to 4 31:0   Expected signature bits 32w+31:32w in word w
+5      0      valid
+====== ====== =================================================================
+
+Signature bits at and above M read zero and must be written zero. A write
+that sets one of them, or a bit of word 5 other than valid, is ILLEGAL. A
+write of a signature word leaves valid as it is, and valid resets to 0. The
+signature words are kept behind the RAM wrapper and are not reset, so a
+word that has not been written since the core reset reads an undefined
+value below M. With at most 16 entries of 144 bits, the table stays under
+the 4,096 bits above which the wrapper uses a macro, so it is held in flops
+in every build.
+
+SIG_EXPECT is configuration. A write is BUSY from the cycle in which the
+controller takes START, the cycle after the hub sends it (section 8), until
+the controller sends DONE, also while STOPPED. At the register interface of
+section 3.5, a write handed to the registers in cycle r is BUSY when the
+controller took START in cycle r or earlier, and executed when it takes
+START in cycle r + 1 or later. A write handed over in the cycle before DONE
+is on the sideband, or later, is executed. An executed write is used by
+every session that starts after it, so no write is both accepted and left
+out of a session, and an entry stays as it was at START for the whole
+session.
+
+SIG_LAST and SIG_LAST_INFO describe the last signature pass since START that
+reached its compare: its seen signature, its local collar, its pair (0 for
+a ROM collar), valid, and mismatch, which is set when the seen signature
+differed from the expected one. Every compared pass replaces them, matching
+or not. After a session of one ROM collar they therefore hold that ROM's
+signature, which is how the constant of a known-good part is read. They are
+loaded at the compare and cleared by START, and passes of transparent March
+pairs never change them.
+
+A mismatching signature pass also loads SIG_INFO, SIG_PRED and SIG_SEEN as
+section 16.5 gives for the first mismatching pair since START, with the
+expected signature in SIG_PRED and background 0 in SIG_INFO.
+
+Results and records
+-------------------
+
+The RESULT of a granted ROM collar has the fields listed below.
+
+============ ==================================================================
+Field        Value
+============ ==================================================================
+verdict      PASS when the seen signature equals rom_signature, FAIL when it
+             differs, ABORTED after an abort (section 17.6)
+bira         NONE
+error        NONE, or the reason of the abort
+pair_na      0
+interact_na  0
+diagnostic   0
+held         0
+transparent  1 in a transparent session, 0 otherwise
+readback     0
+ALLOC        The entry of the grant, with no allocation
+============ ==================================================================
+
+A ROM collar runs no verify pass, and the hub never writes its repair table
+entry from a RESULT. A SIGNATURE pair whose signature differs makes the
+collar's verdict FAIL as a mismatching transparent pair does (section
+16.8). INT_STATUS TRANSP_FAIL is set by every transparent RESULT with
+verdict FAIL, from a ROM collar or a SIGNATURE pair alike. A ROM collar that
+fails in a session that is not transparent raises no interrupt.
+
+A mismatch makes exactly one fail record. It has signature set, the local
+collar index, the pair index (0 for a ROM collar), background 0, and port 1
+when the reads were on port b. Every other field is zero. It counts in
+FAIL_COUNT and goes to the FIFO or OVERFLOW_COUNT as any fail does, so the
+rule of section 11 holds. A pass that matches makes no record.
+
+Diagnosis, pauses and aborts
+----------------------------
+
+A signature pass always runs whole with one read per word. The repeat-read
+filter does not repeat its reads, and restart-from-address does not replay
+it. Only a ROM collar can meet them, because a transparent session refuses
+both.
+
+The signature record of a ROM collar counts toward DIAG_STOP. When it makes
+FAIL_COUNT equal to DIAG_STOP, every read of the pass has been issued, so
+the controller enters STOPPED after the compare, with the collar owned and
+its RESULT not sent. RESUME_POINT then holds pair 0, element 1, repeat 0 and
+operation 0, and RESUME_ADDR holds 0. A resume sends the RESULT and the
+session goes on with the next collar. A resume written with the restart
+enable set acts there as a plain resume and is not a restart.
+
+A PAUSE during a signature pass stops issue as section 8 says, and the MISR
+keeps its state. RESUME continues from the resume point, so a paused pass
+issues exactly the reads of an uninterrupted one and gives the same
+signature.
+
+An ABORT, an ABORT_COLLAR or a watchdog ABORT sent in cycle m cuts the pass
+off when its last read is not on the test bus by cycle m + 4. A pass that is
+cut off makes no compare and no record, and leaves SIG_LAST, SIG_LAST_INFO
+and the registers of section 16.5 as they were. The controller drains the
+collar and sends the RESULT with verdict ABORTED and the reason of the first
+abort taken. No restore sweep runs, because the pass changed no word. When
+the last read is on the test bus by cycle m + 4, the compare, its record and
+SIG_LAST take place as usual, and the RESULT is ABORTED unless it was
+decided before the abort was taken (section 8, rule 4). An abort in the test
+pass of a transparent March pair on the same collar still runs its restore
+sweep (section 16.7).
+
+A quiesce acknowledge lost during a pass sends PAUSE, and a timeout then
+sends ABORT_COLLAR with QUIESCE_TIMEOUT (section 13), which ends the pass as
+above.
+
+Repair table and fuses
+----------------------
+
+A ROM has no spares. The repair rules of section 12 and of the fuse
+controller datasheet (doc/fuse.rst) apply to ROM collars with the
+differences listed below, where R is the number of ROM collars of the
+build.
+
+1. The repair table entry of a ROM collar keeps every spare FREE and status
+   NONE. No RESULT replaces it, and only a reload sets its applied flag, as
+   a reload does for every entry.
+2. A record copy whose collar field names a ROM collar is bad, as one that
+   names a collar at or above N is. A program command owes no record for a
+   ROM collar.
+3. The repair chain has L = (N − R) × CHAIN_W stages. The load and readback
+   streams carry the words of the collars that are not ROM, in the same
+   order, and skip the ROM collars.
+4. A readback or chain check treats a ROM collar as one whose word matches.
+   Its REPAIR_HELD bit is set by every readback whose marker returns,
+   cleared when the marker does not return and kept by a failed load or
+   reload check, and FUSE_CHAIN never names it. The bit, and with it
+   repair_ready_o, therefore follows the power-up load as for a collar
+   whose entry is empty.
+5. No session writes or reads back the update stage of a ROM collar, so its
+   RESULT has readback and held clear and never changes REPAIR_HELD.
+
+Builds with ROM collars
+-----------------------
+
+The default build has no ROM collar. The sweep build ``SNO_CFG_ROM``
+(rtl/builds/sno_top_rom.f) places ROM collars beside RAM collars on both of
+its controllers, and make lint, make elab, make test and make synth run it.
+It has 2 controllers of 3 collars, 2 spare rows, 1 spare column, F = 4 and
+one repeater stage per link, and M is 144. Its collars are listed below.
+
+========== ====== ===== ======= ===== === ===
+Controller Collar Type  Words   Bits  RL  Mux
+========== ====== ===== ======= ===== === ===
+0          0      ROM   64      8     1   4
+0          1      SP    1,536   72    2   4
+0          2      ROM   1,536   9     3   8
+1          0      ROM   16,384  144   1   16
+1          1      DP    1,024   32    3   8
+1          2      2P    256     16    1   8
+========== ====== ===== ======= ===== === ===
+
+The rom_signature of each ROM collar is the signature of the image that the
+testbench loads into its macro model, which is kept with the test inputs.
+A wrong constant therefore fails every session that admits the collar.
+
+The reduced build for layout and gate-level simulation (``SNO_CFG_SMALL``)
+has a third collar, a ROM of 1,024 words of 32 bits at RL 2 with mux 8, so
+synthesis, layout and the gate-level run cover a ROM collar.
