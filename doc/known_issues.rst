@@ -7,11 +7,22 @@ Known Issues
 Features not built
 ==================
 
-Every feature of the interface specification is built and tested at the
-top level, transparent March and in-field runs (section 16) included. Their
-closure steps were run on the present RTL: the fault-detection measurement
-of transparent sessions, the proofs, the planted faults, synthesis, layout
-and the gate-level run. What those runs do not reach is listed below.
+Every feature of sections 1 to 16 of the interface specification is built
+and tested at the top level, transparent March and in-field runs (section
+16) included. Their closure steps were run on the present RTL: the
+fault-detection measurement of transparent sessions, the proofs, the
+planted faults, synthesis, layout and the gate-level run. What those runs
+do not reach is listed below.
+
+The signature test of section 17 is specified and not built. The package
+holds its shared definitions (the ROM port type and constant, configuration
+rules 11 to 13 and their cases, the SIGNATURE code and the register
+offsets), and no unit uses them yet. The sequencer still refuses algorithm
+code 5 as reserved, no controller decodes SIG_EXPECT, SIG_LAST or
+SIG_LAST_INFO, the collar, repair chain and fuse unit have no ROM form, the
+sweep build ``SNO_CFG_ROM`` does not exist and the reduced build has no ROM
+collar. No test of the feature has been written, so rows SR-01 to SR-05 of
+the design review are not yet covered.
 
 Failing tests and missed targets
 ================================
