@@ -937,10 +937,10 @@ top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
 ``make coverage`` is part of ``make ci``. It runs every test of the list
-except the 11 marked ``nocov``, which run on build configurations of their
+except the 10 marked ``nocov``, which run on build configurations of their
 own (the four sweep builds, the reduced build, the two ports-only builds
 and the ring build of the three fault-detection runs). ``make ci`` runs
-those 11 in the simulator (``make test-rest``), so every test of the list
+those 10 in the simulator (``make test-rest``), so every test of the list
 runs once per CI run. ``make test`` runs the whole list in the simulator and
 is not part of ``make ci``. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
@@ -1050,7 +1050,7 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 11 tests marked nocov (doc/known_issues.rst), so
+Coverage                             make coverage leaves out the 10 tests marked nocov (doc/known_issues.rst), so
                                      code that only the sweep, reduced, ports-only and ring builds reach is not
                                      counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
