@@ -43,15 +43,16 @@ RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) M
 # Every check runs even after one fails, so one run reports them all. Each
 # test of the list runs once: make coverage runs the tests of the covered
 # testbenches under Verilator, and make test-rest runs the others in the
-# simulator. The closing line counts the verdicts of both.
+# simulator. make mutants runs last and takes the baseline of each named
+# test from those runs. The closing line counts the test verdicts.
 MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/dev/null | wc -l)
-CI_TARGETS    = lint elab formal $(if $(filter-out 0,$(MUTANT_ROWS)),mutants) access-openocd coverage test-rest
+CI_TARGETS    = lint elab formal access-openocd coverage test-rest $(if $(filter-out 0,$(MUTANT_ROWS)),mutants)
 
 ci: $(BUILD)/tests.mk
 	@status=0; \
 	for target in $(CI_TARGETS); do \
 	  echo "==== make $$target"; start=$$(date +%s); \
-	  $(MAKE) -k --no-print-directory $$target || status=1; \
+	  $(MAKE) -k --no-print-directory BASELINE=$(COV_BUILD)/test $$target || status=1; \
 	  echo "==== make $$target: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	$(call TEST_SUMMARY,ci,$(foreach test,$(TESTS),$(if $(filter $(test),$(COV_TESTS)),$(COV_BUILD),$(BUILD))/test/$(test).result)) \
@@ -486,7 +487,7 @@ model:
 	$(MAKE) -C model
 
 mutants: | $(BUILD)/tests.mk
-	@BUILD=$(BUILD) JOBS=$(JOBS) RECORD=$(RECORD) dv/mutants/run.sh
+	@BUILD=$(BUILD) JOBS=$(JOBS) RECORD=$(RECORD) BASELINE="$(BASELINE)" dv/mutants/run.sh
 
 # Outside CI. Reruns the eqy proofs of the rows marked equivalent, one file
 # per row in dv/mutants/eqy/ (M26_max.eqy is a further file of row M26), each on

@@ -45,15 +45,25 @@ missing=$(printf '%s\n' "$rows" | awk -F'\t' '$7 == "-" { print $1 }' | xargs ec
 # times the baseline and at least 600 s. A mutant that stalls the design runs
 # until the testbench watchdog, which on a loaded host took longer than three
 # baselines. The rows of a test that fails here are not run, and the other
-# rows still are.
+# rows still are. BASELINE names folders of results from this tree's RTL
+# (make ci passes those of make coverage and make test-rest), so that a test
+# already run is not run again.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
-results=$(for test in $tests; do echo "$build/test/$test.result"; done)
-make --no-print-directory -k -j"$jobs" BUILD="$build" $results || true
+baseline() {
+  local folder
+  for folder in ${BASELINE:-}; do
+    [ -f "$folder/$1.result" ] && { echo "$folder/$1.result"; return; }
+  done
+  echo "$build/test/$1.result"
+}
+results=$(for test in $tests; do baseline "$test"; done | grep "^$build/test/" || true)
+[ -z "$results" ] || make --no-print-directory -k -j"$jobs" BUILD="$build" $results || true
 : > "$out/limits.tmp"
 for test in $tests; do
   verdict="no result"
   seconds=0
-  [ -f "$build/test/$test.result" ] && IFS='|' read -r verdict seconds < "$build/test/$test.result"
+  result=$(baseline "$test")
+  [ -f "$result" ] && IFS='|' read -r verdict seconds < "$result"
   if [ "$verdict" != pass ]; then
     echo "mutants: $test fails on the unchanged RTL ($verdict), its rows are not run"
     echo "$test -" >> "$out/limits.tmp"
