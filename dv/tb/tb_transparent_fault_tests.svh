@@ -116,6 +116,7 @@ class test_transparent_fault_overflow extends tb_env;
     word_t         flips;
     int unsigned   locals[3];
     int unsigned   gidx;
+    int unsigned   addr;
     int unsigned   expected;
     int unsigned   total;
     bit            theory;
@@ -133,7 +134,10 @@ class test_transparent_fault_overflow extends tb_env;
     session.pairs       = pairs;
     session.transparent = 1'b1;
 
-    // Stuck cells on IO 5 and IO 2, so the intra-word pairs catch one or the other
+    // Stuck cells on IO 5 and IO 2, so the intra-word pairs catch one or the other.
+    // Both cells are in one word. In two words they could cancel in the MISR, which
+    // moves an error up one bit per read, so an IO 2 error three reads ahead of an
+    // IO 5 error leaves the signature unchanged.
     expected = 0;
     foreach (locals[i]) begin
       gidx = sb.gidx_of(2, locals[i]);
@@ -141,10 +145,9 @@ class test_transparent_fault_overflow extends tb_env;
       session.mask[locals[i]] = 1'b1;
       sb.collars[gidx].mem.randomize_contents();
       sb.collars[gidx].mem.clear_faults();
-      sb.collars[gidx].mem.add_fault(fault_at(FAULT_SA1, $urandom_range(geo.rows - 1),
-                                              5 * geo.mux + $urandom_range(geo.mux - 1)));
-      sb.collars[gidx].mem.add_fault(fault_at(FAULT_SA0, $urandom_range(geo.rows - 1),
-                                              2 * geo.mux + $urandom_range(geo.mux - 1)));
+      addr = $urandom_range(geo.depth - 1);
+      sb.collars[gidx].mem.add_fault(stuck_cell(geo, addr, 5, 1'b1));
+      sb.collars[gidx].mem.add_fault(stuck_cell(geo, addr, 2, 1'b0));
       foreach (pairs[p]) begin
         flips     = flip_mask(pairs[p].bg, 4'(pairs[p].intra_k), WIDTH_W'(geo.width));
         expected += plan_applies(geo, pairs[p]) && (flips[5] || flips[2]);
