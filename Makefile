@@ -52,7 +52,7 @@ ci: $(BUILD)/tests.mk
 	@status=0; \
 	for target in $(CI_TARGETS); do \
 	  echo "==== make $$target"; start=$$(date +%s); \
-	  $(MAKE) -k --no-print-directory BASELINE=$(COV_BUILD)/test $$target || status=1; \
+	  $(MAKE) -k --no-print-directory BASELINE="$(COV_BUILD)/test $(BUILD)/test" $$target || status=1; \
 	  echo "==== make $$target: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	$(call TEST_SUMMARY,ci,$(foreach test,$(TESTS),$(if $(filter $(test),$(COV_TESTS)),$(COV_BUILD),$(BUILD))/test/$(test).result)) \

@@ -46,8 +46,8 @@ missing=$(printf '%s\n' "$rows" | awk -F'\t' '$7 == "-" { print $1 }' | xargs ec
 # until the testbench watchdog, which on a loaded host took longer than three
 # baselines. The rows of a test that fails here are not run, and the other
 # rows still are. BASELINE names folders of results from this tree's RTL
-# (make ci passes those of make coverage and make test-rest), so that a test
-# already run is not run again.
+# (make ci passes those of make coverage and make test-rest, run just
+# before), so that a test already run is not run again.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
 baseline() {
   local folder
