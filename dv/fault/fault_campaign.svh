@@ -707,11 +707,17 @@ function automatic misr_t misr_poly(int unsigned width);
   return poly;
 endfunction
 
-function automatic misr_t misr_step(misr_t state, word_t data, int unsigned width, misr_t poly);
-  misr_t next;
+// Low width bits set
+function automatic misr_t misr_mask(int unsigned width);
   misr_t mask;
   mask = '0;
   for (int i = 0; i < int'(width); i++) mask[i] = 1'b1;
+  return mask;
+endfunction
+
+function automatic misr_t misr_step(misr_t state, word_t data, int unsigned width, misr_t mask,
+                                    misr_t poly);
+  misr_t next;
   next = (state << 1) & mask;
   if (state[width-1]) next ^= poly;
   next ^= misr_t'(data);
@@ -739,12 +745,14 @@ function automatic void split_streams(word_t reads[$], transp_algo_e algo, pair_
   int unsigned base;
   int unsigned index;
   misr_t       poly;
+  misr_t       mask;
   word_t       flip;
   word_t       error;
   pair_stream_t stream;
   transp_form(algo, element_reads, flips);
   per_pass = element_reads.sum() * depth;
   poly     = misr_poly(misr_bits);
+  mask     = misr_mask(misr_bits);
   streams.delete();
   complete = reads.size() == 2 * per_pass * pairs.size();
   if (!complete) return;
@@ -759,8 +767,8 @@ function automatic void split_streams(word_t reads[$], transp_algo_e algo, pair_
       for (int i = 0; i < int'(element_reads[e] * depth); i++) begin
         error = reads[base+index] ^ reads[base+per_pass+index] ^ (flips[e] ? flip : '0);
         if (error != '0) stream.sensitized = 1'b1;
-        stream.predicted  = misr_step(stream.predicted, reads[base+index], misr_bits, poly);
-        stream.difference = misr_step(stream.difference, error, misr_bits, poly);
+        stream.predicted  = misr_step(stream.predicted, reads[base+index], misr_bits, mask, poly);
+        stream.difference = misr_step(stream.difference, error, misr_bits, mask, poly);
         index++;
       end
     end
