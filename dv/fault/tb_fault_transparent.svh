@@ -7,6 +7,7 @@
 // ==========================================================================
 
 transp_case  transp_plan [$];
+int unsigned transp_part [$];
 transp_tally transp_results;
 int unsigned plan_parts;
 int unsigned plan_part;
@@ -89,12 +90,32 @@ function automatic void draw_transp_plan(fault_kind_e pool[$]);
       transp_plan.push_back(run);
     end
   end
+  split_transp_plan();
 endfunction
 
-// With +parts=N the plan is run by N tests, and +part=K runs every Nth case
-// from case K-1 on
+// With +parts=N the plan is run by N tests, and +part=K runs part K. The
+// cases of each collar are dealt out in plan order, each to the part with
+// the least estimated work on that collar so far, so that the controllers
+// of a part finish at about the same time.
+function automatic void split_transp_plan();
+  longint      load [];
+  int unsigned parts;
+  int unsigned gidx;
+  int unsigned part;
+  parts = plan_parts == 0 ? 1 : plan_parts;
+  load  = new[parts * N];
+  transp_part.delete();
+  foreach (transp_plan[i]) begin
+    gidx = transp_plan[i].fault.gidx;
+    part = 0;
+    for (int p = 1; p < int'(parts); p++) if (load[p*N+gidx] < load[part*N+gidx]) part = p;
+    load[part*N+gidx] += transp_case_cycles(transp_plan[i]);
+    transp_part.push_back(part);
+  end
+endfunction
+
 function automatic bit in_part(int unsigned index);
-  return index % plan_parts == plan_part - 1;
+  return transp_part[index] == plan_part - 1;
 endfunction
 
 function automatic void print_transp_plan();
@@ -205,7 +226,7 @@ task automatic transp_session(int unsigned ctrl, int unsigned local_index, trans
       tb_fail($sformatf("%s: session not done, RUN_STATUS %h", what, data));
       break;
     end
-    wait_cycles(200);
+    wait_cycles(16);
   end
   read_logging[gidx] = 1'b0;
 
