@@ -229,7 +229,7 @@ TC-07 medium   No credit table for transparent sessions. In two seeds The classe
                faults changed a signature, and no rule said whether   (doc/fault_coverage.rst). Stuck-open faults and        top_transparent_fault_march_ss,
                they must.                                             couplings inside one word are not credited, and        top_transparent_sof_escape,
                                                                       write-destructive faults only to March SS.             top_transparent_wdf_escape,
-                                                                                                                             fault_detection_transp_1 and 2
+                                                                                                                             fault_detection_transp_1 to 8
 ===== ======== ====================================================== ====================================================== ==============================
 
 The hub sends RESUME only while a collar's acknowledge is high and its

@@ -383,8 +383,9 @@ apb_idle     0       Idle cycles of the APB port after every access
 transparent  0       When nonzero, run the measurement of transparent sessions
                      instead (section 7.1)
 parts        1       Tests that share the transparent plan
-part         1       Which of them runs, 1 to parts. It takes every parts-th
-                     fault and bridge of the plan, starting at number part.
+part         1       Which of them runs, 1 to parts. Each case of a collar goes
+                     to the part with the fewest estimated cycles on that
+                     collar so far, in plan order.
 ============ ======= ==========================================================
 
 A nonzero apb_idle moves every session in time without touching the plan.
@@ -501,14 +502,15 @@ Results of transparent sessions
 -------------------------------
 
 The transparent measurement is run by the lines fault_detection_transp_1
-and fault_detection_transp_2 of the test list (``make test``). Both draw
-the plan of section 7.1 at seed 1 with a random start state of sno_top,
-and each runs every second fault and bridge of it, so that the two run
-side by side and each stays well inside the time limit of a test. Each
+to fault_detection_transp_8 of the test list (``make test``). Each draws
+the plan of section 7.1 at seed 1 with a random start state of sno_top and
+runs one eighth of it. The cases of each collar are dealt to the eight
+parts by their estimated cycles, so that the parts take about the same
+time and run side by side. Each
 fault counts once for every built-in credited with it. Every miss is
 printed with its class, cells, built-in, address order and whether it was
 not sensitized or aliased, and each test fails below 99 %. The results of
-the two tests together are given below.
+the eight tests together are given below.
 
 =================================== ==============================================
 Quantity                            Result

@@ -467,8 +467,9 @@ Test                       Seed Start          Checks
 fault_detection            1    sno_top        4,000 faults of the credited classes and 400 bridges, each record
                                                explained by an injected fault
 fault_detection_transp_1   1    sno_top        The transparent plan of 4,000 faults and 400 bridges from random
-                                               content, every second fault and bridge, each alone on its collar
-fault_detection_transp_2   1    sno_top        The other half of the same plan
+                                               content, one eighth of it, each fault alone on its collar
+fault_detection_transp_2   1    sno_top        The second eighth of the same plan, and so on to
+to _8                                          fault_detection_transp_8
 ========================== ==== ============== ======================================================================
 
 Features
@@ -837,7 +838,7 @@ Fault detection                At least 99 % of 4,000 credited  make test (fault
                                faults                                                        (100.00 %)
 Fault detection, transparent   At least 99 % of 4,000 credited  make test                    7,394 of 7,394 credited faults
 sessions                       faults from random content,      (fault_detection_transp_1    (100.00 %), none aliased
-                               aliasing counted as a miss       and 2)
+                               aliasing counted as a miss       to 8)
 Repair analysis                At least 98 % of the repairable  make test (bira_unit)        1,995 of 1,995 repairable maps
                                maps among 2,000, no                                          among 3,450, no false repair
                                unrepairable map called
@@ -936,13 +937,17 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci``. It runs every test of the list
-except the 10 marked ``nocov``, which run on build configurations of their
-own (the four sweep builds, the reduced build, the two ports-only builds
-and the ring build of the three fault-detection runs). ``make ci`` runs
-those 10 in the simulator (``make test-rest``), so every test of the list
-runs once per CI run. ``make test`` runs the whole list in the simulator and
-is not part of ``make ci``. The cover points of transparent runs and the
+``make coverage`` is part of ``make ci`` and runs 64 of the 150 tests: the
+unit tests but those of the collar and transparent comparator testbenches,
+and 38 tests of the default top-level build. ``make ci`` runs the 86 tests
+marked ``nocov`` once in the simulator (``make test-rest``), so every test of
+the list runs once per CI run, and ``make test`` runs the whole list in the
+simulator outside CI. A top-level test runs several times slower under
+Verilator with coverage than in the simulator, because Verilator evaluates
+every collar in every cycle, and each Verilator build of a testbench costs
+minutes of CPU time, so the covered set is the one that met the targets of
+section 6 at release 1.1. doc/known_issues.rst lists the other tests with
+their reasons and measured times. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
 taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
@@ -1050,8 +1055,8 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 10 tests marked nocov (doc/known_issues.rst), so
-                                     code that only the sweep, reduced, ports-only and ring builds reach is not
-                                     counted.
+Coverage                             make coverage leaves out the 86 tests marked nocov (doc/known_issues.rst), so
+                                     code that only they reach, among them the sweep, reduced, ports-only and ring
+                                     builds, is not counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
 ==================================== ==============================================================================

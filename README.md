@@ -68,8 +68,8 @@ targets are the customer's.
 | Content after transparent runs, completed or aborted | every word as at the grant | unchanged in every run of every port type, RL 1 to 3, widths 8 to 144 | make test (top_transparent_*, top_transp_*) |
 | Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs (not transparent) | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
 | Neighbor bridges, March C- solid and checkerboard, scramble on / off | report | 100% / 99.50%; plain checkerboard test 100% / 70.75% | make test (fault_detection) |
-| Fault detection in transparent sessions, 4,000 faults drawn before the run, random content, classes credited per transparent built-in, MISR aliasing counted as a miss | at least 99% | 100.00% (7,394 of 7,394 credited faults), none aliased | make test (fault_detection_transp_1 and _2) |
-| Neighbor bridges in transparent sessions, scramble on / off | report | 100% / 100% (400 of 400 each) | make test (fault_detection_transp_1 and _2) |
+| Fault detection in transparent sessions, 4,000 faults drawn before the run, random content, classes credited per transparent built-in, MISR aliasing counted as a miss | at least 99% | 100.00% (7,394 of 7,394 credited faults), none aliased | make test (fault_detection_transp_1 to _8) |
+| Neighbor bridges in transparent sessions, scramble on / off | report | 100% / 100% (400 of 400 each) | make test (fault_detection_transp_1 to _8) |
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
