@@ -937,17 +937,18 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci`` and runs 64 of the 150 tests: the
-unit tests but those of the collar and transparent comparator testbenches,
-and 38 tests of the default top-level build. ``make ci`` runs the 86 tests
-marked ``nocov`` once in the simulator (``make test-rest``), so every test of
-the list runs once per CI run, and ``make test`` runs the whole list in the
-simulator outside CI. A top-level test runs several times slower under
-Verilator with coverage than in the simulator, because Verilator evaluates
-every collar in every cycle, and each Verilator build of a testbench costs
-minutes of CPU time, so the covered set is the one that met the targets of
-section 6 at release 1.1. doc/known_issues.rst lists the other tests with
-their reasons and measured times. The cover points of transparent runs and the
+``make coverage`` is part of ``make ci`` and runs 49 of the 156 tests: the
+unit tests but those of the collar and transparent comparator testbenches
+and tb_model_check, and 24 tests of the default top-level build. ``make ci``
+runs the 107 tests marked ``nocov`` once in the simulator (``make
+test-rest``), so every test of the list runs once per CI run, and ``make
+test`` runs the whole list in the simulator outside CI. A top-level test
+runs several times slower under Verilator with coverage than in the
+simulator, because Verilator evaluates every collar in every cycle, and
+each Verilator build of a testbench costs minutes of CPU time. The covered
+set is therefore the one that met the targets of section 6 at release 1.1,
+less 15 tests that reached no line, branch or bin that the rest miss.
+doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
 taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
@@ -1055,8 +1056,8 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 86 tests marked nocov (doc/known_issues.rst), so
-                                     code that only they reach, among them the sweep, reduced, ports-only and ring
-                                     builds, is not counted.
+Coverage                             make coverage leaves out the 107 tests marked nocov (doc/known_issues.rst),
+                                     so code that only they reach, among them the sweep, reduced, ports-only and
+                                     ring builds, is not counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
 ==================================== ==============================================================================
