@@ -488,8 +488,8 @@ Records explained by no fault       None
 Sessions, bridge runs included      3,693, of which 3,577 aborted once settled
 Overflow reruns                     50, no detection by count
 Simulated time                      5.03 million clk cycles
-Run time                            70 to 136 s under the simulator on a loaded
-                                    host
+Run time                            77 s alone under the simulator, 183 to 191 s in
+                                    .ci/run beside other tests
 =================================== ==============================================
 
 Every class was detected in every credited session. All misses of the
@@ -526,13 +526,12 @@ Pairs whose record disagreed with   None
 the read streams
 Faults credited to no built-in      4 of 259 detected by March SS, for information
                                     (2 of 257 SOF, 2 of 2 CFst in one word)
-Sessions                            8,461 with 34,180 signature records
-Simulated time                      50.2 million clk cycles for the whole plan in
-                                    one run, 26.3 and 25.8 million for the two
-                                    tests
-Run time                            1,106 s for the whole plan in one run, 561 and
-                                    518 s for the two tests run side by side, all
-                                    under the simulator on a loaded host
+Sessions                            8,517 with 34,180 signature records
+Simulated time                      6.35 to 6.63 million clk cycles for each of the
+                                    eight tests, 52.2 million in all
+Run time                            172 to 244 s for each of the eight tests under
+                                    the simulator, in .ci/run on six cores beside
+                                    other tests
 =================================== ==============================================
 
 Every credited class was detected by every built-in credited with it, on a
@@ -551,8 +550,8 @@ March C-, solid pair            400             400
 
 The plan holds no bridge inside one word, so the loss at the mirror
 boundary that section 9 describes is not measured in transparent sessions.
-A run of the whole plan in one test came close to the limit of 1,500 s per
-test on a loaded host, which is why it is split over two tests.
+A run of the whole plan in one test took 1,106 s on a loaded host, close to
+the limit of 1,500 s per test, which is why it is split over eight tests.
 
 Bridge coverage
 ===============
