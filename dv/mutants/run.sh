@@ -49,20 +49,20 @@ missing=$(printf '%s\n' "$rows" | awk -F'\t' '$7 == "-" { print $1 }' | xargs ec
 # (make ci passes those of make coverage and make test-rest, run just
 # before), so that a test already run is not run again.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
-baseline() {
+found() {
   local folder
   for folder in ${BASELINE:-}; do
     [ -f "$folder/$1.result" ] && { echo "$folder/$1.result"; return; }
   done
-  echo "$build/test/$1.result"
 }
-results=$(for test in $tests; do baseline "$test"; done | grep "^$build/test/" || true)
+results=$(for test in $tests; do [ -n "$(found "$test")" ] || echo "$build/test/$test.result"; done)
 [ -z "$results" ] || make --no-print-directory -k -j"$jobs" BUILD="$build" $results || true
 : > "$out/limits.tmp"
 for test in $tests; do
   verdict="no result"
   seconds=0
-  result=$(baseline "$test")
+  result=$(found "$test")
+  result=${result:-$build/test/$test.result}
   [ -f "$result" ] && IFS='|' read -r verdict seconds < "$result"
   if [ "$verdict" != pass ]; then
     echo "mutants: $test fails on the unchanged RTL ($verdict), its rows are not run"
