@@ -33,40 +33,68 @@ not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 64 of the 150 tests of the list. The 86
-                                    marked nocov in dv/tests.list are left out so that make ci
-                                    stays inside two hours on a machine of two cores, where it
-                                    took 74 minutes before the tests of the transparent review
-                                    were added. Of the 65 tests added with transparent March,
-                                    in-field runs and their review, 12 run under coverage, one
-                                    or two of each kind, and they reach every line of
-                                    sno_seq_transp and sno_sched_period and every branch but
-                                    one. The tests of the transparent review, the
-                                    fault-detection runs of transparent sessions and
-                                    top_ctrl_read_only are left out, for run time and because
-                                    they have not been run under Verilator. Aborts between two
-                                    pairs are counted by the sequencer unit tests only.
-                                    sno_misr counts 31 % of its lines, because its polynomial
-                                    table is a function evaluated once per width and only the
-                                    unit test runs other widths. Seven tests run on file lists
-                                    of their own (the four sweep builds, the reduced build and
-                                    the two ports-only builds), and six need testbenches of
-                                    their own (fault_detection and its two transparent parts,
-                                    collar_unit, collar_unit_rinit and collar_unit_rinit3).
-                                    The default top-level build took 28 CPU-minutes in
-                                    Verilator. The 23 tests of release 1.0 left out on the
-                                    default build reached one line and no bin that the others
-                                    do not (sno_ctrl_regs.sv line 208, by top_ring_corrupt).
-                                    Code that only the sweep, reduced and ports-only builds
-                                    reach is not counted.
-make ci on two cores                The make ci time on a machine of two cores was not
-                                    measured on the present tree. It was 74 minutes before 24
-                                    tests (those of the transparent review, the two
-                                    transparent fault-detection runs, top_ring_retry and
-                                    top_ctrl_read_only), the sequencer proof and ten mutant
-                                    rows were added. Those add about 26 runs of one to ten
-                                    minutes, so the two-core time is estimated near 100
-                                    minutes, which is inside the limit but not well inside it.
+Tests left out of coverage          make coverage runs 49 of the 156 tests of the list under
+                                    Verilator. The 107 marked nocov in dv/tests.list run once
+                                    each in the simulator (make test-rest), for the reasons
+                                    below. Code that only they reach is not counted.
+
+                                    Sixteen run on builds of their own: the four sweep builds,
+                                    the reduced build, the two ports-only builds and the ring
+                                    build of fault_detection and its eight transparent parts.
+                                    Five need testbenches that make coverage does not build:
+                                    collar_unit, collar_unit_rinit and collar_unit_rinit3,
+                                    whose testbench holds every collar form of the sweep (its
+                                    verilation alone ran for more than ten minutes), and
+                                    cmp_transp and cmp_transp_rinit, which would need a
+                                    further build for two tests. tb_model_check checks the
+                                    reference model and reaches no line of rtl/.
+
+                                    Fourteen top-level tests ran under make coverage and
+                                    reached no line, branch or bin that the 49 covered tests
+                                    miss: top_period_skips, top_diag_stop_rand,
+                                    top_reload_keeps_held, top_transparent_dual_port,
+                                    top_abort_after_repair, top_transparent_abort_run,
+                                    top_transp_programs, top_abort_before_own,
+                                    top_readback_clean, top_overflow, top_abort_cross,
+                                    top_quiesce_timeout_rerun, top_apb_mats and
+                                    top_held_abort_before_grant.
+
+                                    The other 71 top-level tests of the default build run in
+                                    the simulator only, because a top-level test runs 2 to 11
+                                    times longer under Verilator with coverage than in the
+                                    simulator (top_abort_cross 62 s against 7 s,
+                                    top_sideband_cross 608 s against 65 s, on the same shared
+                                    machine), and make ci must stay inside its time. In a
+                                    trial run with the unit tests and 20 top-level tests,
+                                    top_bira_mats, top_diag_repeat, top_diag_restart_bira,
+                                    top_jtag_mats, top_last_addr_1536 and top_march_geometries
+                                    each reached nothing that the others missed, and
+                                    top_resets and top_ring_retry each added at most 0.1
+                                    points of lines, 0.2 of branches and one bin. The rest
+                                    were not run under coverage.
+make ci on two cores                The aim is 30 minutes on a machine of two cores, and the
+                                    limit 60. .ci/run on a clean clone took 101 minutes on two
+                                    cores and 44 minutes on six, in two runs that overlapped
+                                    in time on one machine of eight cores (taskset). The
+                                    stages took 100 s (lint), 4 s (elab), 297 s (formal), 1 s
+                                    (access-openocd), 2,673 s (coverage), 2,558 s (test-rest)
+                                    and 448 s (mutants) on two cores, and 87, 6, 156, 1,
+                                    1,202, 962 and 220 s on six. Both runs passed all 156
+                                    tests and counted 93.7 % of lines, 95.2 % of branches and
+                                    212 of 215 bins, with 3 excluded. No run on all eight
+                                    cores alone was made. Coverage needs a Verilator build of
+                                    each covered testbench, and those builds ended 24 minutes
+                                    into the coverage stage of the two-core run. Verilator
+                                    also runs a top-level test several times slower than the
+                                    simulator, so every top-level test under coverage costs
+                                    run time. A first attempt that ran every test of the
+                                    default build under coverage was stopped after its
+                                    Verilator builds had taken 32 minutes of the two-core run,
+                                    with the top-level tests still to come at about a minute
+                                    of CPU time each. The simulator keeps no compile cache for
+                                    a run from a random start state (the .ci/run build held no
+                                    cache of the fault testbench), so each of the 18 such
+                                    tests of make test-rest compiles its testbench again.
 =================================== ==========================================================
 
 Weaknesses
@@ -131,11 +159,6 @@ Transparent fault credit            Stuck-open faults, and state and idempotent 
                                     transparent built-in, because they are detected only for
                                     some contents or cell positions (doc/fault_coverage.rst).
                                     The transparent fault plan drew no bridge inside one word.
-Random streams of the top-level     Each test task of tb_top is a process of its own, so
-tests                               adding a test file changes the random stream that a seed
-                                    gives every random test. A scenario that a seed once
-                                    reached can be lost, and a new one found, by an unrelated
-                                    change.
 Cut-off test pass in the sequencer  seq_transp_rand seldom aborts inside the last address of a
 unit test                           test pass, so the pass-last mark of a cut-off pass is
                                     checked there by top_transp_cutoff_complete and the
@@ -152,12 +175,18 @@ Layout estimate                     The layout estimate of make synth moves betw
 Period counters                     Saturation of PERIOD_STARTED and PERIOD_SKIPPED is tested
                                     in the scheduler unit test with forced counters, not at
                                     the top level.
-Verilator build time                Before transparent March, a Verilator build of the default
-                                    top-level testbench took about 28 CPU-minutes at -O1 and
-                                    gave 1.29 million lines of C++. More than half of it is
-                                    the test processes, because Verilator inlines every module
-                                    task at each call and refuses a task kept whole that reads
-                                    module variables. The 64 collars, clients and macro models
-                                    are each a module of their own, because each has its own
-                                    parameters.
+Verilator run time                  Under Verilator with coverage a top-level test of the
+                                    default build runs 650 to 700 clk cycles per second, so
+                                    the 15,000-cycle fuse load before each test takes about
+                                    20 s. Verilator evaluates all 64 collars in every cycle. A
+                                    profile of top_apb_mats found the time spread over their
+                                    sequential blocks, the largest of which hold the per-bit
+                                    loops of the background generators. The simulator
+                                    evaluates only what changes and is several times faster
+                                    on these tests.
+Stuck cells of                      top_transparent_fault_overflow places its two stuck cells
+top_transparent_fault_overflow      in one word. Two stuck cells in different words can cancel
+                                    in the MISR, and the test checks that every pair
+                                    mismatches exactly when a stuck IO falls inside its flip
+                                    mask, which aliasing would break.
 =================================== ==========================================================

@@ -76,8 +76,9 @@ targets are the customer's.
 | Core clock, slow corner, full build | 3.0 ns | +530 ps slack | make synth |
 | Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +912 ps, worst hold +19.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 64 tests not marked nocov (last recorded run, on the RTL before the fixes of the transparent review) | 90% each | 93.8% lines, 95.2% branches | make coverage |
+| Line and branch coverage, the 49 tests not marked nocov | 90% each | 93.7% lines, 95.2% branches | make coverage |
 | Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
+| make ci on a clean clone, two cores and six cores | 30 minutes on two cores | 101 minutes on two cores, 44 minutes on six | .ci/run |
 | Formal proofs, 26 tasks | every task proved | 26 of 26 | make formal |
 | Planted faults, 40 rows | each killed, proved equivalent or waived, at most two waived | 33 killed, 5 equivalent, 2 waived | make mutants |
 
@@ -87,21 +88,36 @@ targets are the customer's.
 every shipped build, and the configuration cases that cfg_check must
 reject), `make elab` (synthesis lint for latches, loops and undriven or
 multiply driven nets), `make formal` (SymbiYosys proofs, doc/formal.rst),
-`make mutants` (the planted faults of dv/mutants/mutants.tsv), the OpenOCD
-test of the TAP (`make access-openocd`), `make coverage` (the tests not
-marked nocov under Verilator, with line, branch and cover-point counting)
-and `make test` (unit and top-level tests in the simulator, dv/tests.list,
-on the default build, the four sweep builds of rtl/builds and the reduced
-build). Before the closure of transparent March, `make ci`, run by .ci/run
-on a clean clone, took 28 minutes on 8 cores and 74 minutes on 2 cores. On
-the present tree, .ci/run on 8 cores took 64 s for lint, 4 s for elab,
-109 s for formal and 355 s for mutants, and make coverage ran for more
-than 34 minutes, most of it the Verilator build of the top-level
-testbench. make test alone took 17 minutes on 8 jobs of a shared machine.
-The two-core time was not measured on this tree. The verification plan is
-doc/verification_plan.rst. `make model` runs the Murphi models of the ring
-and sideband protocols (doc/models.rst) and is not part of CI. The tools
-that run each step, and their versions, are listed in tools/README.rst.
+the OpenOCD test of the TAP (`make access-openocd`), `make coverage` (the
+tests of dv/tests.list not marked nocov, under Verilator with line, branch
+and cover-point counting), `make test-rest` (the tests marked nocov, in the
+simulator) and `make mutants` (the planted faults of
+dv/mutants/mutants.tsv, whose baselines come from the two test runs). Each
+test of the list runs once. The top-level tests are classes selected by
+`+test`, so each testbench is built once per build configuration.
+`make test` runs the whole list in the simulator and is not part of CI.
+
+The stage times of .ci/run on a clean clone with an empty HOME are listed
+below. The two runs overlapped in time on one machine of eight cores, one
+confined to two cores and the other to the remaining six (taskset). Both
+passed every check. The mutant stage has since stopped running the
+baselines of the tests marked nocov a second time. The verification plan is
+doc/verification_plan.rst.
+
+| Stage | Two cores | Six cores |
+|---|---|---|
+| make lint | 100 s | 87 s |
+| make elab | 4 s | 6 s |
+| make formal | 297 s | 156 s |
+| make access-openocd | 1 s | 1 s |
+| make coverage | 2,673 s | 1,202 s |
+| make test-rest | 2,558 s | 962 s |
+| make mutants | 448 s | 220 s |
+| .ci/run in all, package install included | 6,089 s (101 minutes) | 2,640 s (44 minutes) |
+
+`make model` runs the Murphi models of the ring and sideband protocols
+(doc/models.rst) and is not part of CI. The tools that run each step, and
+their versions, are listed in tools/README.rst.
 
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
 the full default build. `make pnr` lays out two parts of it, the reduced
