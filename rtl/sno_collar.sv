@@ -40,14 +40,16 @@ module sno_collar #(
   localparam logic IS_SP = GEOM.port_type == PORT_SP;
   localparam logic IS_2P = GEOM.port_type == PORT_2P;
   localparam logic IS_DP = GEOM.port_type == PORT_DP;
+  localparam logic IS_ROM = GEOM.port_type == PORT_ROM;
   localparam logic [DATA_W-1:0] WIDTH_MASK = {DATA_W{1'b1}} >> (DATA_W - WIDTH);
 
   // Reads granted this many cycles ago or less still have data to come.
   localparam logic [LATENCY-1:0] DRAIN_MASK = LATENCY'((1 << (LATENCY - 1)) - 1);
 
-  // Port a of a two-port macro only reads and port b only writes.
+  // Port a of a two-port macro only reads and port b only writes. A ROM has
+  // port a only, and it never writes.
   function automatic logic port_a_takes(logic write);
-    return IS_SP || IS_DP || (IS_2P && !write);
+    return IS_SP || IS_DP || ((IS_2P || IS_ROM) && !write);
   endfunction
 
   function automatic logic port_b_takes(logic write);
@@ -103,11 +105,13 @@ module sno_collar #(
   always_comb begin
     fn_port_a = '0;
     if (fn_gnt_a) begin
-      fn_port_a.en    = 1'b1;
-      fn_port_a.we    = fn_req_i.a.we;
-      fn_port_a.addr  = fn_req_i.a.addr;
-      fn_port_a.wdata = fn_req_i.a.wdata & WIDTH_MASK;
-      fn_port_a.bwe   = fn_req_i.a.bwe & WIDTH_MASK;
+      fn_port_a.en   = 1'b1;
+      fn_port_a.we   = fn_req_i.a.we;
+      fn_port_a.addr = fn_req_i.a.addr;
+      if (!IS_ROM) begin
+        fn_port_a.wdata = fn_req_i.a.wdata & WIDTH_MASK;
+        fn_port_a.bwe   = fn_req_i.a.bwe & WIDTH_MASK;
+      end
     end
     fn_port_b = '0;
     if (fn_gnt_b) begin
@@ -242,7 +246,9 @@ module sno_collar #(
   always_comb begin
     test_port_a = '0;
     test_port_b = '0;
-    if (IS_SP) begin
+    if (IS_ROM) begin
+      test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, '0, '0);
+    end else if (IS_SP) begin
       test_port_a = test_port(op_q.en, op_q.we, op_q.addr, op_write_data, op_write_mask);
     end else if (IS_2P) begin
       test_port_a = test_port(op_q.en && !op_q.we, 1'b0, op_q.addr, op_write_data, op_write_mask);
@@ -262,19 +268,6 @@ module sno_collar #(
 
   assign test_read   = op_q.en && !op_q.we;
   assign test_read_b = IS_DP && main_b_q;
-
-  // ==========================================================================
-  // Macro port
-  // ==========================================================================
-
-  sno_red_t red;
-
-  always_comb begin
-    mem_req_o     = '0;
-    mem_req_o.a   = own_gnt_q ? test_port_a : fn_port_a;
-    mem_req_o.b   = own_gnt_q ? test_port_b : fn_port_b;
-    mem_req_o.red = red;
-  end
 
   // ==========================================================================
   // Read data register (S4+RL)
@@ -371,7 +364,7 @@ module sno_collar #(
   end
 
   // ==========================================================================
-  // Repair register
+  // Macro port and repair register
   // ==========================================================================
 
   logic [CHAIN_W-1:0] update;
@@ -381,21 +374,55 @@ module sno_collar #(
   // redundancy pins never change under a read in flight.
   assign repair_load = capture && tbus_req_i.repair_we;
 
-  sno_collar_repair #(
-      .CFG(CFG)
-  ) u_repair (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n_i),
-      .chain_i        (chain_i),
-      .chain_o        (chain_o),
-      .chain_shift_i  (chain_shift_i),
-      .chain_update_i (chain_update_i),
-      .chain_capture_i(chain_capture_i),
-      .load_i         (repair_load),
-      .repair_i       (tbus_req_i.repair[CHAIN_W-1:0]),
-      .update_o       (update),
-      .red_o          (red)
-  );
+  if (IS_ROM) begin : g_rom
+    sno_mem_port_t read_port;
+    logic          read_en;
+    logic          unused_rom;
+
+    // Only en and addr of port a are driven. The write enable, data and
+    // bit-write enables, port b and the redundancy pins are tied low, and a
+    // write that reached this point would still be dropped.
+    assign read_port = own_gnt_q ? test_port_a : fn_port_a;
+    assign read_en   = read_port.en && !read_port.we;
+
+    always_comb begin
+      mem_req_o        = '0;
+      mem_req_o.a.en   = read_en;
+      mem_req_o.a.addr = read_en ? read_port.addr : '0;
+    end
+
+    // No spares and no repair register, so the chain passes straight through
+    // and is not counted in its length.
+    assign chain_o    = chain_i;
+    assign update     = '0;
+    assign unused_rom = ^{test_port_b, fn_port_b, read_port.wdata, read_port.bwe, chain_shift_i,
+                          chain_update_i, chain_capture_i, repair_load, tbus_req_i.repair};
+  end else begin : g_ram
+    sno_red_t red;
+
+    always_comb begin
+      mem_req_o     = '0;
+      mem_req_o.a   = own_gnt_q ? test_port_a : fn_port_a;
+      mem_req_o.b   = own_gnt_q ? test_port_b : fn_port_b;
+      mem_req_o.red = red;
+    end
+
+    sno_collar_repair #(
+        .CFG(CFG)
+    ) u_repair (
+        .clk_i          (clk_i),
+        .rst_n_i        (rst_n_i),
+        .chain_i        (chain_i),
+        .chain_o        (chain_o),
+        .chain_shift_i  (chain_shift_i),
+        .chain_update_i (chain_update_i),
+        .chain_capture_i(chain_capture_i),
+        .load_i         (repair_load),
+        .repair_i       (tbus_req_i.repair[CHAIN_W-1:0]),
+        .update_o       (update),
+        .red_o          (red)
+    );
+  end
 
   // ==========================================================================
   // Test bus response
@@ -455,10 +482,36 @@ module sno_collar #(
     ((mem_req_o.a.wdata | mem_req_o.a.bwe | mem_req_o.b.wdata | mem_req_o.b.bwe |
       tbus_rsp_o.rdata | fn_rsp_o.rdata_a | fn_rsp_o.rdata_b) & ~WIDTH_MASK) == '0);
 
-  functional_bwe_through :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
-    (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
+  if (!IS_ROM) begin : g_assert_ram
+    functional_bwe_through :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
+      (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
+  end
+
+  if (IS_ROM) begin : g_assert_rom
+    rom_macro_never_written :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      !mem_req_o.a.we && mem_req_o.a.wdata == '0 && mem_req_o.a.bwe == '0 &&
+      mem_req_o.b == '0 && mem_req_o.red == '0)
+    else $error("ROM collar drives a write, port b or a redundancy pin");
+
+    rom_functional_write_refused :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      !fn_gnt_b && !(fn_gnt_a && fn_req_i.a.we))
+    else $error("ROM collar granted a functional write");
+
+    // The controller sends a ROM collar reads only. A write that came anyway
+    // would be dropped above, but it shows a controller fault.
+    rom_test_bus_reads_only :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      own_here |-> !(tbus_req_i.op.en && tbus_req_i.op.we) && !tbus_req_i.pair.en &&
+                   !tbus_req_i.repair_we)
+    else $error("ROM collar named with a test write, paired write or repair write");
+
+    rom_chain_passes_by :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) chain_o == chain_i && update == '0);
+  end
 
   // An origin-relative write enables every bit below the width, and a paired
   // write the bits of its mask pattern only.

@@ -32,7 +32,10 @@ module sno_sva_collar #(
   localparam logic IS_SP = GEOM.port_type == PORT_SP;
   localparam logic IS_2P = GEOM.port_type == PORT_2P;
   localparam logic IS_DP = GEOM.port_type == PORT_DP;
+  localparam logic IS_ROM = GEOM.port_type == PORT_ROM;
   localparam logic [DATA_W-1:0] MASK = {DATA_W{1'b1}} >> (DATA_W - int'(GEOM.width));
+  // A ROM read carries no write data or enables to the macro
+  localparam logic [DATA_W-1:0] FN_MASK = IS_ROM ? '0 : MASK;
   localparam int unsigned AGE_W = 3;
 
   // ==========================================================================
@@ -195,8 +198,8 @@ module sno_sva_collar #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     !own_gnt |-> mem_req_o.a.en == fn_rsp_o.gnt_a && mem_req_o.b.en == fn_rsp_o.gnt_b &&
       (!fn_rsp_o.gnt_a || (mem_req_o.a.we == fn_req_i.a.we && mem_req_o.a.addr == fn_req_i.a.addr &&
-                           mem_req_o.a.wdata == (fn_req_i.a.wdata & MASK) &&
-                           mem_req_o.a.bwe == (fn_req_i.a.bwe & MASK))) &&
+                           mem_req_o.a.wdata == (fn_req_i.a.wdata & FN_MASK) &&
+                           mem_req_o.a.bwe == (fn_req_i.a.bwe & FN_MASK))) &&
       (!fn_rsp_o.gnt_b || (mem_req_o.b.we == fn_req_i.b.we && mem_req_o.b.addr == fn_req_i.b.addr &&
                            mem_req_o.b.wdata == (fn_req_i.b.wdata & MASK) &&
                            mem_req_o.b.bwe == (fn_req_i.b.bwe & MASK))));
@@ -279,6 +282,29 @@ module sno_sva_collar #(
   repair_read_back_a :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     repair_write_q && !repair_update_q && named && own_gnt |-> tbus_rsp_o.repair == repair_written_q);
+
+  // ==========================================================================
+  // ROM collars
+  // ==========================================================================
+
+  if (IS_ROM) begin : g_rom
+    rom_test_bus_reads_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      named |-> !(tbus_req_i.op.en && tbus_req_i.op.we) && !tbus_req_i.pair.en &&
+                !tbus_req_i.repair_we);
+
+    rom_functional_write_refused_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      !fn_rsp_o.gnt_b && !(fn_rsp_o.gnt_a && fn_req_i.a.we));
+
+    rom_macro_read_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      !mem_req_o.a.we && mem_req_o.a.wdata == '0 && mem_req_o.a.bwe == '0 &&
+      mem_req_o.b == '0 && mem_req_o.red == '0);
+
+    rom_no_repair_register_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) tbus_rsp_o.repair == '0);
+  end
 
 endmodule
 

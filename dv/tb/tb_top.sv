@@ -192,8 +192,8 @@ module tb_top;
     // The whole update stage is forced, because not every simulator forces a
     // bit of a variable
     always @(top.update_flip_count) begin
-      if (top.update_flip[g]) force dut.g_collar[g].u_collar.u_repair.update_q = top.update_flip_value[g];
-      else release dut.g_collar[g].u_collar.u_repair.update_q;
+      if (top.update_flip[g]) force dut.g_collar[g].u_collar.g_ram.u_repair.update_q = top.update_flip_value[g];
+      else release dut.g_collar[g].u_collar.g_ram.u_repair.update_q;
     end
 `endif
   end
