@@ -24,6 +24,7 @@ module tb_collar_bench #(
   localparam bit IS_SP = GEOM.port_type == PORT_SP;
   localparam bit IS_2P = GEOM.port_type == PORT_2P;
   localparam bit IS_DP = GEOM.port_type == PORT_DP;
+  localparam bit IS_ROM = GEOM.port_type == PORT_ROM;
 
   // ==========================================================================
   // Collar and macro
@@ -116,6 +117,8 @@ module tb_collar_bench #(
   int                          origin_loads;
   int                          origin_writes;
   int                          origin_checks;
+  int                          refused_writes;
+  int                          chain_passes;
 
   function automatic void fail(string message);
     errors++;
@@ -216,6 +219,8 @@ module tb_collar_bench #(
   // A random test operation with its expected macro ports one cycle later.
   // The given share of operations is transparent, half of the main ones origin
   // reads or origin-relative writes. A paired write never carries desc.origin.
+  // A ROM collar is sent reads only, with main_b set at random to show that
+  // it has no effect.
   function automatic sno_tbus_req_t tbus_random(output word_t op_word, output word_t pair_word,
                                                 input int transparent = 0);
     sno_tbus_req_t request;
@@ -227,11 +232,11 @@ module tb_collar_bench #(
     op_word         = op_pattern.word(GEOM);
     pair_word       = pair_pattern.word(GEOM);
     request.op.en   = $urandom_range(0, 9) < 8;
-    request.op.we   = 1'($urandom);
+    request.op.we   = IS_ROM ? 1'b0 : 1'($urandom);
     request.op.addr = random_addr();
     request.op.desc = op_pattern.desc();
-    request.main_b  = IS_DP ? 1'($urandom) : 1'b0;
-    if (!IS_SP && request.op.en && !request.op.we && $urandom_range(0, 1) == 1) begin
+    request.main_b  = (IS_DP || IS_ROM) ? 1'($urandom) : 1'b0;
+    if (!IS_SP && !IS_ROM && request.op.en && !request.op.we && $urandom_range(0, 1) == 1) begin
       request.pair.en = 1'b1;
       request.pair.we = 1'b1;
       request.pair.addr =
@@ -311,6 +316,7 @@ module tb_collar_bench #(
     if (fn_rsp.gnt_a !== gnt_a || fn_rsp.gnt_b !== gnt_b)
       fail($sformatf("grants %b%b, expected %b%b", fn_rsp.gnt_a, fn_rsp.gnt_b, gnt_a, gnt_b));
     grants_seen += int'(gnt_a) + int'(gnt_b);
+    if (IS_ROM && !blocked) refused_writes += int'(fn_in.a.req && fn_in.a.we) + int'(fn_in.b.req);
 
     // An origin read issued at t loads the register at the end of t + 1 + RL,
     // so writes that reach the macro from t + 2 + RL on see the new value.
@@ -330,8 +336,8 @@ module tb_collar_bench #(
     end else begin
       port_a = expect_port(gnt_a, fn_in.a.we, fn_in.a.addr, '0, WMASK_ALL);
       port_b = expect_port(gnt_b, fn_in.b.we, fn_in.b.addr, '0, WMASK_ALL);
-      // Functional data and enables pass through on reads too
-      if (gnt_a) begin
+      // Functional data and enables pass through on reads too, except to a ROM
+      if (gnt_a && !IS_ROM) begin
         port_a.wdata = fn_in.a.wdata & mask;
         port_a.bwe   = fn_in.a.bwe & mask;
       end
@@ -344,6 +350,8 @@ module tb_collar_bench #(
     if (mem_req.b !== port_b) fail($sformatf("port b %p, expected %p", mem_req.b, port_b));
     if (mem_req.red !== red_model)
       fail($sformatf("redundancy pins %p, expected %p", mem_req.red, red_model));
+    if (IS_ROM && tbus_rsp.repair !== '0)
+      fail($sformatf("ROM collar answers repair %h", tbus_rsp.repair));
 
     // Read data due now
     if (reads.size() != 0 && reads[0].due < cycle) fail("a read was never checked");
@@ -419,7 +427,9 @@ module tb_collar_bench #(
       sno_tbus_op_t pair;
       op   = tbus_in.op;
       pair = tbus_in.pair;
-      if (IS_SP) begin
+      if (IS_ROM) begin
+        test_a_next = plan(op.en && !op.we, 1'b0, op, op_word);
+      end else if (IS_SP) begin
         test_a_next = plan(op.en, op.we, op, op_word);
       end else if (IS_2P) begin
         test_a_next = plan(op.en && !op.we, 1'b0, op, op_word);
@@ -439,15 +449,19 @@ module tb_collar_bench #(
     if (own_here && !own_gnt_model && last_fn_read + int'(LATENCY) > cycle) drain_waits++;
     own_gnt_model = own_here && (last_fn_read + int'(LATENCY) <= cycle);
 
-    // Repair stages
-    if (own_here && tbus_in.repair_we) update_model = tbus_in.repair[CHAIN_W-1:0];
+    // Repair stages, or the straight chain of a ROM
+    if (IS_ROM) begin
+      if (chain_out !== chain_bit)
+        fail($sformatf("ROM chain out %b, chain in %b", chain_out, chain_bit));
+      chain_passes += int'(shift);
+    end else if (own_here && tbus_in.repair_we) update_model = tbus_in.repair[CHAIN_W-1:0];
     else if (update) update_model = chain_model;
     red_model = decode_repair(update_model);
-    if (capture) begin
+    if (capture && !IS_ROM) begin
       chain_model = update_model;
       captures++;
     end
-    if (shift) begin
+    if (shift && !IS_ROM) begin
       if (chain_out !== chain_model[0])
         fail($sformatf("chain out %b, expected %b", chain_out, chain_model[0]));
       chain_model = {chain_bit, chain_model[CHAIN_W-1:1]};
@@ -537,6 +551,44 @@ module tb_collar_bench #(
       end
       step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b0, 1'b0, 1'b1);
       repeat (2) step(fn_random(30), tbus_idle(1'b0, LOCAL));
+    end
+  endtask
+
+  // The chain passes a ROM collar in the same cycle, and the strobes change
+  // neither the redundancy pins nor the test bus response.
+  task automatic rom_chain_checks();
+    for (int unsigned index = 0; index < 3 * CHAIN_W; index++) begin
+      step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b1, 1'($urandom));
+      case ($urandom_range(0, 7))
+        0: step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b0, 1'($urandom), 1'b1);
+        1: step(fn_random(30), tbus_idle(1'b0, LOCAL), '0, '0, 1'b0, 1'($urandom), 1'b0, 1'b1);
+        default: ;
+      endcase
+    end
+    take_ownership();
+    repeat (8) step(fn_random(30), tbus_idle(1'b1, LOCAL), '0, '0, 1'b1, 1'($urandom));
+    step(fn_random(30), tbus_idle(1'b0, LOCAL));
+  endtask
+
+  // A functional write to a ROM is refused on either port, and the word then
+  // reads as the image has it.
+  task automatic rom_write_refusal();
+    logic [ADDR_W-1:0] addr;
+    sno_fn_req_t       request;
+    word_t             image_word;
+    for (int pass = 0; pass < 16; pass++) begin
+      addr       = random_addr();
+      image_word = shadow[addr];
+      request    = fn_write(addr, ~image_word);
+      if (pass % 2 == 1) request.b = request.a;
+      step(request, tbus_idle(1'b0, LOCAL));
+      request        = fn_read_a();
+      request.a.addr = addr;
+      step(request, tbus_idle(1'b0, LOCAL));
+      repeat (int'(LATENCY)) step(fn_random(30), tbus_idle(1'b0, LOCAL));
+      if (u_macro.memory[int'(addr)] !== image_word)
+        fail($sformatf("ROM word %0d holds %h after a refused write, image %h", addr,
+                       u_macro.memory[int'(addr)], image_word));
     end
   endtask
 
@@ -676,6 +728,11 @@ module tb_collar_bench #(
     pair_pattern = new();
     mask         = width_mask(WIDTH);
     foreach (shadow[index]) shadow[index] = '0;
+    if (IS_ROM) begin
+      rom_image_t image;
+      if (load_rom_image(image) != 0) fail($sformatf("ROM image %s not read whole", ROM_IMAGE));
+      foreach (shadow[index]) shadow[index] = image[index] & mask;
+    end
     cycle              = 0;
     errors             = 0;
     last_fn_read       = -100;
@@ -686,6 +743,8 @@ module tb_collar_bench #(
     origin_loads       = 0;
     origin_writes      = 0;
     origin_checks      = 0;
+    refused_writes     = 0;
+    chain_passes       = 0;
     red_model          = '0;
     chain_model        = '0;
     update_model       = '0;
@@ -721,16 +780,36 @@ module tb_collar_bench #(
       functional(100, 70, 1'b0, LOCAL);
       functional(10, 70, 1'b0, LOCAL);
     end
-    repair_checks();
-    functional(20, 70, 1'b0, LOCAL);
+    if (IS_ROM) begin
+      rom_chain_checks();
+      functional(20, 70, 1'b0, LOCAL);
+      rom_write_refusal();
+      take_ownership();
+      test_traffic(300, 40);
+      functional(20, 70, 1'b0, LOCAL);
+    end else begin
+      repair_checks();
+      functional(20, 70, 1'b0, LOCAL);
 
-    // Transparent operations, directed and then mixed with the others
-    origin_checks_all();
-    test_traffic(300, 40);
-    functional(20, 70, 1'b0, LOCAL);
+      // Transparent operations, directed and then mixed with the others
+      origin_checks_all();
+      test_traffic(300, 40);
+      functional(20, 70, 1'b0, LOCAL);
+    end
 
-    if (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0) ||
-        masked_writes < 20 || captures != 2)
+    if (IS_ROM && (fn_reads_checked < 100 || test_reads_checked < 100 ||
+                   (LATENCY > 1 && drain_waits == 0) || refused_writes < 100 ||
+                   chain_passes < 3 * int'(CHAIN_W)))
+      fail($sformatf(
+           "too little checked: %0d functional reads, %0d test reads, %0d drain waits, %0d refused writes, %0d chain bits",
+           fn_reads_checked,
+           test_reads_checked,
+           drain_waits,
+           refused_writes,
+           chain_passes
+           ));
+    if (!IS_ROM && (fn_reads_checked < 100 || test_reads_checked < 100 || (LATENCY > 1 && drain_waits == 0) ||
+        masked_writes < 20 || captures != 2))
       fail($sformatf(
            "too little checked: %0d functional reads, %0d test reads, %0d drain waits, %0d masked writes, %0d captures",
            fn_reads_checked,
@@ -740,8 +819,8 @@ module tb_collar_bench #(
            captures
            ));
     // Six checks in every pass, nine patterns, main port a and b
-    if (origin_checks != 6 * 9 * (IS_SP ? 1 : 2) || origin_loads < 2 * origin_checks / 6 + 10 ||
-        origin_writes < 3 * origin_checks / 6 + 10)
+    if (!IS_ROM && (origin_checks != 6 * 9 * (IS_SP ? 1 : 2) || origin_loads < 2 * origin_checks / 6 + 10 ||
+        origin_writes < 3 * origin_checks / 6 + 10))
       fail($sformatf(
            "too little checked: %0d origin checks, %0d origin loads, %0d origin-relative writes",
            origin_checks,
@@ -749,9 +828,9 @@ module tb_collar_bench #(
            origin_writes
            ));
     $display(
-        "build %0dx%0d collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d masked writes, %0d grants, %0d drain cycles, %0d origin loads, %0d origin-relative writes, %0d errors",
+        "build %0dx%0d collar %0d (%s, RL %0d, width %0d, mirror %0b): %0d functional reads, %0d test reads, %0d masked writes, %0d grants, %0d drain cycles, %0d origin loads, %0d origin-relative writes, %0d refused writes, %0d errors",
         CFG.num_ctrl, CFG.collars_per_ctrl, GIDX, GEOM.port_type.name(), LATENCY, WIDTH, GEOM.mirror, fn_reads_checked,
-        test_reads_checked, masked_writes, grants_seen, drain_waits, origin_loads, origin_writes, errors);
+        test_reads_checked, masked_writes, grants_seen, drain_waits, origin_loads, origin_writes, refused_writes, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_collar_macro.sv : behavioural macro with two ports
+// tb_collar_macro.sv : behavioural macro with two ports or a ROM
 // ============================================================================
 
 module tb_collar_macro #(
@@ -16,8 +16,9 @@ module tb_collar_macro #(
   localparam int unsigned LATENCY = int'(GEOM.latency);
   localparam int unsigned DEPTH = int'(GEOM.depth);
   localparam int unsigned WIDTH = int'(GEOM.width);
+  localparam bit IS_ROM = GEOM.port_type == PORT_ROM;
 
-  typedef logic [DATA_W-1:0] word_t;
+  typedef tb_sno_ref_pkg::word_t word_t;
 
   word_t memory  [DEPTH];
   word_t pipe_a  [LATENCY];
@@ -39,6 +40,7 @@ module tb_collar_macro #(
     stored_mask = '0;
     for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) stored_mask[bit_index] = 1'b1;
     foreach (memory[index]) memory[index] = '0;
+    if (IS_ROM) load_image();
     foreach (valid_a[stage]) begin
       valid_a[stage] = 1'b0;
       valid_b[stage] = 1'b0;
@@ -48,6 +50,16 @@ module tb_collar_macro #(
     noise_a = noise();
     noise_b = noise();
   end
+
+  // A ROM holds the first DEPTH words of the image below its width
+  function automatic void load_image();
+    tb_sno_ref_pkg::rom_image_t image;
+    int                         unknown;
+    unknown = tb_sno_ref_pkg::load_rom_image(image);
+    if (unknown != 0)
+      $error("macro: %0d words of %s unknown", unknown, tb_sno_ref_pkg::ROM_IMAGE);
+    foreach (memory[index]) memory[index] = image[index] & stored_mask;
+  endfunction
 
   // ==========================================================================
   // Port use
@@ -70,6 +82,10 @@ module tb_collar_macro #(
       $error("macro: write on the read port");
     if (GEOM.port_type == PORT_2P && req_i.b.en && !req_i.b.we)
       $error("macro: read on the write port");
+    if (IS_ROM && (req_i.a.we || req_i.a.wdata != '0 || req_i.a.bwe != '0))
+      $error("macro: ROM port a driven with a write, write data or bit-write enables");
+    if (IS_ROM && (req_i.b != '0 || req_i.red != '0))
+      $error("macro: ROM port b or redundancy pins driven");
     if (req_i.a.en && req_i.b.en && (req_i.a.we || req_i.b.we) && req_i.a.addr == req_i.b.addr)
       $error("macro: ports a and b meet on word %0d with a write", req_i.a.addr);
   endtask
@@ -92,11 +108,11 @@ module tb_collar_macro #(
     valid_b[0] <= req_i.b.en && !req_i.b.we && 32'(req_i.b.addr) < DEPTH;
     pipe_a[0]  <= (req_i.a.en && !req_i.a.we && 32'(req_i.a.addr) < DEPTH) ? memory[int'(req_i.a.addr)] : '0;
     pipe_b[0]  <= (req_i.b.en && !req_i.b.we && 32'(req_i.b.addr) < DEPTH) ? memory[int'(req_i.b.addr)] : '0;
-    if (rst_n_i && req_i.a.en && req_i.a.we && 32'(req_i.a.addr) < DEPTH) begin
+    if (!IS_ROM && rst_n_i && req_i.a.en && req_i.a.we && 32'(req_i.a.addr) < DEPTH) begin
       memory[int'(req_i.a.addr)] <= (memory[int'(req_i.a.addr)] & ~(req_i.a.bwe & stored_mask)) |
           (req_i.a.wdata & req_i.a.bwe & stored_mask);
     end
-    if (rst_n_i && req_i.b.en && req_i.b.we && 32'(req_i.b.addr) < DEPTH) begin
+    if (!IS_ROM && rst_n_i && req_i.b.en && req_i.b.we && 32'(req_i.b.addr) < DEPTH) begin
       memory[int'(req_i.b.addr)] <= (memory[int'(req_i.b.addr)] & ~(req_i.b.bwe & stored_mask)) |
           (req_i.b.wdata & req_i.b.bwe & stored_mask);
     end

@@ -212,4 +212,48 @@ package tb_sno_ref_pkg;
 
   localparam sno_cfg_t SWEEP_CFG = sweep_cfg();
 
+  // ==========================================================================
+  // ROM build
+  // ==========================================================================
+
+  // Every ROM macro of the bench holds the first words of one image, cut to
+  // its width. The path is taken from the repository root.
+  localparam string ROM_IMAGE = "dv/tests/cases/rom_collar_unit.hex";
+  localparam int unsigned ROM_IMAGE_WORDS = 1536;
+
+  typedef word_t rom_image_t[ROM_IMAGE_WORDS];
+
+  // A word left unknown means the image was not found or was cut short.
+  function automatic int load_rom_image(output rom_image_t image);
+    int unknown;
+    foreach (image[index]) image[index] = 'x;
+    $readmemh(ROM_IMAGE, image);
+    unknown = 0;
+    foreach (image[index]) unknown += int'($isunknown(image[index]));
+    return unknown;
+  endfunction
+
+  // One controller: ROMs at RL 1 to 3 over widths 8, 9, 72 and 144, and one
+  // single-port collar, because a build needs a repair chain stage
+  localparam int unsigned ROM_COLLARS = 5;
+
+  function automatic sno_cfg_t rom_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd1;
+    cfg.collars_per_ctrl = 5'(ROM_COLLARS);
+    cfg.ring_stages      = 2'd1;
+    cfg.spare_rows       = 3'd2;
+    cfg.spare_cols       = 2'd1;
+    cfg.fail_list        = 5'd4;
+    cfg.collar[0]        = collar_entry(PORT_ROM, 64, 8, 1, 4, perm_identity(), 1'b0, 1);
+    cfg.collar[1]        = collar_entry(PORT_ROM, 256, 144, 2, 16, perm_swap(0, 1), 1'b1, 4);
+    cfg.collar[2]        = collar_entry(PORT_ROM, 1536, 9, 3, 8, perm_swap(0, 5), 1'b1, 2);
+    cfg.collar[3]        = collar_entry(PORT_ROM, 384, 72, 2, 4, perm_identity(), 1'b0, 3);
+    cfg.collar[4]        = collar_entry(PORT_SP, 64, 8, 1, 4, perm_swap(0, 1), 1'b1, 1);
+    return cfg;
+  endfunction
+
+  localparam sno_cfg_t ROM_CFG = rom_cfg();
+
 endpackage

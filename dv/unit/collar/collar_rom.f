@@ -1,0 +1,9 @@
+rtl/sno_pkg.sv
+rtl/sno_bg.sv
+rtl/sno_collar_repair.sv
+rtl/sno_collar.sv
+dv/unit/collar/tb_sno_ref_pkg.sv
+dv/unit/collar/tb_collar_macro.sv
+dv/unit/collar/tb_collar_bench.sv
+dv/formal/sva_collar.sv
+dv/unit/collar/tb_collar_rom.sv
