@@ -153,7 +153,8 @@ chain[0]                    Repair chain from the hub into collar 0
 chain[i+1], i < N           Repair chain out of collar i, chain[N] returns to
                             the hub
 g_collar[i].u_collar        Update stage of collar i, CHAIN_W bits, layout of
-.u_repair.update_q          ``sno_repair_t`` without the status field
+.g_ram.u_repair.update_q    ``sno_repair_t`` without the status field. A ROM
+                            collar has none
 =========================== ==================================================
 
 sno_hub
@@ -222,6 +223,31 @@ chain_shift_i       in    1               Shift the chain stage
 chain_update_i      in    1               Copy the chain stage to the update stage
 chain_capture_i     in    1               Copy the update stage to the chain stage
 =================== ===== =============== ======================================
+
+A ROM collar keeps these ports and their types. Of ``mem_req_o`` it drives
+``a.en`` and ``a.addr`` only, and ties ``a.we``, ``a.wdata``, ``a.bwe``, the
+whole of port b and the redundancy pins to zero, so the read port of a ROM
+macro is connected to port a and the other fields are left unconnected. It
+ignores ``mem_rsp_i.rdata_b`` and drives ``fn_rsp_o.gnt_b`` and
+``fn_rsp_o.rdata_b`` to zero. It holds no repair register, so chain_o is
+chain_i through a wire and the chain strobes are ignored. The macro port
+fields of a read are listed below.
+
+================= ================= ==================================
+Field             Functional read   Test read
+================= ================= ==================================
+a.en              fn_rsp_o.gnt_a    1 in S3 of a read taken on own_gnt
+a.addr            fn_req_i.a.addr   Address of that read
+a.we, wdata, bwe  0                 0
+b, red            0                 0
+================= ================= ==================================
+
+A functional write to a ROM collar, on port a or b, is refused. It is not
+granted, never reaches the macro and raises no error, as a request for a
+port that the type lacks is treated on a 1R1W collar. A test write, a paired
+write or a ``repair_we`` sent to a ROM collar while it is named is a fault
+of the controller. The collar drops it, and in simulation its assertions
+report it.
 
 Unit boundaries
 ---------------

@@ -14,15 +14,26 @@ fault-detection measurement of transparent sessions, the proofs, the
 planted faults, synthesis, layout and the gate-level run. What those runs
 do not reach is listed below.
 
-The signature test of section 17 is specified and not built. The package
-holds its shared definitions (the ROM port type and constant, configuration
-rules 11 to 13 and their cases, the SIGNATURE code and the register
-offsets), and no unit uses them yet. The sequencer still refuses algorithm
-code 5 as reserved, no controller decodes SIG_EXPECT, SIG_LAST or
-SIG_LAST_INFO, the collar, repair chain and fuse unit have no ROM form, the
-sweep build ``SNO_CFG_ROM`` does not exist and the reduced build has no ROM
-collar. No test of the feature has been written, so rows SR-01 to SR-05 of
-the design review are not yet covered.
+The signature test of section 17 is specified and built only in the
+collar. The package holds its shared definitions (the ROM port type and
+constant, configuration rules 11 to 13 and their cases, the SIGNATURE code
+and the register offsets). The collar has its ROM form of section 3.4, with
+reads on port a only, functional writes refused, no repair register and the
+chain passed straight through, and tests collar_rom and collar_rom_rinit
+check it on a build of the collar testbench. No other unit has a ROM form.
+The sequencer still refuses algorithm code 5 as reserved, no controller
+decodes SIG_EXPECT, SIG_LAST or SIG_LAST_INFO, the sweep build
+``SNO_CFG_ROM`` does not exist and the reduced build has no ROM collar.
+
+The fuse unit still counts N × CHAIN_W chain stages and fetches every table
+entry, so in a build with R ROM collars the marker would return R × CHAIN_W
+shifts early and every load would fail with CHAIN. Section 17.7 gives what
+it must do: a chain of (N − R) × CHAIN_W stages, load and readback streams
+that skip the entries of ROM collars, returned words mapped to the collars
+that are not ROM, and the REPAIR_HELD bit of a ROM collar set by every
+readback whose marker returns. No test of the feature beyond the collar has
+been written, so rows SR-01 to SR-05 of the design review are not yet
+covered.
 
 Failing tests and missed targets
 ================================
@@ -50,9 +61,10 @@ Tests left out of coverage          make coverage runs 64 of the 150 tests of th
                                     table is a function evaluated once per width and only the
                                     unit test runs other widths. Seven tests run on file lists
                                     of their own (the four sweep builds, the reduced build and
-                                    the two ports-only builds), and six need testbenches of
+                                    the two ports-only builds), and eight need testbenches of
                                     their own (fault_detection and its two transparent parts,
-                                    collar_unit, collar_unit_rinit and collar_unit_rinit3).
+                                    collar_unit, collar_unit_rinit, collar_unit_rinit3,
+                                    collar_rom and collar_rom_rinit).
                                     The default top-level build took 28 CPU-minutes in
                                     Verilator. The 23 tests of release 1.0 left out on the
                                     default build reached one line and no bin that the others

@@ -185,6 +185,24 @@ collar_unit_rinit          5    sno_collar     The same tests from random state
 collar_unit_rinit3         3    sno_collar     The same tests from random state at another seed
 ========================== ==== ============== ======================================================================
 
+tb_collar_rom runs the same bench on a build of one controller that holds
+four ROM collars (RL 1 to 3, widths 8, 9, 72 and 144) and one single-port
+collar. The macro model of a ROM collar holds the first words of the image
+dv/tests/cases/rom_collar_unit.hex, cut to its width, reports any write,
+bit-write enable, port b use or redundancy pin, and ignores writes. The
+bench sends a ROM collar reads only. Its tests are listed below.
+
+========================== ==== ============== ======================================================================
+Test                       Seed Start          Checks
+========================== ==== ============== ======================================================================
+collar_rom                 1    X              Test reads of every ROM at its RL against the image, functional reads
+                                               on port a under the bypass with drain before own_gnt, every functional
+                                               write on port a or b refused with the word unchanged, main_b ignored,
+                                               the chain passed through in the same cycle under every strobe, a zero
+                                               repair response, and the single-port collar as in collar_unit
+collar_rom_rinit           4    sno_collar     The same tests from random state
+========================== ==== ============== ======================================================================
+
 tb_ram
 ------
 
@@ -488,7 +506,7 @@ sched      sched_unit_1, sched_unit_2
 bira       bira_unit, bira_unit_rand, bira_unit_maps17
 access     access_all, access_rand_init
 fuse       fuse_unit_1, fuse_unit_2, fuse_unit_3
-collar     collar_unit, collar_unit_rinit
+collar     collar_unit, collar_unit_rinit, collar_rom, collar_rom_rinit
 cmp        cmp_unit, cmp_unit_rinit, cmp_unit_rinit9
 top        every test of tb_top
 ========== ============================================================
