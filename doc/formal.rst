@@ -41,7 +41,7 @@ under build/formal, with one directory and one log per task, and prints one
 line per task. A task passes only when SymbiYosys reports PASS. A timeout
 (FORMAL_TIMEOUT, 900 s), a tool error or an undecided proof fails it. A task
 named in dv/formal/xfail.list is a known failure, which is printed but not
-counted. There are 26 tasks. On the RTL in which the paired write has no
+counted. There are 27 tasks. On the RTL in which the paired write has no
 origin path, the collar and seq tasks passed in the times listed in section
 4. The other tasks were last run on the RTL with transparent March and the
 period timer, where all 22 tasks then present passed in 31 s on 8 cores.
@@ -77,12 +77,16 @@ cmp_fifo     sno_cmp_fifo   4 entries of 8 bits. Pushes, pops and clears are
                             free. One pushed record, picked freely, is
                             followed through the FIFO.
 collar       sno_collar     8-bit collars, one task each: SP at RL 1, SP at
-                            RL 3, 2P at RL 2 and DP at RL 3. Test bus,
-                            functional requests and macro read data are free,
-                            so a controller that sends operations too early
-                            is covered, and so is every descriptor, with
-                            desc.transp and desc.origin set or clear on the
-                            main and the paired operation.
+                            RL 3, 2P at RL 2, DP at RL 3 and ROM at RL 2.
+                            Test bus, functional requests and macro read data
+                            are free, so a controller that sends operations
+                            too early is covered, and so is every descriptor,
+                            with desc.transp and desc.origin set or clear on
+                            the main and the paired operation. The ROM is
+                            also sent writes, paired writes and repair
+                            writes, which it must drop. It has no cover task,
+                            because it reaches none of the write and repair
+                            covers.
 seq          sno_seq        One controller of three 8-bit collars of 4 words
                             (SP at RL 1, 2P at RL 2, DP at RL 3), one task per
                             collar. Up to two pairs of MATS+ with a solid or
@@ -117,12 +121,13 @@ Results
 
 The result of every property in the last run is listed below. A task holds
 several properties, so the run time is that of the whole task. The collar
-properties run in four tasks, one per collar type, and the seq properties
+properties run in five tasks, one per collar type, and the seq properties
 in three, one per read latency. Their time is the longest of those tasks.
 For a bounded proof the depth is the number of cycles checked from reset.
 The collar and seq times were measured with three to eight tasks running at
 once on the shared 8 cores. The other rows give the times of the run before
-the collar's write-mask and repair properties were added.
+the collar's write-mask and repair properties were added. The ROM rows were
+measured with one task running at a time.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
@@ -137,27 +142,30 @@ empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-   
 count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
 tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
 pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
-test_op_needs_grant          sno_collar     4 collars   k-induction pass   \-        25
-owned_op_was_accepted        sno_collar     4 collars   k-induction pass   \-        25
-no_functional_while_owned    sno_collar     4 collars   k-induction pass   \-        25
-functional_passes_through    sno_collar     4 collars   k-induction pass   \-        25
-functional_granted_when_free sno_collar     4 collars   k-induction pass   \-        25
-grant_after_drain            sno_collar     4 collars   k-induction pass   \-        25
-grant_only_when_named        sno_collar     4 collars   k-induction pass   \-        25
-grant_within_latency         sno_collar     4 collars   k-induction pass   \-        25
-test_read_at_macro           sno_collar     4 collars   k-induction pass   \-        25
-read_returns_on_time         sno_collar     4 collars   k-induction pass   \-        25
-read_data_returned           sno_collar     4 collars   k-induction pass   \-        25
-port_use_by_type             sno_collar     4 collars   k-induction pass   \-        25
-test_write_enables           sno_collar     4 collars   k-induction pass   \-        25
-pair_write_enables           sno_collar     4 collars   k-induction pass   \-        25
-test_enables_only_on_writes  sno_collar     4 collars   k-induction pass   \-        25
-repair_pins_need_grant       sno_collar     4 collars   k-induction pass   \-        25
-repair_quiet_unless_owned    sno_collar     4 collars   k-induction pass   \-        25
-repair_read_back             sno_collar     4 collars   k-induction pass   \-        25
-test_write_data              sno_collar     4 collars   k-induction pass   \-        25
-pair_write_data              sno_collar     4 collars   k-induction pass   \-        25
-origin_register              sno_collar     4 collars   k-induction pass   \-        25
+test_op_needs_grant          sno_collar     5 collars   k-induction pass   \-        25
+owned_op_was_accepted        sno_collar     5 collars   k-induction pass   \-        25
+no_functional_while_owned    sno_collar     5 collars   k-induction pass   \-        25
+functional_passes_through    sno_collar     5 collars   k-induction pass   \-        25
+functional_granted_when_free sno_collar     5 collars   k-induction pass   \-        25
+grant_after_drain            sno_collar     5 collars   k-induction pass   \-        25
+grant_only_when_named        sno_collar     5 collars   k-induction pass   \-        25
+grant_within_latency         sno_collar     5 collars   k-induction pass   \-        25
+test_read_at_macro           sno_collar     5 collars   k-induction pass   \-        25
+read_returns_on_time         sno_collar     5 collars   k-induction pass   \-        25
+read_data_returned           sno_collar     5 collars   k-induction pass   \-        25
+port_use_by_type             sno_collar     5 collars   k-induction pass   \-        25
+test_write_enables           sno_collar     5 collars   k-induction pass   \-        25
+pair_write_enables           sno_collar     5 collars   k-induction pass   \-        25
+test_enables_only_on_writes  sno_collar     5 collars   k-induction pass   \-        25
+repair_pins_need_grant       sno_collar     5 collars   k-induction pass   \-        25
+repair_quiet_unless_owned    sno_collar     5 collars   k-induction pass   \-        25
+repair_read_back             sno_collar     5 collars   k-induction pass   \-        25
+test_write_data              sno_collar     5 collars   k-induction pass   \-        25
+pair_write_data              sno_collar     5 collars   k-induction pass   \-        25
+origin_register              sno_collar     5 collars   k-induction pass   \-        25
+rom_macro_read_only          sno_collar     ROM, RL 2   k-induction pass   \-        7
+rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-        7
+rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        7
 origin_write_spaced          sno_seq        3 x 4 words bmc3        pass   34        115
 pair_never_origin            sno_seq        3 x 4 words bmc3        pass   34        115
 single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        11

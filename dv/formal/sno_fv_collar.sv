@@ -21,12 +21,12 @@ module sno_fv_collar #(
   // Configuration
   // ==========================================================================
 
-  // One controller with four 8-bit collars, picked by GIDX
+  // One controller with five 8-bit collars, picked by GIDX
   function automatic sno_cfg_t small_cfg();
     sno_cfg_t cfg;
     cfg                  = '0;
     cfg.num_ctrl         = 4'd1;
-    cfg.collars_per_ctrl = 5'd4;
+    cfg.collars_per_ctrl = 5'd5;
     cfg.spare_rows       = 3'd2;
     cfg.spare_cols       = 2'd1;
     cfg.fail_list        = 5'd4;
@@ -34,6 +34,7 @@ module sno_fv_collar #(
     cfg.collar[1]        = collar_entry(PORT_SP, 64, 8, 3, 4, perm_identity(), 1'b0, 1);
     cfg.collar[2]        = collar_entry(PORT_2P, 64, 8, 2, 4, perm_identity(), 1'b0, 1);
     cfg.collar[3]        = collar_entry(PORT_DP, 64, 8, 3, 4, perm_identity(), 1'b0, 1);
+    cfg.collar[4]        = collar_entry(PORT_ROM, 64, 8, 2, 4, perm_identity(), 1'b0, 1);
     return cfg;
   endfunction
 
@@ -43,7 +44,9 @@ module sno_fv_collar #(
   localparam logic IS_SP = GEOM.port_type == PORT_SP;
   localparam logic IS_2P = GEOM.port_type == PORT_2P;
   localparam logic IS_DP = GEOM.port_type == PORT_DP;
+  localparam logic IS_ROM = GEOM.port_type == PORT_ROM;
   localparam logic [DATA_W-1:0] MASK = {DATA_W{1'b1}} >> (DATA_W - int'(GEOM.width));
+  localparam logic [DATA_W-1:0] FN_MASK = IS_ROM ? '0 : MASK;
   localparam int unsigned AGE_W = 3;
 
   // ==========================================================================
@@ -113,8 +116,8 @@ module sno_fv_collar #(
     expect_fn_a.en    = 1'b1;
     expect_fn_a.we    = fn_req_i.a.we;
     expect_fn_a.addr  = fn_req_i.a.addr;
-    expect_fn_a.wdata = fn_req_i.a.wdata & MASK;
-    expect_fn_a.bwe   = fn_req_i.a.bwe & MASK;
+    expect_fn_a.wdata = fn_req_i.a.wdata & FN_MASK;
+    expect_fn_a.bwe   = fn_req_i.a.bwe & FN_MASK;
     expect_fn_b       = '0;
     expect_fn_b.en    = 1'b1;
     expect_fn_b.we    = fn_req_i.b.we;
@@ -209,9 +212,11 @@ module sno_fv_collar #(
   logic accepted_write;
   logic accepted_pair_write;
 
-  assign accepted_write = named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we;
+  // The test bus is left free, so a ROM collar is also sent writes, which it
+  // must drop.
+  assign accepted_write = named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we && !IS_ROM;
   assign accepted_pair_write = named && own_gnt && tbus_req_i.pair.en && tbus_req_i.pair.we &&
-      !IS_SP && !(IS_2P && tbus_req_i.op.en && tbus_req_i.op.we);
+      !IS_SP && !IS_ROM && !(IS_2P && tbus_req_i.op.en && tbus_req_i.op.we);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -315,7 +320,7 @@ module sno_fv_collar #(
       read_line_q   <= {read_line_q[LATENCY:0], accepted_read};
       read_b_line_q <= {read_b_line_q[LATENCY:0], IS_DP && tbus_req_i.main_b};
       return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
-      repair_write_q   <= named && own_gnt && tbus_req_i.repair_we;
+      repair_write_q   <= named && own_gnt && tbus_req_i.repair_we && !IS_ROM;
       repair_update_q  <= chain_update_i;
       repair_written_q <= tbus_req_i.repair[CHAIN_W-1:0];
       red_q            <= mem_req.red;
@@ -422,6 +427,19 @@ module sno_fv_collar #(
   repair_read_back :
   assert property (@(posedge clk_i) !rst_n_i || !repair_write_q || repair_update_q ||
     !(named && own_gnt) || tbus_rsp.repair == repair_written_q);
+
+  // ROM collars, whatever the test bus and the functional client send
+  rom_macro_read_only :
+  assert property (@(posedge clk_i) !rst_n_i || !IS_ROM ||
+    (!mem_req.a.we && mem_req.a.wdata == '0 && mem_req.a.bwe == '0 && mem_req.b == '0 &&
+     mem_req.red == '0));
+
+  rom_functional_write_refused :
+  assert property (@(posedge clk_i) !rst_n_i || !IS_ROM ||
+    (!fn_rsp.gnt_b && !(fn_rsp.gnt_a && fn_req_i.a.we)));
+
+  rom_chain_passes_by :
+  assert property (@(posedge clk_i) !IS_ROM || (chain_out == chain_i && tbus_rsp.repair == '0));
 
   // ==========================================================================
   // Reachability

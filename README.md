@@ -78,7 +78,7 @@ targets are the customer's.
 | Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 64 tests not marked nocov (last recorded run, on the RTL before the fixes of the transparent review) | 90% each | 93.8% lines, 95.2% branches | make coverage |
 | Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
-| Formal proofs, 26 tasks | every task proved | 26 of 26 | make formal |
+| Formal proofs, 27 tasks | every task proved | 27 of 27 | make formal |
 | Planted faults, 40 rows | each killed, proved equivalent or waived, at most two waived | 33 killed, 5 equivalent, 2 waived | make mutants |
 
 ## Use
