@@ -1704,6 +1704,20 @@ is fixed with the netlist. The field is 144 bits wide, the largest M of any
 build. Zero is a legal value, because a ROM whose words are all zero has
 that signature.
 
+A ROM image is a text file of exactly depth words, one a line in address
+order, each as hexadecimal digits with no prefix and no bit set at or above
+the collar's width. Blank lines and text from ``//`` to the end of a line
+are ignored, so ``$readmemh`` reads the same words. The script
+rtl/builds/rom_sig.py computes rom_signature from the image, the depth and
+width and the widest collar of the build, with M from
+``sno_pkg::misr_width`` and P from the table of section 16.5, by the rule of
+section 17.2. It reads the ROM collars of a build from the manifest
+rtl/builds/<build>.roms and writes rtl/builds/<build>_sig.svh, a fragment of
+localparam declarations for ```include`` that says it is generated and holds
+M as <BUILD>_MISR_W and each constant as <BUILD>_SIG_<NAME>. make lint fails
+when that file differs from what the script makes of the manifest and its
+images.
+
 cfg_check also applies the rules listed below, and stops elaboration with
 the rule number given. Port type codes 4 to 7 are rejected by rule 4.
 
