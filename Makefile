@@ -102,6 +102,21 @@ lint: $(BUILD)/lint/misr_poly.ok
 $(BUILD)/lint/misr_poly.ok: rtl/sno_misr.sv doc/interface.rst dv/unit/cmp/misr_poly.py
 	$(call check,lint MISR polynomials,python3 dv/unit/cmp/misr_poly.py)
 
+# The ROM signature constants of each rtl/builds/<build>_sig.svh must be what
+# rtl/builds/rom_sig.py makes of the manifest <build>.roms and the images it
+# names, so a hand edit of an image or of the generated file fails.
+ROM_MANIFESTS := $(wildcard rtl/builds/*.roms)
+ROM_IMAGES    := $(if $(ROM_MANIFESTS),$(wildcard $(shell awk '$$1 == "rom" { print $$3 }' $(ROM_MANIFESTS))))
+
+lint: $(ROM_MANIFESTS:rtl/builds/%.roms=$(BUILD)/lint/%.romsig)
+
+rtl/builds/%_sig.svh:
+	@echo "$@ is missing, run python3 rtl/builds/rom_sig.py gen rtl/builds/$*.roms"; exit 1
+
+$(BUILD)/lint/%.romsig: rtl/builds/%.roms rtl/builds/%_sig.svh rtl/builds/rom_sig.py rtl/sno_misr.sv \
+                        rtl/sno_pkg.sv $(ROM_IMAGES)
+	$(call check,lint ROM signatures $*,python3 rtl/builds/rom_sig.py check $<)
+
 # Each dv/tests/cases/cfg_<rule>_<name>.sv breaks one rule of cfg_check and
 # must be stopped by the message of that rule. Rule 00 is a legal
 # configuration and must elaborate. Only slang runs them, because Verilator

@@ -21,8 +21,13 @@ offsets), and no unit uses them yet. The sequencer still refuses algorithm
 code 5 as reserved, no controller decodes SIG_EXPECT, SIG_LAST or
 SIG_LAST_INFO, the collar, repair chain and fuse unit have no ROM form, the
 sweep build ``SNO_CFG_ROM`` does not exist and the reduced build has no ROM
-collar. No test of the feature has been written, so rows SR-01 to SR-05 of
-the design review are not yet covered.
+collar. The script rtl/builds/rom_sig.py, the seeded ROM images of
+dv/tests/cases and the generated constants of the ROM collars of
+``SNO_CFG_ROM`` and ``SNO_CFG_SMALL`` (rtl/builds/sno_top_rom_sig.svh and
+rtl/builds/sno_top_small_sig.svh) are in place, checked against sno_misr by
+rom_sig_unit and against the images by make lint, and no configuration uses
+them yet. No other test of the feature has been written, so rows SR-01 to
+SR-05 of the design review are not yet covered.
 
 Failing tests and missed targets
 ================================

@@ -220,6 +220,11 @@ cmp_transp                 1    X              Prediction and test streams again
                                                record per mismatch, SIG outputs of the first mismatch, overflow,
                                                back-to-back pairs and restore reads
 cmp_transp_rinit           6    sno_cmp        cmp_transp from random state
+rom_sig_unit               1    X              tb_rom_sig on its own file list: every ROM image of the manifests
+                                               ``rtl/builds/*.roms`` through sno_misr at the M of its build (144
+                                               and 128), up and then down, equal to the constant of the generated
+                                               ``rtl/builds/*_sig.svh``, another signature with one bit of the image
+                                               changed, and each M equal to sno_pkg::misr_width of its build
 ========================== ==== ============== ======================================================================
 
 tb_model_check
@@ -974,8 +979,10 @@ run by ``make ci``.
 Make target          CI  What it checks
 ==================== === ==========================================================================================
 make lint            yes Lint of the default build, of each unit build that has its own file list and of the four
-                         sweep builds (edge, max, min, ring), and elaboration of the configuration cases of
-                         dv/tests/cases, each of which must be rejected by its own cfg_check rule
+                         sweep builds (edge, max, min, ring), elaboration of the configuration cases of
+                         dv/tests/cases, each of which must be rejected by its own cfg_check rule, and a rerun of
+                         rtl/builds/rom_sig.py on every manifest ``rtl/builds/*.roms`` and its ROM images, which
+                         fails when the committed generated file ``rtl/builds/*_sig.svh`` differs
 make elab            yes Synthesis elaboration of the same builds for latches, loops and undriven or multiply
                          driven nets
 make formal          yes Every task of the eight proofs of dv/formal, with covers that reach every property trigger

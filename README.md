@@ -84,9 +84,10 @@ targets are the customer's.
 ## Use
 
 `make ci` is the test command. It runs `make lint` (Verilator and slang on
-every shipped build, and the configuration cases that cfg_check must
-reject), `make elab` (synthesis lint for latches, loops and undriven or
-multiply driven nets), `make formal` (SymbiYosys proofs, doc/formal.rst),
+every shipped build, the configuration cases that cfg_check must reject,
+and the ROM signature constants against their images), `make elab`
+(synthesis lint for latches, loops and undriven or multiply driven nets),
+`make formal` (SymbiYosys proofs, doc/formal.rst),
 `make mutants` (the planted faults of dv/mutants/mutants.tsv), the OpenOCD
 test of the TAP (`make access-openocd`), `make coverage` (the tests not
 marked nocov under Verilator, with line, branch and cover-point counting)
