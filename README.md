@@ -85,8 +85,8 @@ targets are the customer's.
 ## Use
 
 `make ci` is the test command. It runs `make lint` (Verilator and slang on
-every shipped build, and the configuration cases that cfg_check must
-reject), `make elab` (synthesis lint for latches, loops and undriven or
+every shipped build, the configuration cases that cfg_check must reject,
+and the ROM signature constants against their images), `make elab` (synthesis lint for latches, loops and undriven or
 multiply driven nets), `make formal` (SymbiYosys proofs, doc/formal.rst),
 the OpenOCD test of the TAP (`make access-openocd`), `make coverage` (the
 tests of dv/tests.list not marked nocov, under Verilator with line, branch
