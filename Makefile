@@ -102,20 +102,17 @@ lint: $(BUILD)/lint/misr_poly.ok
 $(BUILD)/lint/misr_poly.ok: rtl/sno_misr.sv doc/interface.rst dv/unit/cmp/misr_poly.py
 	$(call check,lint MISR polynomials,python3 dv/unit/cmp/misr_poly.py)
 
-# The ROM signature constants of each rtl/builds/<build>_sig.svh must be what
-# rtl/builds/rom_sig.py makes of the manifest <build>.roms and the images it
-# names, so a hand edit of an image or of the generated file fails.
+# The ROM signature constants of rtl/sno_rom_pkg.sv must be what
+# rtl/builds/rom_sig.py makes of the manifests rtl/builds/*.roms and the images
+# they name, so a hand edit of an image or of the generated file fails.
 ROM_MANIFESTS := $(wildcard rtl/builds/*.roms)
 ROM_IMAGES    := $(if $(ROM_MANIFESTS),$(wildcard $(shell awk '$$1 == "rom" { print $$3 }' $(ROM_MANIFESTS))))
 
-lint: $(ROM_MANIFESTS:rtl/builds/%.roms=$(BUILD)/lint/%.romsig)
+lint: $(BUILD)/lint/rom_sig.ok
 
-rtl/builds/%_sig.svh:
-	@echo "$@ is missing, run python3 rtl/builds/rom_sig.py gen rtl/builds/$*.roms"; exit 1
-
-$(BUILD)/lint/%.romsig: rtl/builds/%.roms rtl/builds/%_sig.svh rtl/builds/rom_sig.py rtl/sno_misr.sv \
-                        rtl/sno_pkg.sv $(ROM_IMAGES)
-	$(call check,lint ROM signatures $*,python3 rtl/builds/rom_sig.py check $<)
+$(BUILD)/lint/rom_sig.ok: $(ROM_MANIFESTS) rtl/sno_rom_pkg.sv rtl/builds/rom_sig.py rtl/sno_misr.sv \
+                          rtl/sno_pkg.sv $(ROM_IMAGES)
+	$(call check,lint ROM signatures,python3 rtl/builds/rom_sig.py check $(ROM_MANIFESTS))
 
 # Each dv/tests/cases/cfg_<rule>_<name>.sv breaks one rule of cfg_check and
 # must be stopped by the message of that rule. Rule 00 is a legal
@@ -484,7 +481,7 @@ gate:
 	  > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(GATE_DIR)/synth/synth.log; echo "gate: FAILED in synthesis"; exit 1; }
 	@echo "gate: netlist from X, log in $(GATE_DIR)/netlist.log"
 	@start=$$(date +%s); rc=0; \
-	timeout -k 10 $(GATE_TIMEOUT) $(call GATE_SIM_RUN,rtl/sno_pkg.sv $(GATE_DIR)/synth/$(GATE_TOP).v,-f dv/gate/tb_gate.f $(GATE_TEST),tb_top,$(GATE_SEED)) \
+	timeout -k 10 $(GATE_TIMEOUT) $(call GATE_SIM_RUN,rtl/sno_rom_pkg.sv rtl/sno_pkg.sv $(GATE_DIR)/synth/$(GATE_TOP).v,-f dv/gate/tb_gate.f $(GATE_TEST),tb_top,$(GATE_SEED)) \
 	  > $(GATE_DIR)/netlist.log 2>&1 || rc=$$?; \
 	$(call GATE_VERDICT,netlist,$(GATE_DIR)/netlist.log)
 

@@ -1738,11 +1738,11 @@ rtl/builds/rom_sig.py computes rom_signature from the image, the depth and
 width and the widest collar of the build, with M from
 ``sno_pkg::misr_width`` and P from the table of section 16.5, by the rule of
 section 17.2. It reads the ROM collars of a build from the manifest
-rtl/builds/<build>.roms and writes rtl/builds/<build>_sig.svh, a fragment of
-localparam declarations for ```include`` that says it is generated and holds
-M as <BUILD>_MISR_W and each constant as <BUILD>_SIG_<NAME>. make lint fails
-when that file differs from what the script makes of the manifest and its
-images.
+rtl/builds/<build>.roms and writes the package ``sno_rom_pkg``
+(rtl/sno_rom_pkg.sv), which says it is generated and holds each constant as
+<BUILD>_SIG_<NAME>, from every manifest. The configurations of sno_pkg take
+their rom_signature from it. make lint fails when that file differs from
+what the script makes of the manifests and their images.
 
 cfg_check also applies the rules listed below, and stops elaboration with
 the rule number given. Port type codes 4 to 7 are rejected by rule 4.
@@ -2016,7 +2016,7 @@ Controller Collar Type  Words   Bits  RL  Mux
 0          0      ROM   64      8     1   4
 0          1      SP    1,536   72    2   4
 0          2      ROM   1,536   9     3   8
-1          0      ROM   16,384  144   1   16
+1          0      ROM   16,384  144   2   16
 1          1      DP    1,024   32    3   8
 1          2      2P    256     16    1   8
 ========== ====== ===== ======= ===== === ===

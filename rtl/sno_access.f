@@ -1,3 +1,4 @@
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_sync.sv
 rtl/sno_rst_sync.sv

@@ -355,16 +355,51 @@ package sno_pkg;
     return cfg;
   endfunction
 
+  // ROM collars at the ends of the ranges beside each RAM port type. The ROM
+  // constants are generated from the test images (rtl/builds/rom_sig.py).
+  function automatic sno_collar_cfg_t rom_entry(int unsigned depth, int unsigned width,
+                                                int unsigned latency, int unsigned mux,
+                                                sno_row_perm_t row_perm, bit mirror,
+                                                logic [MISR_MAX_W-1:0] signature);
+    sno_collar_cfg_t entry;
+    entry               = collar_entry(PORT_ROM, depth, width, latency, mux, row_perm, mirror, 1);
+    entry.rom_signature = signature;
+    return entry;
+  endfunction
+
+  function automatic sno_cfg_t rom_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl         = 4'd2;
+    cfg.collars_per_ctrl = 5'd3;
+    cfg.ring_stages      = 2'd1;
+    cfg.spare_rows       = 3'd2;
+    cfg.spare_cols       = 2'd1;
+    cfg.fail_list        = 5'd4;
+    cfg.collar[0] = rom_entry(64, 8, 1, 4, perm_swap(0, 1), 1'b1,
+                              sno_rom_pkg::SNO_TOP_ROM_SIG_D64_W8);
+    cfg.collar[1] = collar_entry(PORT_SP, 1536, 72, 2, 4, perm_reverse(7), 1'b0, 4);
+    cfg.collar[2] = rom_entry(1536, 9, 3, 8, perm_swap(0, 5), 1'b0,
+                              sno_rom_pkg::SNO_TOP_ROM_SIG_D1536_W9);
+    cfg.collar[3] = rom_entry(16384, 144, 2, 16, perm_reverse(10), 1'b1,
+                              sno_rom_pkg::SNO_TOP_ROM_SIG_D16384_W144);
+    cfg.collar[4] = collar_entry(PORT_DP, 1024, 32, 3, 8, perm_swap(0, 1), 1'b1, 3);
+    cfg.collar[5] = collar_entry(PORT_2P, 256, 16, 1, 8, perm_identity(), 1'b0, 2);
+    return cfg;
+  endfunction
+
   // Reduced build for layout and gate-level simulation: the deepest
-  // single-port and the widest dual-port memory of controller 1
+  // single-port and the widest dual-port memory of controller 1, and a ROM
   function automatic sno_cfg_t small_cfg();
     sno_cfg_t cfg;
     cfg                  = default_cfg();
     cfg.num_ctrl         = 4'd1;
-    cfg.collars_per_ctrl = 5'd2;
+    cfg.collars_per_ctrl = 5'd3;
     for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
     cfg.collar[0] = default_collar(1, 0);
     cfg.collar[1] = default_collar(1, 1);
+    cfg.collar[2] = rom_entry(1024, 32, 2, 8, perm_swap(0, 2), 1'b1,
+                              sno_rom_pkg::SNO_TOP_SMALL_SIG_D1024_W32);
     return cfg;
   endfunction
 
@@ -372,6 +407,7 @@ package sno_pkg;
   localparam sno_cfg_t SNO_CFG_RING = ring_cfg();
   localparam sno_cfg_t SNO_CFG_MIN = min_cfg();
   localparam sno_cfg_t SNO_CFG_MAX = max_cfg();
+  localparam sno_cfg_t SNO_CFG_ROM = rom_cfg();
   localparam sno_cfg_t SNO_CFG_SMALL = small_cfg();
 
   // ==========================================================================
@@ -1114,6 +1150,7 @@ package sno_pkg;
     sno_pass_e          pass;
     logic               pass_first;
     logic               pass_last;
+    logic               signature;
   } sno_seq_op_t;
 
   // ==========================================================================

@@ -1,3 +1,4 @@
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_bg.sv
 rtl/sno_seq_builtin.sv

@@ -1,3 +1,4 @@
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 dv/cov/cov_access.sv
 dv/cov/cov_tap.sv

@@ -17,10 +17,11 @@ bounded: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS sno_pkg.sv sno_bira_search.sv sno_bira_collect.sv sno_bira_control.sv sno_bira.sv sno_fv_bira.sv --top sno_fv_bira
+read_slang -D SYNTHESIS sno_rom_pkg.sv sno_pkg.sv sno_bira_search.sv sno_bira_collect.sv sno_bira_control.sv sno_bira.sv sno_fv_bira.sv --top sno_fv_bira
 prep -top sno_fv_bira
 
 [files]
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_bira_search.sv
 rtl/sno_bira_collect.sv

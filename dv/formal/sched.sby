@@ -24,13 +24,14 @@ progress: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-part1: read_slang -D SYNTHESIS -G PART=1 sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
-part2: read_slang -D SYNTHESIS -G PART=2 sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
-part3: read_slang -D SYNTHESIS -G PART=3 sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
-cover: read_slang -D SYNTHESIS -G PART=0 sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
+part1: read_slang -D SYNTHESIS -G PART=1 sno_rom_pkg.sv sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
+part2: read_slang -D SYNTHESIS -G PART=2 sno_rom_pkg.sv sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
+part3: read_slang -D SYNTHESIS -G PART=3 sno_rom_pkg.sv sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
+cover: read_slang -D SYNTHESIS -G PART=0 sno_rom_pkg.sv sno_pkg.sv sno_sched_admit.sv sno_sched_quiesce.sv sno_sched_run.sv sno_sched_serve.sv sno_sched_period.sv sno_sched.sv sno_fv_sched.sv --top sno_fv_sched
 prep -top sno_fv_sched
 
 [files]
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_sched_admit.sv
 rtl/sno_sched_quiesce.sv

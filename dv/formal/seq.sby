@@ -19,13 +19,14 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-rl_1: read_slang -D SYNTHESIS -G RL=1 sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
-rl_2: read_slang -D SYNTHESIS -G RL=2 sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
-rl_3: read_slang -D SYNTHESIS -G RL=3 sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
-rl_any: read_slang -D SYNTHESIS -G RL=0 sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_1: read_slang -D SYNTHESIS -G RL=1 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_2: read_slang -D SYNTHESIS -G RL=2 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_3: read_slang -D SYNTHESIS -G RL=3 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_any: read_slang -D SYNTHESIS -G RL=0 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
 prep -top sno_fv_seq
 
 [files]
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_bg.sv
 rtl/sno_seq_builtin.sv

@@ -1,3 +1,4 @@
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 +incdir+dv/tb
 dv/tb/tb_apb_if.sv

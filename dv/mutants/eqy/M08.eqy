@@ -6,7 +6,7 @@
 # unmatched with the session state that guards its first read.
 
 [gold]
-read_slang -D SYNTHESIS gold/rtl/sno_pkg.sv gold/rtl/sno_ctrl_result.sv gold/rtl/sno_ctrl_run.sv --top sno_ctrl_run
+read_slang -D SYNTHESIS gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_ctrl_result.sv gold/rtl/sno_ctrl_run.sv --top sno_ctrl_run
 prep -top sno_ctrl_run
 flatten
 async2sync
@@ -14,7 +14,7 @@ sim -clock clk_i -resetn rst_n_i -rstlen 1 -n 1 -w
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS gate/rtl/sno_pkg.sv gate/rtl/sno_ctrl_result.sv gate/rtl/sno_ctrl_run.sv --top sno_ctrl_run
+read_slang -D SYNTHESIS gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_ctrl_result.sv gate/rtl/sno_ctrl_run.sv --top sno_ctrl_run
 prep -top sno_ctrl_run
 flatten
 async2sync

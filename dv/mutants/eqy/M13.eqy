@@ -6,7 +6,7 @@
 # unmatched with the receive state that guards its first read.
 
 [gold]
-read_slang -D SYNTHESIS gold/rtl/sno_pkg.sv gold/rtl/sno_net_crc.sv gold/rtl/sno_net_rx.sv gold/rtl/sno_net_node.sv --top sno_net_node
+read_slang -D SYNTHESIS gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_net_crc.sv gold/rtl/sno_net_rx.sv gold/rtl/sno_net_node.sv --top sno_net_node
 prep -top sno_net_node
 flatten
 async2sync
@@ -14,7 +14,7 @@ sim -clock clk_i -resetn rst_n_i -rstlen 1 -n 1 -w
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS gate/rtl/sno_pkg.sv gate/rtl/sno_net_crc.sv gate/rtl/sno_net_rx.sv gate/rtl/sno_net_node.sv --top sno_net_node
+read_slang -D SYNTHESIS gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_net_crc.sv gate/rtl/sno_net_rx.sv gate/rtl/sno_net_node.sv --top sno_net_node
 prep -top sno_net_node
 flatten
 async2sync

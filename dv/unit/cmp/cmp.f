@@ -1,3 +1,4 @@
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_bg.sv
 rtl/sno_ram_1r1w.sv

@@ -1,3 +1,4 @@
+rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_net_crc.sv
 rtl/sno_net_rx.sv
