@@ -219,6 +219,100 @@ module tb_rom_fault;
     tb_check(roms != 0, "model check: the build has no ROM collar");
   endtask
 
+  // Layout: every address and bit reaches one physical cell and back
+  task automatic layout_check(int unsigned gidx);
+    rom_geometry geo;
+    int unsigned bit_index;
+    int unsigned position;
+    int unsigned errors;
+    bit          seen[];
+    geo    = memories[gidx].geo;
+    errors = 0;
+    seen   = new[geo.rows * geo.columns];
+    for (int unsigned addr = 0; addr < geo.depth; addr++) begin
+      if (geo.address(geo.row_of(addr), geo.position_of(addr)) != addr) errors++;
+      for (int unsigned b = 0; b < geo.width; b++) begin
+        int unsigned line;
+        line = geo.column(b, geo.position_of(addr));
+        geo.line_of(line, bit_index, position);
+        if (bit_index != b || position != geo.position_of(addr)) errors++;
+        if (seen[geo.row_of(addr)*geo.columns+line]) errors++;
+        seen[geo.row_of(addr)*geo.columns+line] = 1'b1;
+      end
+    end
+    tb_check(errors == 0, $sformatf("model check: collar %0d layout has %0d mapping errors", gidx,
+                                    errors));
+  endtask
+
+  // Faults of each class may change only the reads and bits that their
+  // lines reach, and a wrong cell changes exactly its two reads in one bit
+  task automatic fault_model_check(int unsigned gidx, int unsigned per_kind);
+    rom_memory   mem;
+    rom_geometry geo;
+    rom_fault    fault;
+    word_t       latch;
+    word_t       data;
+    word_t       diff;
+    int unsigned addr;
+    int unsigned row;
+    int unsigned position;
+    int unsigned bit_index;
+    int unsigned line_position;
+    int unsigned other_bit;
+    int unsigned other_position;
+    int unsigned changed_reads;
+    int unsigned stray;
+    int unsigned cell_errors;
+    int unsigned selected;
+    mem         = memories[gidx];
+    geo         = mem.geo;
+    stray       = 0;
+    cell_errors = 0;
+    for (int kind = 0; kind < int'(ROM_KINDS); kind++) begin
+      for (int unsigned i = 0; i < per_kind; i++) begin
+        fault     = rom_fault::draw(geo, rom_kind_e'(kind));
+        mem.fault = fault;
+        latch     = '0;
+        changed_reads = 0;
+        geo.line_of(fault.line, bit_index, line_position);
+        geo.line_of(fault.other, other_bit, other_position);
+        for (int unsigned k = 0; k < 2 * geo.depth; k++) begin
+          addr     = k < geo.depth ? k : 2 * geo.depth - 1 - k;
+          data     = mem.faulty_read(addr, latch);
+          diff     = data ^ mem.words[addr];
+          row      = geo.row_of(addr);
+          position = geo.position_of(addr);
+          selected = fault.column_select ? position : row;
+          if (diff == '0) continue;
+          changed_reads++;
+          case (fault.kind)
+            ROM_CELL: begin
+              if (row != fault.row || position != line_position || diff != word_t'(1) << bit_index)
+                stray++;
+            end
+            ROM_BRIDGE_AND, ROM_BRIDGE_OR: begin
+              if (!((position == line_position && diff == word_t'(1) << bit_index) ||
+                    (position == other_position && diff == word_t'(1) << other_bit) ||
+                    (position == line_position && position == other_position &&
+                     diff == ((word_t'(1) << bit_index) | (word_t'(1) << other_bit)))))
+                stray++;
+            end
+            ROM_OPEN: if (position != line_position || diff != word_t'(1) << bit_index) stray++;
+            ROM_AF_SHARED: if (selected != fault.line && selected != fault.other) stray++;
+            default: if (selected != fault.line) stray++;
+          endcase
+        end
+        if (fault.kind == ROM_CELL && changed_reads != 2) cell_errors++;
+      end
+    end
+    mem.fault = null;
+    tb_check(stray == 0 && cell_errors == 0,
+             $sformatf("model check: collar %0d, %0d reads changed outside their fault's lines, %0d wrong cells not read twice",
+                       gidx, stray, cell_errors));
+    $display("INFO: model check, collar %0d: %0d faults of each class change only the reads their lines reach",
+             gidx, per_kind);
+  endtask
+
   // ==========================================================================
   // One session
   // ==========================================================================
@@ -785,7 +879,12 @@ module tb_rom_fault;
     end
     model_check();
     if (model_only) begin
-      if (tb_errors == 0) $display("PASS: ROM signature model against the build constants");
+      for (int g = 0; g < int'(N); g++) begin
+        if (!memories[g].geo.is_rom()) continue;
+        layout_check(g);
+        if (memories[g].geo.depth <= DEEP_WORDS) fault_model_check(g, memories[g].geo.depth < 256 ? 200 : 20);
+      end
+      if (tb_errors == 0) $display("PASS: ROM fault model, layouts and image signatures");
       else begin
         $display("FAIL: ROM signature model with %0d errors", tb_errors);
         $error("ROM signature model check failed");
