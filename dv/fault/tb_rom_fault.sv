@@ -141,13 +141,19 @@ module tb_rom_fault;
     repeat (count) @(posedge clk);
   endtask
 
+  typedef logic [32*SIG_WORDS-1:0] sig_words_t;
+
+  // Bits at and above M must read zero
   task automatic read_signature(int unsigned ctrl, logic [11:0] base, output sig_t value);
     logic [31:0] data;
-    value = '0;
+    sig_words_t  words;
     for (int w = 0; w < int'(SIG_WORDS); w++) begin
       regs.read(ctrl_reg(ctrl, base + 12'(4 * w)), data);
-      value[32*w+:32] = data;
+      words[32*w+:32] = data;
     end
+    tb_check((words >> M) == '0, $sformatf("signature at %h has bits set at or above M: %h", base,
+                                           words));
+    value = sig_t'(words);
   endtask
 
   function automatic string padded(string text, int unsigned width);
@@ -767,10 +773,12 @@ module tb_rom_fault;
 
   task automatic write_expect(int unsigned ctrl, int unsigned local_index, sig_t value);
     logic [11:0] base;
-    base = CTRL_SIG_EXPECT_BASE + 12'(SIG_EXPECT_STRIDE * local_index);
+    sig_words_t  words;
+    base  = CTRL_SIG_EXPECT_BASE + 12'(SIG_EXPECT_STRIDE * local_index);
+    words = sig_words_t'(value);
     for (int w = 0; w < int'(SIG_WORDS); w++) begin
-      regs.write(ctrl_reg(ctrl, base + 12'(4 * w)), value[32*w+:32]);
-      regs.read_check(ctrl_reg(ctrl, base + 12'(4 * w)), value[32*w+:32],
+      regs.write(ctrl_reg(ctrl, base + 12'(4 * w)), words[32*w+:32]);
+      regs.read_check(ctrl_reg(ctrl, base + 12'(4 * w)), words[32*w+:32],
                       $sformatf("SIG_EXPECT[%0d] word %0d", local_index, w));
     end
     regs.write(ctrl_reg(ctrl, base + 12'(4 * SIG_EXPECT_VALID_WORD)), 32'h1);
