@@ -78,6 +78,17 @@ module sno_fuse #(
     FUSE_READBACK = 4'd9
   } fuse_state_e;
 
+  // ROM collars have no spares and no chain stage
+  function automatic logic [(1 << TABLE_AW)-1:0] rom_mask();
+    logic [(1 << TABLE_AW)-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
+    return mask;
+  endfunction
+
+  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = rom_mask();
+  localparam logic [NUM_COLLARS-1:0] ROM_COLLARS = ROM_MASK[NUM_COLLARS-1:0];
+
   function automatic logic allocated(sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows,
                                      sno_spare_col_t [MAX_SPARE_COLS-1:0] cols);
     logic any;
@@ -155,6 +166,8 @@ module sno_fuse #(
   logic                              broken_q;
   logic                              check_failed;
   logic                              readback_done;
+  logic        [    NUM_COLLARS-1:0] held_set;
+  logic        [    NUM_COLLARS-1:0] held_clear;
 
   logic                              needs_record;
   logic                              otp_full;
@@ -163,7 +176,7 @@ module sno_fuse #(
 
   // A record is owed when the entry is repairable with spares in use and
   // differs from the last record in the OTP for that collar
-  assign needs_record = (table_rdata_i.status == BIRA_REPAIRABLE) && allocated(
+  assign needs_record = !ROM_MASK[index_q] && (table_rdata_i.status == BIRA_REPAIRABLE) && allocated(
       table_rdata_i.rows, table_rdata_i.cols
   ) && (!fused_read_q || (shadow_rdata != {table_rdata_i.cols, table_rdata_i.rows}));
   assign prog_start = (state_q == FUSE_COMPARE) && table_rvalid_i && needs_record && !otp_full;
@@ -341,6 +354,11 @@ module sno_fuse #(
     end
   end
 
+  // A ROM collar is never read back by a session, so only the readbacks of
+  // this unit move its held bit. Its word always matches.
+  assign held_set   = held_set_i & ~ROM_COLLARS;
+  assign held_clear = held_clear_i & ~ROM_COLLARS;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       held_q          <= '0;
@@ -351,22 +369,22 @@ module sno_fuse #(
       // A failed load or reload check updated no stage, so the held bits
       // stay. Only a readback that finds the chain broken clears them.
       if (check_failed) begin
-        held_q          <= (held_q | held_set_i) & ~held_clear_i;
+        held_q          <= (held_q | held_set) & ~held_clear;
         first_q         <= '0;
         mismatch_flag_q <= 1'b0;
         broken_q        <= 1'b1;
       end else if (readback_done && chain_error) begin
-        held_q          <= held_set_i;
+        held_q          <= held_set;
         first_q         <= '0;
         mismatch_flag_q <= 1'b0;
         broken_q        <= 1'b1;
       end else if (readback_done) begin
-        held_q          <= ~mismatch_q | held_set_i;
+        held_q          <= ~mismatch_q | held_set;
         first_q         <= mismatch_any_q ? GCOLLAR_W'(mismatch_first_q) : '0;
         mismatch_flag_q <= mismatch_any_q;
         broken_q        <= 1'b0;
       end else begin
-        held_q <= (held_q | held_set_i) & ~held_clear_i;
+        held_q <= (held_q | held_set) & ~held_clear;
       end
     end
   end
@@ -589,9 +607,9 @@ module sno_fuse #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i) check_failed |=> (held_q == (($past(
       held_q
   ) | $past(
-      held_set_i
+      held_set
   )) & ~$past(
-      held_clear_i
+      held_clear
   ))) && broken_q)
   else $error("a failed chain check changed the held bits");
 
@@ -599,13 +617,13 @@ module sno_fuse #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !readback_done |=> ($past(
       held_q
   ) & ~held_q) == $past(
-      held_clear_i & held_q
+      held_clear & held_q
   ))
   else $error("held bit cleared without a readback or a result that lost it");
 
   a_broken_readback_clears_held :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      readback_done && chain_error && (held_set_i == '0) |=> (held_q == '0) && broken_q)
+      readback_done && chain_error && (held_set == '0) |=> (held_q == '0) && broken_q)
   else $error("held bits survive a broken chain");
 
   a_reload_shifts_applied :
@@ -620,16 +638,43 @@ module sno_fuse #(
 
   a_held_only_by_readback :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      !readback_done && (held_set_i == '0) |=> (held_q & ~$past(
+      !readback_done && (held_set == '0) |=> (held_q & ~$past(
       held_q
   )) == '0)
   else $error("held bit set without a readback or a held result");
 
   a_mismatch_clears_held :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      readback_done && !chain_error && (held_set_i == '0) |=>
+      readback_done && !chain_error && (held_set == '0) |=>
       ((held_q & mismatch_q) == '0))
   else $error("a mismatching collar is still marked held");
+
+  // ROM collars
+  a_rom_held_by_readback :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !readback_done |=> ((held_q ^ $past(
+      held_q
+  )) & ROM_COLLARS) == '0)
+  else $error("held bit of a ROM collar changed outside a readback");
+
+  a_rom_held_follows_marker :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      readback_done |=> (held_q & ROM_COLLARS) == ($past(
+      chain_error
+  ) ? '0 : ROM_COLLARS))
+  else $error("held bit of a ROM collar does not follow the readback marker");
+
+  a_rom_never_named :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      mismatch_flag_q |-> !ROM_MASK[TABLE_AW'(first_q)])
+  else $error("FUSE_CHAIN names ROM collar %0d", $sampled(first_q));
+
+  a_rom_owes_no_record :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) prog_start |-> !ROM_MASK[index_q])
+  else $error("record programmed for ROM collar %0d", $sampled(index_q));
+
+  a_rom_entry_not_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !ROM_MASK[table_waddr_o])
+  else $error("power-up load wrote the entry of ROM collar %0d", $sampled(table_waddr_o));
 `endif
 
 endmodule

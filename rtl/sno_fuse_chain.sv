@@ -37,6 +37,50 @@ module sno_fuse_chain #(
   import sno_pkg::*;
 
   // ==========================================================================
+  // Chain stages
+  // ==========================================================================
+
+  // A ROM collar has no stage, so the streams carry the words of the other
+  // collars only. Each collar's next lower collar with a stage is a constant
+  // of the build, wrapping to the top one, so the walk down the chain needs
+  // no search at run time.
+  typedef logic [(1 << TABLE_AW)-1:0][TABLE_AW-1:0] collar_table_t;
+
+  function automatic int unsigned staged_collars();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) begin
+      if (CFG.collar[i].port_type != PORT_ROM) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned top_staged();
+    int unsigned top;
+    top = 0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) begin
+      if (CFG.collar[i].port_type != PORT_ROM) top = i;
+    end
+    return top;
+  endfunction
+
+  function automatic collar_table_t next_down_table();
+    collar_table_t next_down;
+    logic [TABLE_AW-1:0] below;
+    below = TABLE_AW'(top_staged());
+    for (int i = 0; i < (1 << TABLE_AW); i++) begin
+      next_down[i] = below;
+      if (i < int'(NUM_COLLARS) && CFG.collar[i].port_type != PORT_ROM) below = TABLE_AW'(i);
+    end
+    return next_down;
+  endfunction
+
+  localparam int unsigned STAGED = staged_collars();
+  localparam int unsigned CHAIN_LEN = STAGED * CHAIN_W;
+  localparam logic [TABLE_AW-1:0] TOP_STAGED = TABLE_AW'(top_staged());
+  localparam collar_table_t NEXT_DOWN = next_down_table();
+
+  // ==========================================================================
   // Stream layout
   // ==========================================================================
 
@@ -46,7 +90,6 @@ module sno_fuse_chain #(
   // captured data and must come back whole after L shifts.
   localparam logic [15:0] MARKER = 16'hA5C3;
   localparam int unsigned FIELD_W = 16;
-  localparam int unsigned CHAIN_LEN = NUM_COLLARS * CHAIN_W;
   localparam int unsigned CHAIN_LEN_W = clog2(CHAIN_LEN + 1);
   localparam int unsigned SENT_W = clog2(CHAIN_LEN + FIELD_W + 1);
   localparam int unsigned BIT_SEL_W = clog2(CHAIN_W);
@@ -80,9 +123,10 @@ module sno_fuse_chain #(
   // Entry fetch
   // ==========================================================================
 
-  // Entries are fetched from the last collar down to collar 0, because the
-  // first bits shifted in end up farthest from the unit and the first bits
-  // shifted out come from the last collar. A load fetches them twice.
+  // Entries are fetched from the last staged collar down to the first,
+  // because the first bits shifted in end up farthest from the unit and the
+  // first bits shifted out come from the last stage. A load fetches them
+  // twice.
   logic      [TABLE_AW-1:0] fetch_index_q;
   logic      [TABLE_AW+1:0] fetch_left_q;
   logic                     pending_q;
@@ -156,7 +200,7 @@ module sno_fuse_chain #(
       if (fetch && entry_gnt_i) begin
         pending_q     <= 1'b1;
         fetch_left_q  <= fetch_left_q - 1'b1;
-        fetch_index_q <= (fetch_index_q == '0) ? TABLE_AW'(NUM_COLLARS - 1) : fetch_index_q - 1'b1;
+        fetch_index_q <= NEXT_DOWN[fetch_index_q];
       end
       if (arrive) begin
         pending_q    <= 1'b0;
@@ -171,8 +215,8 @@ module sno_fuse_chain #(
           if (start_i) begin
             tx_state_q    <= readback_i ? TX_CAPTURE : TX_MARKER;
             readback_q    <= readback_i;
-            fetch_index_q <= TABLE_AW'(NUM_COLLARS - 1);
-            fetch_left_q  <= (TABLE_AW + 2)'(readback_i ? NUM_COLLARS : 2 * NUM_COLLARS);
+            fetch_index_q <= TOP_STAGED;
+            fetch_left_q  <= (TABLE_AW + 2)'(readback_i ? STAGED : 2 * STAGED);
             field_q       <= '0;
             crc_tx_q      <= CRC_INIT;
             sent_q        <= '0;
@@ -186,7 +230,7 @@ module sno_fuse_chain #(
           field_q  <= field_q + 1'b1;
           if (field_q == '1) begin
             tx_state_q   <= TX_DATA;
-            words_left_q <= (TABLE_AW + 1)'(NUM_COLLARS);
+            words_left_q <= (TABLE_AW + 1)'(STAGED);
           end
         end
 
@@ -215,7 +259,7 @@ module sno_fuse_chain #(
           field_q  <= field_q + 1'b1;
           if (field_q == '1) begin
             tx_state_q   <= TX_AGAIN;
-            words_left_q <= (TABLE_AW + 1)'(NUM_COLLARS);
+            words_left_q <= (TABLE_AW + 1)'(STAGED);
           end
         end
 
@@ -329,7 +373,7 @@ module sno_fuse_chain #(
         rx_state_q     <= readback_i ? RX_COMPARE : RX_SKIP;
         rx_count_q     <= '0;
         rx_offset_q    <= '0;
-        rx_collar_q    <= TABLE_AW'(NUM_COLLARS - 1);
+        rx_collar_q    <= TOP_STAGED;
         crc_rx_q       <= CRC_INIT;
         expect_valid_q <= 1'b0;
         word_bad_q     <= 1'b0;
@@ -357,7 +401,7 @@ module sno_fuse_chain #(
               word_bad_q     <= 1'b0;
               expect_valid_q <= 1'b0;
               rx_offset_q    <= '0;
-              rx_collar_q    <= rx_collar_q - 1'b1;
+              rx_collar_q    <= NEXT_DOWN[rx_collar_q];
             end
             if (rx_len_last) begin
               rx_state_q <= RX_MARKER;
@@ -451,6 +495,49 @@ module sno_fuse_chain #(
   a_capture_only_in_readback :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) chain_capture_o |-> readback_q)
   else $error("chain capture outside a readback");
+
+  // The chain of the build is (N - R) x CHAIN_W stages long, R being the
+  // number of ROM collars. A load shifts it twice and a readback once, each
+  // with a 16-bit field per pass.
+  function automatic int unsigned rom_collars();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) begin
+      if (CFG.collar[i].port_type == PORT_ROM) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [(1 << TABLE_AW)-1:0] rom_mask();
+    logic [(1 << TABLE_AW)-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
+    return mask;
+  endfunction
+
+  localparam int unsigned BUILD_CHAIN_LEN = (NUM_COLLARS - rom_collars()) * CHAIN_W;
+  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = rom_mask();
+
+  int unsigned shifts_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) shifts_q <= 0;
+    else if (start_i) shifts_q <= 0;
+    else if (shift_q) shifts_q <= shifts_q + 1;
+  end
+
+  a_chain_length :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      done_o |-> shifts_q == (readback_q ? BUILD_CHAIN_LEN + FIELD_W : 2 * (BUILD_CHAIN_LEN + FIELD_W)))
+  else $error("chain stream of %0d shifts for a chain of %0d stages", shifts_q, BUILD_CHAIN_LEN);
+
+  a_fetch_has_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) entry_req_o |-> !ROM_MASK[entry_index_o])
+  else $error("chain fetch of ROM collar %0d", $sampled(entry_index_o));
+
+  a_word_has_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) word_valid_o |-> !ROM_MASK[word_collar_o])
+  else $error("readback word of ROM collar %0d", $sampled(word_collar_o));
 
   a_compare_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

@@ -46,6 +46,16 @@ module sno_fuse_load #(
 
   typedef logic [RECORD_WORDS-1:0][OTP_DATA_W-1:0] copy_t;
 
+  // A record of a ROM collar is bad, as one of a collar at or above N is
+  function automatic logic [(1 << GCOLLAR_W)-1:0] repairable_mask();
+    logic [(1 << GCOLLAR_W)-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type != PORT_ROM);
+    return mask;
+  endfunction
+
+  localparam logic [(1 << GCOLLAR_W)-1:0] REPAIRABLE = repairable_mask();
+
   // ==========================================================================
   // Copy checks
   // ==========================================================================
@@ -74,8 +84,7 @@ module sno_fuse_load #(
     logic                           good;
     row_state = {words[1][29:28], words[1][13:12], words[0][29:28], words[0][13:12]};
     col_state = {words[2][25:24], words[2][9:8]};
-    good = (remainder == '0) && (words[3][31:24] == RECORD_MARK) &&
-        (int'(words[3][22:16]) < NUM_COLLARS);
+    good = (remainder == '0) && (words[3][31:24] == RECORD_MARK) && REPAIRABLE[words[3][22:16]];
     for (int spare = 0; spare < int'(MAX_SPARE_ROWS); spare++) begin
       if (row_state[spare] == 2'd3) good = 1'b0;
       if (spare >= int'(SPARE_ROWS) && row_state[spare] != SPARE_FREE) good = 1'b0;
@@ -245,7 +254,7 @@ module sno_fuse_load #(
 
   a_record_collar :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      record_valid_o |-> int'(record_collar_o) < NUM_COLLARS)
+      record_valid_o |-> REPAIRABLE[GCOLLAR_W'(record_collar_o)])
   else $error("fuse record for collar %0d", record_collar_o);
 `endif
 

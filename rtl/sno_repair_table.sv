@@ -50,6 +50,18 @@ module sno_repair_table #(
   // Storage
   // ==========================================================================
 
+  // A ROM collar has no spares, so its entry keeps every spare FREE and
+  // status NONE. A result write to it is dropped here, and only the applied
+  // flag can change.
+  function automatic logic [(1 << TABLE_AW)-1:0] rom_mask();
+    logic [(1 << TABLE_AW)-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
+    return mask;
+  endfunction
+
+  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = rom_mask();
+
   // The RAM holds no reset, so an entry reads as all spares FREE until its
   // first write after reset. The applied flags live in flops beside it, so
   // that a result can set one without a read-modify-write of the RAM.
@@ -78,7 +90,7 @@ module sno_repair_table #(
     else if (regs_req_i) raddr = regs_raddr_i;
   end
 
-  assign we    = we_i || fuse_we_i;
+  assign we    = (we_i && !ROM_MASK[waddr_i]) || fuse_we_i;
   assign waddr = fuse_we_i ? fuse_waddr_i : waddr_i;
   assign wdata = fuse_we_i ? fuse_wdata_i : wdata_i;
 
@@ -173,6 +185,23 @@ module sno_repair_table #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       !we |-> ((applied_q & ~applied_next) == '0))
   else $error("repair table applied flag cleared without a write");
+
+  a_rom_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) we |-> !ROM_MASK[waddr])
+  else $error("repair table entry of ROM collar %0d written", $sampled(waddr));
+
+  // Every read of a ROM entry shows spares FREE and status NONE
+  logic read_rom_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) read_rom_q <= 1'b0;
+    else read_rom_q <= re && ROM_MASK[raddr];
+  end
+
+  a_rom_entry_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      read_rom_q |-> (rdata.rows == '0) && (rdata.cols == '0) && (rdata.status == BIRA_NONE))
+  else $error("repair table entry of a ROM collar reads %h", rdata);
 
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !(we_i && fuse_we_i))
