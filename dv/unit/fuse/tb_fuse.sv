@@ -12,7 +12,7 @@ module tb_fuse;
   localparam int unsigned LOAD_BUDGET = 666_000;
   localparam longint LOAD_TIMEOUT = 200_000;
   localparam int unsigned RANDOM_RUNS = 200;
-  localparam int unsigned READBACK_BUDGET = TB_COLLARS * CHAIN_W + 64;
+  localparam int unsigned READBACK_BUDGET = TB_CHAIN_LEN + 64;
 
   typedef enum int {
     CHAIN_GOOD   = 0,
@@ -52,8 +52,8 @@ module tb_fuse;
   logic                        chain_shift;
   logic                        chain_update;
   logic                        chain_capture;
-  logic         [TB_COLLARS:0] chain;
-  logic         [TB_COLLARS:0] chain_link;
+  logic         [TB_STAGES:0] chain;
+  logic         [TB_STAGES:0] chain_link;
 
   logic                        fuse_table_req;
   logic         [TABLE_AW-1:0] fuse_table_raddr;
@@ -251,7 +251,9 @@ module tb_fuse;
 
   assign chain[0] = chain_out;
 
-  for (genvar g = 0; g < int'(TB_COLLARS); g++) begin : g_stage
+  // A ROM collar passes the chain straight through, so stage g is the
+  // repair register of the g-th collar that is not a ROM
+  for (genvar g = 0; g < int'(TB_STAGES); g++) begin : g_stage
     sno_red_t red;
 
     sno_collar_repair #(
@@ -265,16 +267,23 @@ module tb_fuse;
         .chain_update_i (chain_update),
         .chain_capture_i(chain_capture),
         .load_i         (preset_load),
-        .repair_i       (preset_value[g]),
+        .repair_i       (preset_value[TB_STAGE_COLLAR[g]]),
         .update_o       (),
         .red_o          (red)
     );
 
-    assign stage_update[g] = u_repair.update_q;
-    assign stage_red[g]    = red;
+    assign stage_update[TB_STAGE_COLLAR[g]] = u_repair.update_q;
+    assign stage_red[TB_STAGE_COLLAR[g]]    = red;
   end
 
-  assign last_stage_bit1 = g_stage[TB_COLLARS-1].u_repair.shift_q[1];
+  for (genvar g = 0; g < int'(TB_COLLARS); g++) begin : g_rom
+    if (is_rom(g)) begin : g_none
+      assign stage_update[g] = '0;
+      assign stage_red[g]    = '0;
+    end
+  end
+
+  assign last_stage_bit1 = g_stage[TB_STAGES-1].u_repair.shift_q[1];
 
   // Chain faults on the return path, and a broken link into one stage
   chain_mode_e chain_mode;
@@ -282,14 +291,14 @@ module tb_fuse;
   int          broken_link;
   logic        broken_value;
 
-  for (genvar g = 0; g < int'(TB_COLLARS); g++) begin : g_link
+  for (genvar g = 0; g < int'(TB_STAGES); g++) begin : g_link
     assign chain_link[g] = (broken_link == g) ? broken_value : chain[g];
   end
-  assign chain_link[TB_COLLARS] = chain[TB_COLLARS];
+  assign chain_link[TB_STAGES] = chain[TB_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) extra_stage_q <= 1'b0;
-    else if (chain_shift) extra_stage_q <= chain[TB_COLLARS];
+    else if (chain_shift) extra_stage_q <= chain[TB_STAGES];
   end
 
   always_comb begin
@@ -298,7 +307,7 @@ module tb_fuse;
       CHAIN_STUCK1: chain_return = 1'b1;
       CHAIN_LONG:   chain_return = extra_stage_q;
       CHAIN_SHORT:  chain_return = last_stage_bit1;
-      default:      chain_return = chain[TB_COLLARS];
+      default:      chain_return = chain[TB_STAGES];
     endcase
   end
 
@@ -310,6 +319,14 @@ module tb_fuse;
   int unsigned capture_pulses;
   int unsigned fuse_events;
   int unsigned chain_events;
+
+  // Bits leaving the last stage, one per shift, since the last reset or
+  // command
+  bit returned[$];
+
+  always @(posedge clk) begin
+    if (rst_n && chain_shift) returned.push_back(chain_return);
+  end
 
   always @(posedge clk) begin
     if (rst_n && chain_update) update_pulses++;
@@ -377,6 +394,7 @@ module tb_fuse;
     capture_pulses = 0;
     fuse_events    = 0;
     chain_events   = 0;
+    returned.delete();
     foreach (preset_value[g]) begin
       for (int i = 0; i < int'(CHAIN_W); i += 32) preset_value[g][i+:32] = $urandom;
     end
@@ -455,6 +473,7 @@ module tb_fuse;
         fail($sformatf("%s: table %0d is %h, expected %h", name, i, entry,
                        expect_load.table_entry[i]));
       end
+      if (is_rom(i)) continue;
       if (!chain_ok) stage = preset_value[i];
       else if (expect_load.fused[i]) stage = expect_load.table_entry[i][CHAIN_W-1:0];
       else stage = '0;
@@ -530,7 +549,12 @@ module tb_fuse;
   // Tests
   // ==========================================================================
 
+  `include "tb_fuse_steps.svh"
+`ifdef TB_FUSE_CFG
+  `include "tb_fuse_rom_tests.svh"
+`else
   `include "tb_fuse_tests.svh"
+`endif
 
   initial begin
     rst_n       = 1'b0;
@@ -552,28 +576,7 @@ module tb_fuse;
     broken_link = -1;
     broken_value = 1'b0;
 
-    test_empty();
-    test_records();
-    test_supersede();
-    test_one_bad_copy();
-    test_both_bad();
-    test_copies_differ();
-    test_copy_a_blank();
-    test_chain_faults();
-    test_readback_pass();
-    test_readback_stuck();
-    test_readback_broken_link();
-    test_readback_flipped_bit();
-    test_reload_after_failure();
-    test_failed_reload_keeps_held();
-    test_reload_sets_applied();
-    test_readback_rules();
-    test_held_results();
-    test_program();
-    test_program_verify();
-    test_otp_full();
-    test_random_damage();
-    test_load_time();
+    run_tests();
 
     if (failures == 0) $display("PASS tb_fuse");
     else $fatal(1, "FAIL tb_fuse: %0d checks failed", failures);

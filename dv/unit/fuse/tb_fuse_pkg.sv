@@ -6,7 +6,11 @@ package tb_fuse_pkg;
 
   import sno_pkg::*;
 
+`ifdef TB_FUSE_CFG
+  localparam sno_cfg_t TB_CFG = `TB_FUSE_CFG;
+`else
   localparam sno_cfg_t TB_CFG = SNO_CFG_DEFAULT;
+`endif
   localparam int unsigned TB_COLLARS = int'(TB_CFG.num_ctrl) * int'(TB_CFG.collars_per_ctrl);
   localparam int unsigned OTP_WORDS = 1 << OTP_ADDR_W;
   localparam int unsigned COPY_B = OTP_WORDS / 2;
@@ -15,6 +19,43 @@ package tb_fuse_pkg;
 
   typedef logic [OTP_DATA_W-1:0] word_t;
   typedef word_t record_t[4];
+
+  // ==========================================================================
+  // ROM collars and chain stages
+  // ==========================================================================
+
+  function automatic bit is_rom(int collar);
+    return TB_CFG.collar[collar].port_type == PORT_ROM;
+  endfunction
+
+  function automatic int unsigned rom_count();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < int'(TB_COLLARS); i++) count += is_rom(i);
+    return count;
+  endfunction
+
+  localparam int unsigned TB_ROMS = rom_count();
+  localparam int unsigned TB_STAGES = TB_COLLARS - TB_ROMS;
+  localparam int unsigned TB_CHAIN_LEN = TB_STAGES * CHAIN_W;
+
+  typedef int stage_list_t[TB_STAGES];
+
+  // Collar of each chain stage, from the one next to chain_o
+  function automatic stage_list_t stage_collars();
+    stage_list_t list;
+    int          position;
+    position = 0;
+    for (int i = 0; i < int'(TB_COLLARS); i++) begin
+      if (!is_rom(i)) begin
+        list[position] = i;
+        position++;
+      end
+    end
+    return list;
+  endfunction
+
+  localparam stage_list_t TB_STAGE_COLLAR = stage_collars();
 
   // ==========================================================================
   // Record encoding
@@ -62,6 +103,7 @@ package tb_fuse_pkg;
     entry.cols[1] = words[2][25:16];
     collar        = int'(words[3][22:16]);
     if (crc != words[3][15:0] || words[3][31:24] != MARK || collar >= int'(TB_COLLARS)) return 0;
+    if (is_rom(collar)) return 0;
     for (int s = 0; s < int'(MAX_SPARE_ROWS); s++) begin
       state = entry.rows[s].state;
       if (state == 2'd3 || (s >= int'(TB_CFG.spare_rows) && state != 2'd0)) return 0;
