@@ -23,6 +23,9 @@ record for every table entry that the OTP does not yet hold (program), reads
 the chain back (readback) or shifts the repair table into the collars again
 (reload).
 
+A ROM collar has no spares and no chain stage. The unit skips it in every
+chain stream and never writes a record for it (section "ROM collars").
+
 The unit is built from four parts. sno_fuse_load reads and checks records,
 sno_fuse_chain streams, checks and reads back the repair chain,
 sno_fuse_prog writes one record with read-back verify, and sno_fuse
@@ -46,7 +49,7 @@ rst_n_i          in    logic           Core reset, active low, asynchronous
 otp_req_o        out   otp_req_t       OTP word request
 otp_rsp_i        in    otp_rsp_t       OTP word response
 chain_o          out   logic           Repair chain serial out, to collar 0
-chain_i          in    logic           Repair chain return, from collar N−1
+chain_i          in    logic           Repair chain return, from the last stage
 chain_shift_o    out   logic           Shift every chain stage this cycle
 chain_update_o   out   logic           Copy every shift stage to its update stage
 chain_capture_o  out   logic           Copy every update stage to its shift stage
@@ -118,7 +121,7 @@ is how the loader checks it. The record mark makes a written copy never
 blank.
 
 A copy is good when its CRC remainder is zero, its mark is 0x5A, its collar is
-below N, no spare has state 3, and every spare beyond ``CFG.spare_rows`` and
+below N and not a ROM collar, no spare has state 3, and every spare beyond ``CFG.spare_rows`` and
 ``CFG.spare_cols`` is FREE. A copy is blank when all four words are zero. A
 slot is blank only when both copies are blank.
 
@@ -155,19 +158,19 @@ held bits show which collars hold their entry.
 Repair chain load
 =================
 
-The chain runs from chain_o through the shift stage of every collar, collar 0
-first, and returns on chain_i. With L = N × CHAIN_W it is L flops long. The
-unit shifts the stream listed below, one bit per cycle, with chain_o and
-chain_shift_o both registered.
+The chain runs from chain_o through the shift stage of every collar that is
+not a ROM, collar 0 first, and returns on chain_i. With R ROM collars and
+L = (N − R) × CHAIN_W it is L flops long. The unit shifts the stream listed
+below, one bit per cycle, with chain_o and chain_shift_o both registered.
 
-============ ========= ===============================================================
+============ ========= ===================================================================
 Segment      Bits      Content
-============ ========= ===============================================================
+============ ========= ===================================================================
 Marker       16        0xA5C3, bit 0 first
-Data         L         Collar N−1 down to collar 0, each CHAIN_W bits, bit 0 first
+Data         L         Collars with a stage, highest first, each CHAIN_W bits, bit 0 first
 CRC          16        CRC-16/CCITT of the data bits in shift order, bit 15 first
 Data again   L         The same data
-============ ========= ===============================================================
+============ ========= ===================================================================
 
 The data word of a collar is {applied, columns, rows} of its entry, which is
 {1, spares} for a collar with a used record and zero otherwise. Sending the
@@ -209,8 +212,8 @@ Marker       16        0xA5C3, bit 0 first
 Fill         L         Zero
 ============ ========= =================================================
 
-The first L bits that return are the captured words, collar N−1 first, each
-least significant bit first. They are compared bit by bit with the table
+The first L bits that return are the captured words, highest collar first,
+each least significant bit first. They are compared bit by bit with the table
 entry of the same collar, status field excluded ({applied, columns, rows}).
 The last 16 bits that return must be the marker. A marker that does not
 come back whole means the chain is broken, and then no word is trusted.
@@ -231,7 +234,7 @@ stage and no redundancy pin changes, because chain_update_o stays low and
 the shift stages drive no pin. The shift stages hold the fill afterwards.
 
 The table is read through its fuse port, which yields to the scheduler and
-the register reads. Entries are fetched from collar N−1 down, one ahead of
+the register reads. Entries are fetched from the highest collar with a stage down, one ahead of
 the word being compared, and a shift is issued only once the entry of the
 bit it returns has arrived, so a busy table port slows the readback but
 never breaks the compare.
@@ -280,7 +283,7 @@ Programming
 ===========
 
 A program command scans the table from collar 0 to collar N−1. A record is
-owed for a collar when its entry has status REPAIRABLE, at least one spare of
+owed for a collar that is not a ROM when its entry has status REPAIRABLE, at least one spare of
 the build that is not FREE, and spares that differ from the last good record
 of that collar (or no record at all). The applied flag and the status are not
 compared. Each owed record goes into the next free slot. The slot number
@@ -312,6 +315,34 @@ subset of the record word.
 A core reset during programming can leave a partly written record. The next
 load reports it as a bad copy or as a FUSE error, and the next program
 command writes the record again if no good copy of it survived.
+
+ROM collars
+===========
+
+A ROM collar has no spares, no repair register and no chain stage, so its
+chain input passes straight to its chain output. The differences listed
+below apply to every ROM collar of a build.
+
+=========================== ===================================================
+Item                        Rule
+=========================== ===================================================
+Table entry                 Every spare FREE and status NONE. A RESULT never
+                            writes it and never sets its applied flag. Only a
+                            reload sets the applied flag
+Record copy                 Bad when its collar field names a ROM collar
+Program command             Owes no record for a ROM collar
+Chain streams               Carry no word for a ROM collar
+Readback and chain check    A ROM collar counts as a collar whose word matches
+Held bit                    Set by a readback whose marker returns, cleared by
+                            one whose marker does not, kept by a failed load
+                            or reload check. RESULTs never change it
+FUSE_CHAIN                  Never names a ROM collar
+=========================== ===================================================
+
+The held bit of a ROM collar, and with it repair_ready_o, therefore follows
+the power-up load as for a collar whose entry is empty. The stages of the
+chain are found at elaboration from the configuration, and each collar's
+next lower collar with a stage is a constant table of the build.
 
 Registers
 =========
@@ -364,8 +395,11 @@ Verification
 ============
 
 The unit testbench (dv/unit/fuse, top tb_fuse) connects sno_fuse to the real
-repair table, the hub registers and a chain of N sno_collar_repair stages of
-the default build. Programming is started through FUSE_CTRL, and the results
+repair table, the hub registers and a chain of one sno_collar_repair stage per
+collar that is not a ROM, with ROM collars as plain wires. It runs on the
+default build (dv/unit/fuse/fuse.f) and on the builds ``SNO_CFG_ROM``
+(fuse_rom.f) and ``SNO_CFG_SMALL`` (fuse_small.f), which place ROM collars
+first, last, side by side and between RAM collars. Programming is started through FUSE_CTRL, and the results
 are read back through FUSE_STATUS, FUSE_WARN and INT_STATUS as well as at the
 ports. Its OTP model sets stuck bits per word and can vary its latency. A
 reference model in testbench classes encodes records with a bit-serial CRC and
@@ -382,7 +416,7 @@ link into one stage) or by forcing an update stage. Every readback checks
 that no update stage and no redundancy pin changed, and every reload that
 the pins of collars already holding their entry did not change and that the
 OTP was not read. repair_ready_o is compared with the AND of the held bits
-in every cycle. The tests are listed below.
+in every cycle. The tests of the default build are listed below.
 
 ======================= =============================================================
 Test                    Case
@@ -427,5 +461,33 @@ random damage           200 power-ups with random records, bit flips, blank copi
 load time               Blank and full OTP, printed and checked against 2 ms
 ======================= =============================================================
 
+The builds with ROM collars run the tests listed below. Besides the checks of
+every load, each load, reload and readback checks the number of bits that
+return and that the marker comes back after exactly L shifts. The reference
+model rejects every copy that names a ROM collar.
+
+======================= =============================================================
+Test                    Case
+======================= =============================================================
+rom load                One record for every collar with a stage, then a blank
+                        OTP, ROM held bits set, ROM entries empty
+rom records             Copies naming ROM collars beside good copies, in both
+                        copies and beside a blank copy, later slots still read
+rom chain faults        Stuck at 0 and 1, one bit long and short, ROM held bits
+                        clear
+rom readback            Flipped bits in the first and last stage named in
+                        FUSE_CHAIN, a broken return clearing the ROM held bits,
+                        a failed reload keeping them, a reload setting them and
+                        the applied flag of the ROM entries
+rom results             Held and lost results on ROM collars change nothing,
+                        result writes to ROM entries are dropped
+rom program             Every entry written, records owed only for collars with a
+                        stage, exact OTP image, power-up from it
+rom random              40 power-ups with random records over every collar,
+                        damage and varying OTP latency
+======================= =============================================================
+
 The testbench passes in the simulator with seeds 1 to 3 (fuse_unit_1 to
-fuse_unit_3), the last two from a random start state of sno_fuse.
+fuse_unit_3), the last two from a random start state of sno_fuse, on
+``SNO_CFG_ROM`` with seeds 1 and 2 (fuse_rom_1, and fuse_rom_2 from a random
+start state) and on ``SNO_CFG_SMALL`` with seed 1 (fuse_small_1).
