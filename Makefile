@@ -364,8 +364,21 @@ SYNTH_CLOCKS  := clk tck
 SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_SDC     := syn/$(SYNTH_TOP).sdc
 
-synth: $(SYNTH_DIR)/summary.txt
-	@$(call SYNTH_CHECK,$(SYNTH_DIR),$(SYNTH_CLOCKS))
+# The sweep build SNO_CFG_ROM is synthesized too, so the ROM collar and the
+# signature logic at M = 144 are timed.
+SYNTH_SWEEP     := sno_top_rom
+SYNTH_SWEEP_DIR := $(BUILD)/synth/$(SYNTH_SWEEP)
+
+synth: $(SYNTH_DIR)/summary.txt $(SYNTH_SWEEP_DIR)/summary.txt
+	@echo "synth: $(SYNTH_TOP)"; $(call SYNTH_CHECK,$(SYNTH_DIR),$(SYNTH_CLOCKS))
+	@echo "synth: $(SYNTH_SWEEP)"; $(call SYNTH_CHECK,$(SYNTH_SWEEP_DIR),$(SYNTH_CLOCKS))
+
+$(SYNTH_SWEEP_DIR)/summary.txt: rtl/builds/$(SYNTH_SWEEP).f $(SYNTH_SDC) $(RTL_INPUTS) $(RTL_INPUTS_SWEEP) tools/synth.tcl
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 1; }
+	@echo "synth: $(SYNTH_SWEEP), log in $(@D)/synth.log"
+	@$(call SYNTH_RUN,$<,$(SYNTH_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(@D)) > $(@D)/synth.log 2>&1 \
+	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "synth: FAILED ($(@D)/synth.log)"; exit 1; }
 
 $(SYNTH_DIR)/summary.txt: rtl/$(SYNTH_TOP).f $(SYNTH_SDC) $(RTL_INPUTS) tools/synth.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)

@@ -86,16 +86,17 @@ targets are the customer's.
 
 `make ci` is the test command. It runs `make lint` (Verilator and slang on
 every shipped build, the configuration cases that cfg_check must reject,
-and the ROM signature constants against their images), `make elab` (synthesis lint for latches, loops and undriven or
-multiply driven nets), `make formal` (SymbiYosys proofs, doc/formal.rst),
-the OpenOCD test of the TAP (`make access-openocd`), `make coverage` (the
-tests of dv/tests.list not marked nocov, under Verilator with line, branch
-and cover-point counting), `make test-rest` (the tests marked nocov, in the
-simulator) and `make mutants` (the planted faults of
-dv/mutants/mutants.tsv, whose baselines come from the two test runs). Each
-test of the list runs once. The top-level tests are classes selected by
-`+test`, so each testbench is built once per build configuration.
-`make test` runs the whole list in the simulator and is not part of CI.
+and the ROM signature constants against their images), `make elab`
+(synthesis lint for latches, loops and undriven or multiply driven nets),
+`make formal` (SymbiYosys proofs, doc/formal.rst), the OpenOCD test of the
+TAP (`make access-openocd`), `make coverage` (the tests of dv/tests.list
+not marked nocov, under Verilator with line, branch and cover-point
+counting), `make test-rest` (the tests marked nocov, in the simulator) and
+`make mutants` (the planted faults of dv/mutants/mutants.tsv, whose
+baselines come from the two test runs). Each test of the list runs once.
+The top-level tests are classes selected by `+test`, so each testbench is
+built once per build configuration. `make test` runs the whole list in the
+simulator and is not part of CI.
 
 The stage times of .ci/run on a clean clone with an empty HOME are listed
 below. The two runs overlapped in time on one machine of eight cores, one
