@@ -556,8 +556,11 @@ module tb_fuse;
   `include "tb_fuse_tests.svh"
 `endif
 
+  // The reset falls at time 1, so that a random start state is cleared by
+  // its edge before the first clock edge samples it
   initial begin
-    rst_n       = 1'b0;
+    rst_n       = 1'b1;
+    #1 rst_n    = 1'b0;
     cycle       = 0;
     failures    = 0;
     chain_mode  = CHAIN_GOOD;
