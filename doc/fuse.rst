@@ -121,9 +121,9 @@ is how the loader checks it. The record mark makes a written copy never
 blank.
 
 A copy is good when its CRC remainder is zero, its mark is 0x5A, its collar is
-below N and not a ROM collar, no spare has state 3, and every spare beyond ``CFG.spare_rows`` and
-``CFG.spare_cols`` is FREE. A copy is blank when all four words are zero. A
-slot is blank only when both copies are blank.
+below N and not a ROM collar, no spare has state 3, and every spare beyond
+``CFG.spare_rows`` and ``CFG.spare_cols`` is FREE. A copy is blank when all
+four words are zero. A slot is blank only when both copies are blank.
 
 Power-up load
 =============
@@ -234,10 +234,10 @@ stage and no redundancy pin changes, because chain_update_o stays low and
 the shift stages drive no pin. The shift stages hold the fill afterwards.
 
 The table is read through its fuse port, which yields to the scheduler and
-the register reads. Entries are fetched from the highest collar with a stage down, one ahead of
-the word being compared, and a shift is issued only once the entry of the
-bit it returns has arrived, so a busy table port slows the readback but
-never breaks the compare.
+the register reads. Entries are fetched from the highest collar with a stage
+down, one ahead of the word being compared, and a shift is issued only once
+the entry of the bit it returns has arrived, so a busy table port slows the
+readback but never breaks the compare.
 
 Reload and recovery
 ===================
