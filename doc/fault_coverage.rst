@@ -585,6 +585,135 @@ the scramble table off the logical checkerboard places equal values on
 about 30 % of the neighbor pairs, and those bridges are never excited.
 These figures are a report, not a pass criterion.
 
+Signature test
+==============
+
+ROM faults
+----------
+
+ROM fault detection is measured on the sweep build SNO_CFG_ROM by the
+testbench dv/fault/tb_rom_fault.sv (file list dv/fault/rom_fault.f). The
+ROM collars read their images from dv/tests/cases. Every session is a
+normal session with the ROM collars of one controller in MASK, and each
+collar carries at most one fault. A fault sits on a physical row, bit line
+or decoder line and reaches the words through the collar's row
+permutation, mux and mirror. A bit line is a physical column as section 2
+gives it. The classes are listed below.
+
+============== ================================================================
+Class          Behaviour in the model
+============== ================================================================
+Wrong cell     The cell holds the inverse of its image bit
+AND, OR bridge Bit lines k and k + 1 both read the AND (OR) of their two cells
+               in the selected row
+AF no word     Decoder line x selects nothing, and the read gives all zeros or
+               all ones
+AF two words   x selects x and y, read as a wired AND or OR
+AF shared      x and y both select x and y
+AF other word  x selects y
+Open bit line  The IO of the open bit line gives the bit that its sense
+               amplifier latched on the previous read
+============== ================================================================
+
+A decoder line is the word line of a physical row or the select line of a
+mux position, each in half of the placements. Line y differs from x in one
+address bit, and the wired level is drawn for each fault.
+
+The testbench model takes the image and the fault and gives the 2n reads of
+the pass in the order of the interface specification (section 17.2), and
+their signature. The macro model answers the reads that the design issues
+with the same fault and requires exactly those 2n reads on consecutive
+cycles, with no write. A fault is detected when it changes at least one
+read of the model and the RESULT of its collar is FAIL. A fault whose
+changed reads leave the signature equal to rom_signature has aliased and
+counts as a miss. A fault that changes no read is counted apart and is not
+detected, so the figure is taken over every drawn fault. Each session is
+also checked as listed below, and any failed check fails the test.
+
+- Each ROM collar of MASK ends FAIL exactly when the model signature
+  differs from rom_signature, and every other RESULT field is zero.
+- Each FAIL makes exactly one record, with valid, signature and the collar
+  index set and every other field zero, in collar order. FAIL_COUNT and
+  FIFO_COUNT equal the number of failing collars, with no overflow.
+- SIG_LAST and SIG_LAST_INFO give the model signature of the last collar,
+  and SIG_INFO, SIG_SEEN and SIG_PRED the first failing collar with its
+  model signature and rom_signature. Signature bits at and above M read
+  zero.
+- Each controller runs its ROM collars without a fault before the first
+  fault and after the last, and every collar must pass.
+
+The plan is drawn from the seed before the first clock edge. The 16,384-word
+ROM of controller 1 takes 20 faults, because its pass is 32,768 reads long,
+and the 64-word and 1,536-word ROMs of controller 0 share the other 980.
+Each collar deals the eight classes in turn, and the two controllers run at
+the same time.
+
+The test rom_fault_model checks the model alone. The model's signature of
+each image must equal the constant of the build, every address and bit of
+each ROM collar must reach a cell of its own, and the faults of each class
+may change only the reads and bits that their lines reach.
+
+Table content check
+-------------------
+
+The content check runs on the 2P collar of 256 words of 16 bits
+(controller 1, collar 2) in the same testbench. The table is random content
+from the seed, loaded into the macro model, and SIG_EXPECT of the collar
+holds its model signature. Every session is transparent with one SIGNATURE
+pair. Each of 1,000 sessions first inverts one to all bits of one word,
+both drawn at random, and the word is restored after the session. Such a
+session must end FAIL with one signature record, SIG_LAST must equal the
+model signature of the corrupted table, and the macro must see exactly the
+2n reads of the pass and no write. A session on the intact table before the
+first corruption and after the last must pass.
+
+The corrupted word is read twice, d < 2n reads apart, so its error e enters
+the MISR as e(x^d + 1). The polynomial of section 16.5 of the interface
+specification is primitive of degree M, at least the width, and 2^M − 1 is
+above 2n, so it never divides that product and the check cannot alias
+(doc/design_review.rst). The test confirms this for the drawn corruptions.
+
+Signature results
+-----------------
+
+The figures are measured by the lines rom_fault_detection and
+rom_content_check of the test list (``make test``), at seed 1 with a random
+start state of sno_top. The results are given below.
+
+=================================== ==============================================
+Quantity                            Result
+=================================== ==============================================
+ROM plan digest, seed 1             f684ae34
+ROM faults detected                 1,000 of 1,000 (100.00 %)
+Each of the eight classes           125 of 125
+Target                              At least 99 % of the 1,000 drawn faults, met
+Misses                              None, so none aliased
+Faults that changed no read         None
+Fault-free ROM sessions             4, every ROM collar passed
+ROM sessions                        514, 2.03 million clk cycles
+Corrupted tables detected           1,000 of 1,000, each with one signature record
+Intact table sessions               2 of 2 passed
+Corruptions aliased in the model    None
+Content sessions                    1,002, 1.27 million clk cycles
+Run time                            44 s (rom_fault_detection) and 34 s
+                                    (rom_content_check) under the simulator, run
+                                    side by side
+=================================== ==============================================
+
+The plusargs of the testbench are listed below.
+
+============== ============== ==================================================
+Plusarg        Default        Meaning
+============== ============== ==================================================
+faults         1,000          ROM faults drawn
+deep           20             Of them, faults on ROM collars over 4,096 words
+content        off            Run the content check instead
+corruptions    1,000          Corrupted sessions of the content check
+content_collar first 2P       Global index of the collar of the content check
+model_only     off            Check the model alone and end (rom_fault_model)
+image_dir      dv/tests/cases Folder of the ROM images
+============== ============== ==================================================
+
 Limits
 ======
 
