@@ -33,6 +33,7 @@ module sno_seq #(
     output logic                                             transp_ok_o,
     output sno_pkg::sno_trule_e                              transp_rule_o,
     output sno_pkg::sno_refusal_e                            transp_refusal_o,
+    output logic                                             sig_named_o,
     // Run control
     input  logic                                             collar_start_i,
     input  logic                     [sno_pkg::COLLAR_W-1:0] collar_i,
@@ -40,6 +41,7 @@ module sno_seq #(
     input  logic                                             hold_i,
     input  logic                                             abort_i,
     input  logic                                             transparent_i,
+    input  logic                                             sig_valid_i,
     output logic                                             restore_o,
     // Diagnosis
     input  logic                     [                  1:0] read_copies_m1_i,
@@ -100,6 +102,7 @@ module sno_seq #(
       .transp_ok_o     (transp_ok_o),
       .transp_rule_o   (transp_rule_o),
       .transp_refusal_o(transp_refusal_o),
+      .sig_named_o     (sig_named_o),
       .prog_o          (prog),
       .pairs_o         (pairs),
       .prog_left_o     (prog_left),
@@ -179,13 +182,22 @@ module sno_seq #(
   logic           [MAX_PAIRS-1:0] flat;
   logic           [MAX_PAIRS-1:0] start_applicable;
   logic                           start_pair_na;
+  logic                           start_rom;
+  logic                           sig_usable;
+
+  // A ROM runs its own signature pass and never looks at the pair list. A
+  // signature pair elsewhere needs a transparent session and a valid
+  // expected signature.
+  assign start_rom  = collar_port_type == PORT_ROM;
+  assign sig_usable = transparent_i && sig_valid_i;
 
   always_comb begin
     start_pair_na = 1'b0;
     for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
-      start_applicable[p] = (PAIR_W + 1)'(p) < pair_count_i;
+      start_applicable[p] = (PAIR_W + 1)'(p) < pair_count_i && !start_rom;
       if (start_applicable[p] && ((pairs[p].main_b && collar_port_type == PORT_SP) ||
-                                  (transparent_i && flat[p]))) begin
+                                  (pairs[p].alg == ALG_SIGNATURE ? !sig_usable :
+                                   transparent_i && flat[p]))) begin
         start_applicable[p] = 1'b0;
         start_pair_na       = 1'b1;
       end
@@ -219,10 +231,19 @@ module sno_seq #(
     entry.alg      = sno_alg_e'(alg);
     entry.bg       = sno_bg_e'(bg);
     entry.intra_k  = intra_k;
-    entry.col_fast = col_fast;
+    entry.col_fast = col_fast || alg == ALG_SIGNATURE;
     entry.main_b   = main_b;
     return entry;
   endfunction
+
+  // Column-fast with scrambling off visits the logical addresses in order.
+  localparam entry_t ROM_ENTRY = '{
+      alg: ALG_SIGNATURE,
+      bg: BG_SOLID,
+      intra_k: '0,
+      col_fast: 1'b1,
+      main_b: 1'b0
+  };
 
   // Reserved bits of a stored pair are zero, because illegal writes are refused.
   sno_pair_word_t start_word;
@@ -319,6 +340,8 @@ module sno_seq #(
   // ==========================================================================
 
   sno_op_e current_op;
+  logic    signature;
+  logic    restart;
   logic    abort;
   logic    stall;
   logic    park;
@@ -338,11 +361,14 @@ module sno_seq #(
 
   // Repeat reads of one group go out back to back. Hold and abort wait for
   // the group to finish, so a group is never split across a stop.
+  // A signature pass reads each word once and is never replayed.
   assign current_op  = word_q.ops[op_index_q];
+  assign signature   = entry_q.alg == ALG_SIGNATURE;
+  assign restart     = restart_i && !signature && port_type_q != PORT_ROM;
   assign group_start = copy_q == '0;
-  assign again       = !current_op[1] && copy_q != read_copies_m1_i;
+  assign again       = !current_op[1] && copy_q != read_copies_m1_i && !signature;
   assign abort_now   = (abort || abort_wait_q) && group_start;
-  assign issue       = state_q == SEQ_RUN && !(stall && group_start) && !abort_now && !restart_i;
+  assign issue       = state_q == SEQ_RUN && !(stall && group_start) && !abort_now && !restart;
   assign advance     = issue && !again;
   assign last_op     = op_index_q == word_q.ops_m1;
   assign last_repeat = repeat_q == word_q.repeat_m1;
@@ -390,7 +416,7 @@ module sno_seq #(
       pause_q        <= '0;
     end else if (abort_now || park) begin
       state_q <= SEQ_IDLE;
-    end else if (collar_start_i || restart_i) begin
+    end else if (collar_start_i || restart) begin
       state_q <= SEQ_LOAD;
     end else begin
       if (state_q == SEQ_LOAD && !next_valid_q) state_q <= SEQ_DONE;
@@ -507,15 +533,15 @@ module sno_seq #(
       scramble_q    <= 1'b0;
       pair_na_q     <= 1'b0;
       interact_na_q <= 1'b0;
-    end else if (restart_i && !abort_now) begin
+    end else if (restart && !abort_now) begin
       next_pair_q  <= pair_q;
       next_valid_q <= 1'b1;
       next_entry_q <= entry_q;
     end else if (collar_start_i && !abort) begin
       applicable_q  <= start_applicable;
-      next_pair_q   <= start_pick[PAIR_W-1:0];
-      next_valid_q  <= start_pick[PAIR_W];
-      next_entry_q  <= start_entry;
+      next_pair_q   <= start_rom ? '0 : start_pick[PAIR_W-1:0];
+      next_valid_q  <= start_rom || start_pick[PAIR_W];
+      next_entry_q  <= start_rom ? ROM_ENTRY : start_entry;
       port_type_q   <= collar_port_type;
       scramble_q    <= scramble_en_i;
       pair_na_q     <= start_pair_na;
@@ -563,6 +589,16 @@ module sno_seq #(
     issue_op.pair = pair_q;
     issue_op.bg = entry_q.bg;
     issue_op.last = final_op && !again;
+    // Signature reads expect zero, so the comparator takes the data as read.
+    // With scrambling off and the column-fast order, the address is the sweep
+    // index.
+    if (signature) begin
+      issue_op.addr      = sweep;
+      issue_op.desc      = '0;
+      issue_op.pair_addr = '0;
+      issue_op.pair_desc = '0;
+      issue_op.signature = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -577,11 +613,11 @@ module sno_seq #(
     end else begin
       op_q       <= (issue || sweep_issue) && !collar_start_i ? transp_op : '0;
       op_sweep_q <= issue || sweep_issue ? sweep : '0;
-      op_check_q <= (!quiet_q || at_restart) && !active;
-      op_bira_q  <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark) && !active;
+      op_check_q <= (!quiet_q || at_restart) && !active && !signature;
+      op_bira_q  <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark) && !active && !signature;
       op_first_q <= group_start;
       op_last_q  <= !again;
-      done_q     <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart_i;
+      done_q     <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart;
     end
   end
 
@@ -616,9 +652,9 @@ module sno_seq #(
     end else begin
       if (abort) abort_wait_q <= 1'b1;
       if (issue) copy_q <= again ? copy_q + 2'd1 : '0;
-      if (restart_i) quiet_q <= 1'b1;
+      if (restart) quiet_q <= 1'b1;
       else if (issue && (at_restart || (pair_end && !again))) quiet_q <= 1'b0;
-      if (restart_i) mark_wait_q <= 1'b1;
+      if (restart) mark_wait_q <= 1'b1;
       else if (issue && (at_mark || (pair_end && !again))) mark_wait_q <= 1'b0;
     end
   end
@@ -632,7 +668,7 @@ module sno_seq #(
       mark_sweep_q   <= '0;
       mark_repeat_q  <= '0;
       mark_op_q      <= '0;
-    end else if (restart_i && !mark_wait_q) begin
+    end else if (restart && !mark_wait_q) begin
       mark_end_q     <= state_q == SEQ_DONE;
       mark_element_q <= element_q;
       mark_sweep_q   <= sweep;
@@ -664,7 +700,7 @@ module sno_seq #(
 `ifndef SYNTHESIS
   a_issue_every_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      state_q == SEQ_RUN && !stall && !abort_now && !collar_start_i && !restart_i |=> op_o.valid);
+      state_q == SEQ_RUN && !stall && !abort_now && !collar_start_i && !restart |=> op_o.valid);
   a_done_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.last && !abort && !collar_start_i |=> done_o);
@@ -679,13 +715,13 @@ module sno_seq #(
       op_o.valid && !op_last_o && !op_o.we |=> op_o.valid && !op_first_o);
   a_restart_when_parked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      restart_i |-> group_start && !op_o.valid && state_q != SEQ_IDLE);
+      restart |-> group_start && !op_o.valid && state_q != SEQ_IDLE);
   a_bira_only_checked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_bira_o |-> op_check_o);
   a_mark_set_by_restart :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) $rose(mark_wait_q) |-> $past(restart_i));
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) $rose(mark_wait_q) |-> $past(restart));
   a_bira_quiet_in_replay :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) restart_i && !abort_now |=> mark_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) restart && !abort_now |=> mark_wait_q);
   a_mask_only_bwe :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.desc.wmask != WMASK_ALL |-> $past(
@@ -701,8 +737,8 @@ module sno_seq #(
   a_transp_only_in_session :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) op_o.valid && !$past(
       active
-  ) |-> !op_o.desc.transp && !op_o.desc.origin && op_o.pass == PASS_NORMAL && !op_o.pass_first &&
-      !op_o.pass_last);
+  ) |-> !op_o.desc.transp && !op_o.desc.origin && op_o.pass == PASS_NORMAL &&
+      (op_o.signature || (!op_o.pass_first && !op_o.pass_last)));
   a_transp_not_checked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.desc.transp |-> !op_check_o && !op_bira_o && !op_o.pair_en &&
@@ -719,6 +755,33 @@ module sno_seq #(
   a_cut_pass_no_compare :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.pass == PASS_TEST && op_o.pass_last |-> !restore_o);
+
+  // Signature passes
+  logic sig_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) sig_open_q <= 1'b0;
+    else if (collar_start_i) sig_open_q <= 1'b0;
+    else if (op_o.valid && op_o.signature) sig_open_q <= !op_o.pass_last;
+  end
+
+  a_signature_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.signature |-> !op_o.we && !op_o.pair_en && op_o.desc == '0 &&
+      op_o.pass == PASS_NORMAL && op_o.op == '0 && !op_check_o && !op_bira_o);
+  a_rom_never_written :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && port_type_q == PORT_ROM |-> op_o.signature && !op_o.we && !op_o.pair_en);
+  a_signature_first_opens :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.signature && op_o.pass_first |-> !sig_open_q && !op_o.pass_last);
+  a_signature_one_last :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.signature |-> sig_open_q || op_o.pass_first);
+  a_signature_no_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && op_o.signature && !op_o.pass_last && !hold_i && !abort_i && !collar_start_i
+      |=> op_o.valid && op_o.signature && !op_o.pass_first);
 `endif
 
 endmodule

@@ -67,6 +67,7 @@ module sno_seq_builtin (
   localparam int unsigned MARCH_CM_LEN = 6;
   localparam int unsigned MARCH_SS_LEN = 6;
   localparam int unsigned BWE_LEN = 2;
+  localparam int unsigned SIGNATURE_LEN = 2;
 
   // The trailing read runs in transparent sessions only
   localparam sno_march_word_t [MATS_PLUS_TRANSP_LEN-1:0] MATS_PLUS = '{
@@ -97,6 +98,12 @@ module sno_seq_builtin (
   localparam sno_march_word_t [BWE_LEN-1:0] BWE = '{
       march8(DIR_UP, OP_W1, OP_R1, OP_W0, OP_R1, OP_W1, OP_W0, OP_R1, OP_W0),
       march1(DIR_EITHER, OP_W0)
+  };
+
+  // Up then down over the logical addresses, read only
+  localparam sno_march_word_t [SIGNATURE_LEN-1:0] SIGNATURE = '{
+      march1(DIR_DOWN, OP_R0),
+      march1(DIR_UP, OP_R0)
   };
 
   // Write masks of the second BWE element, operation 0 first
@@ -137,6 +144,10 @@ module sno_seq_builtin (
         last_o = ELEM_W'(BWE_LEN - 1);
         if (element_i < ELEM_W'(BWE_LEN)) word_o = BWE[element_i];
         if (element_i == ELEM_W'(1)) wmask_o = BWE_MASKS;
+      end
+      ALG_SIGNATURE: begin
+        last_o = ELEM_W'(SIGNATURE_LEN - 1);
+        if (element_i < ELEM_W'(SIGNATURE_LEN)) word_o = SIGNATURE[element_i[0]];
       end
       default: ;
     endcase

@@ -30,6 +30,7 @@ module sno_seq_prog (
     output logic                                                       transp_ok_o,
     output sno_pkg::sno_trule_e                                        transp_rule_o,
     output sno_pkg::sno_refusal_e                                      transp_refusal_o,
+    output logic                                                       sig_named_o,
     // Stored state for the sequencer
     output logic                     [sno_pkg::MAX_ELEMENTS-1:0][31:0] prog_o,
     output sno_pkg::sno_pair_word_t  [   sno_pkg::MAX_PAIRS-1:0]       pairs_o,
@@ -82,9 +83,14 @@ module sno_seq_prog (
     endcase
   end
 
+  // A signature pair has no background and no order of its own.
+  logic pair_fields_ok;
+
+  assign pair_fields_ok = wdata_pair.alg == ALG_SIGNATURE ?
+      wdata_pair.bg == '0 && wdata_pair.intra_k == '0 && !wdata_pair.col_fast :
+      wdata_pair.alg <= ALG_BWE && wdata_pair.bg <= BG_INTRA && wdata_pair.intra_k <= 4'(INTRA_MAX);
   assign pair_word_ok_o = wdata_pair.reserved_high == '0 && !wdata_pair.reserved_bg &&
-      !wdata_pair.reserved_alg && wdata_pair.alg <= ALG_BWE && wdata_pair.bg <= BG_INTRA &&
-      wdata_pair.intra_k <= 4'(INTRA_MAX);
+      !wdata_pair.reserved_alg && pair_fields_ok;
 
   // Only the reserved bits are tested here.
   logic unused_wdata_fields;
@@ -137,8 +143,10 @@ module sno_seq_prog (
   // Pairs in use
   always_comb begin
     needs_program_o = 1'b0;
+    sig_named_o     = 1'b0;
     for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
       if ((PAIR_W + 1)'(p) < pair_count_i && pairs_o[p].alg == ALG_USER) needs_program_o = 1'b1;
+      if ((PAIR_W + 1)'(p) < pair_count_i && pairs_o[p].alg == ALG_SIGNATURE) sig_named_o = 1'b1;
     end
   end
 
@@ -369,7 +377,8 @@ module sno_seq_prog (
     refuse_algorithm  = 1'b0;
     refuse_background = 1'b0;
     for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
-      if ((PAIR_W + 1)'(p) < pair_count_i) begin
+      // A signature pair is its own transparent form and has no background.
+      if ((PAIR_W + 1)'(p) < pair_count_i && pairs_o[p].alg != ALG_SIGNATURE) begin
         if (pairs_o[p].alg >= ALG_BWE ||
             (pairs_o[p].alg == ALG_USER && !(state_q == PROG_COMMITTED && transp_ok_q))) begin
           refuse_algorithm = 1'b1;
@@ -413,6 +422,13 @@ module sno_seq_prog (
   a_transp_one_answer :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       transp_ok_q |-> transp_rule_q == TRULE_NONE);
+  a_signature_pair_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      pair_we_i && pair_word_ok_o && wdata_pair.alg == ALG_SIGNATURE |->
+      wdata_pair.bg == '0 && wdata_pair.intra_k == '0 && !wdata_pair.col_fast);
+  a_stored_alg_known :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      pairs_o[pair_index_i].alg <= ALG_SIGNATURE);
 `endif
 
 endmodule

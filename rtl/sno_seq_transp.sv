@@ -127,8 +127,9 @@ module sno_seq_transp #(
   assign march = alg_i == ALG_USER ? prog_march : '1;
   assign next_march = next_alg_i == ALG_USER ? prog_march : '1;
 
+  // A signature pair is one pass in every session
   always_comb begin
-    if (!active_q) next_pass = PASS_NORMAL;
+    if (!active_q || next_alg_i == ALG_SIGNATURE) next_pass = PASS_NORMAL;
     else if (pass_q == PASS_PREDICT) next_pass = PASS_TEST;
     else next_pass = PASS_PREDICT;
   end
@@ -489,9 +490,13 @@ module sno_seq_transp #(
   // Issued operation
   // ==========================================================================
 
+  logic marked;
+
+  assign marked = active_q || op_i.signature;
+
   always_comb begin
     op_o             = op_i;
-    op_o.desc.transp = active_q;
+    op_o.desc.transp = active_q && !op_i.signature;
     op_o.last        = op_i.last && !wind && !sweeping_o;
     if (sweeping_o) begin
       op_o.we          = sweep_write_q;
@@ -506,8 +511,8 @@ module sno_seq_transp #(
       op_o.desc.origin = pass_q == PASS_TEST && (op_i.we || address_start_i);
       op_o.op          = op_index_o;
       op_o.pass        = pass_q;
-      op_o.pass_first  = active_q && pass_open_q;
-      op_o.pass_last   = active_q && pass_end_i && !wind;
+      op_o.pass_first  = marked && pass_open_q;
+      op_o.pass_last   = marked && pass_end_i && !wind;
     end
   end
 
@@ -548,6 +553,9 @@ module sno_seq_transp #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i) restore_q == RESTORE_CLOSE |-> $past(
       sweep_write && addr_last_i
   ));
+  a_signature_normal_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      issue_i && op_i.signature |-> pass_q == PASS_NORMAL && !sweeping_o && !spacing_wait);
   a_test_pass_ends_on_read :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       issue_i && pass_q == PASS_TEST && pass_end_i |-> !op_i.we);

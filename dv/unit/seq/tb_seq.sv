@@ -64,6 +64,7 @@ module tb_seq;
   logic                           transp_ok;
   sno_trule_e                     transp_rule;
   sno_refusal_e                   transp_refusal;
+  logic                           sig_named;
   logic            [         1:0] read_copies_m1;
   logic                           restart;
   logic            [  ELEM_W-1:0] restart_element;
@@ -111,12 +112,14 @@ module tb_seq;
       .transp_ok_o      (transp_ok),
       .transp_rule_o    (transp_rule),
       .transp_refusal_o (transp_refusal),
+      .sig_named_o      (sig_named),
       .collar_start_i   (collar_start),
       .collar_i         (collar),
       .scramble_en_i    (scramble_en),
       .hold_i           (hold),
       .abort_i          (abort),
       .transparent_i    (transparent),
+      .sig_valid_i      (1'b0),
       .restore_o        (restore),
       .read_copies_m1_i (read_copies_m1),
       .restart_i        (restart),
@@ -998,7 +1001,7 @@ module tb_seq;
     if (prog_rdata !== legal_pause) fail("the store took an illegal word");
 
     // Reserved pair encodings
-    for (int alg = 0; alg < 8; alg++) write_pair(1, pair_word(alg, 0, 0, 0, 0), alg <= 4);
+    for (int alg = 0; alg < 8; alg++) write_pair(1, pair_word(alg, 0, 0, 0, 0), alg <= 5);
     for (int bg = 0; bg < 8; bg++) write_pair(1, pair_word(1, bg, 0, 0, 0), bg <= 5);
     for (int k = 0; k < 16; k++) write_pair(1, pair_word(1, 5, k, 0, 0), k <= 8);
     write_pair(1, pair_word(1, 0, 0, 1, 1), 1'b1);

@@ -331,6 +331,7 @@ package tb_seq_pkg;
     if (seen.pass !== expected.pass) text = {text, " pass"};
     if (seen.pass_first !== expected.pass_first) text = {text, " pass_first"};
     if (seen.pass_last !== expected.pass_last) text = {text, " pass_last"};
+    if (seen.signature !== expected.signature) text = {text, " signature"};
     return text;
   endfunction
 
@@ -487,13 +488,16 @@ package tb_seq_pkg;
     return 0;
   endfunction
 
-  // Session refusal cause from the pair list: 1 ALGORITHM, 2 BACKGROUND, 0 none
+  // Session refusal cause from the pair list: 1 ALGORITHM, 2 BACKGROUND, 0 none.
+  // A SIGNATURE pair (5) is refused by neither rule.
   function automatic int unsigned refusal_cause(logic [31:0] pairs[MAX_PAIRS],
                                                 int unsigned pair_count, bit has_form);
     for (int p = 0; p < int'(pair_count); p++) begin
+      if (pairs[p][2:0] == 5) continue;
       if (pairs[p][2:0] >= 4 || (pairs[p][2:0] == 0 && !has_form)) return 1;
     end
     for (int p = 0; p < int'(pair_count); p++) begin
+      if (pairs[p][2:0] == 5) continue;
       if (!(pairs[p][6:4] == 0 || (pairs[p][6:4] == 5 && pairs[p][11:8] >= 1 &&
                                    pairs[p][11:8] <= 8)))
         return 2;
