@@ -1,5 +1,5 @@
 # ============================================================================
-# seq.sby : transparent spacing and origin order
+# seq.sby : transparent spacing, origin order and signature reads
 # ============================================================================
 
 [tasks]

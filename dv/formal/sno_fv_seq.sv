@@ -1,22 +1,23 @@
 // ============================================================================
-// sno_fv_seq.sv : transparent spacing and origin order proof
+// sno_fv_seq.sv : transparent spacing, origin order and signature proof
 // ============================================================================
 
 module sno_fv_seq #(
     parameter int unsigned RL = 0
 ) (
-    input logic                           clk_i,
-    input logic                           rst_n_i,
-    input logic                           pair_we_i,
-    input logic [                    3:0] pair_index_i,
-    input logic [                   31:0] pair_wdata_i,
-    input logic [                    4:0] pair_count_i,
-    input logic                           collar_start_i,
-    input logic [  sno_pkg::COLLAR_W-1:0] collar_i,
-    input logic                           scramble_en_i,
-    input logic                           hold_i,
-    input logic                           abort_i,
-    input logic                           transparent_i
+    input logic                         clk_i,
+    input logic                         rst_n_i,
+    input logic                         pair_we_i,
+    input logic [                  3:0] pair_index_i,
+    input logic [                 31:0] pair_wdata_i,
+    input logic [                  4:0] pair_count_i,
+    input logic                         collar_start_i,
+    input logic [sno_pkg::COLLAR_W-1:0] collar_i,
+    input logic                         scramble_en_i,
+    input logic                         hold_i,
+    input logic                         abort_i,
+    input logic                         transparent_i,
+    input logic                         sig_valid_i
 );
 
   import sno_pkg::*;
@@ -25,10 +26,11 @@ module sno_fv_seq #(
   // Configuration
   // ==========================================================================
 
-  // One controller with three 8-bit collars of 4 words, at RL 1, 2 and 3.
-  // The depth is below MIN_DEPTH to keep the passes short, and is still
-  // longer than the one-cycle lag of the element and pair lookahead.
-  localparam int unsigned COLLARS = 3;
+  // One controller with three 8-bit collars of 4 words, at RL 1, 2 and 3,
+  // and a ROM of the same size. The depth is below MIN_DEPTH to keep the
+  // passes short, and is still longer than the one-cycle lag of the element
+  // and pair lookahead.
+  localparam int unsigned COLLARS = 4;
 
   function automatic sno_cfg_t small_cfg();
     sno_cfg_t cfg;
@@ -41,6 +43,7 @@ module sno_fv_seq #(
     cfg.collar[0]        = collar_entry(PORT_SP, 4, 8, 1, 4, perm_identity(), 1'b0, 1);
     cfg.collar[1]        = collar_entry(PORT_2P, 4, 8, 2, 4, perm_identity(), 1'b0, 1);
     cfg.collar[2]        = collar_entry(PORT_DP, 4, 8, 3, 4, perm_identity(), 1'b1, 1);
+    cfg.collar[3]        = collar_entry(PORT_ROM, 4, 8, 2, 4, perm_swap(0, 1), 1'b1, 1);
     return cfg;
   endfunction
 
@@ -51,13 +54,14 @@ module sno_fv_seq #(
   // Unit under proof
   // ==========================================================================
 
-  sno_seq_op_t                 op;
-  logic        [ ADDR_W-1:0] op_sweep;
-  logic                        busy;
-  logic                        done;
-  logic                        restore;
-  logic                        pair_word_ok;
-  logic                        unused;
+  sno_seq_op_t              op;
+  logic        [ADDR_W-1:0] op_sweep;
+  logic                     busy;
+  logic                     done;
+  logic                     restore;
+  logic                     pair_word_ok;
+  logic                     sig_named;
+  logic                     unused;
 
   sno_seq #(
       .CFG(CFG),
@@ -86,12 +90,14 @@ module sno_fv_seq #(
       .transp_ok_o      (),
       .transp_rule_o    (),
       .transp_refusal_o (),
+      .sig_named_o      (sig_named),
       .collar_start_i   (collar_start_i),
       .collar_i         (collar_i),
       .scramble_en_i    (scramble_en_i),
       .hold_i           (hold_i),
       .abort_i          (abort_i),
       .transparent_i    (transparent_i),
+      .sig_valid_i      (sig_valid_i),
       .restore_o        (restore),
       .read_copies_m1_i (2'd0),
       .restart_i        (1'b0),
@@ -114,7 +120,7 @@ module sno_fv_seq #(
       .resume_sweep_o   ()
   );
 
-  assign unused = ^{op_sweep, done, restore, pair_word_ok};
+  assign unused = ^{op_sweep, done, restore, pair_word_ok, sig_named};
 
   // ==========================================================================
   // Environment
@@ -122,18 +128,21 @@ module sno_fv_seq #(
 
   // Pair entries and the pair count change only while the sequencer is idle,
   // as the controller's register rules give. Pairs run MATS+ with a solid or
-  // intra-word background, as a transparent session admits, with no user
-  // program, no scrambling, no restart and one read of each group.
-  sno_pair_word_t written;
-  logic           started = 1'b0;
-  logic [4:0]     count_q;
-  logic           busy_q;
+  // intra-word background, as a transparent session admits, or SIGNATURE,
+  // with no user program, no scrambling, no restart and one read of each
+  // group. The valid bit of the expected signature holds for the collar.
+  sno_pair_word_t       written;
+  logic                 started = 1'b0;
+  logic           [4:0] count_q;
+  logic                 valid_q;
+  logic                 busy_q;
 
   assign written = sno_pair_word_t'(pair_wdata_i);
 
   always_ff @(posedge clk_i) begin
     started <= 1'b1;
     count_q <= pair_count_i;
+    valid_q <= sig_valid_i;
     busy_q  <= busy || collar_start_i;
   end
 
@@ -144,23 +153,31 @@ module sno_fv_seq #(
     assume (pair_count_i >= 5'd1 && pair_count_i <= 5'd2);
     assume (!scramble_en_i);
     assume (pair_index_i < 4'd2);
-    assume (written.alg == ALG_MATS_PLUS);
-    assume (written.bg == BG_SOLID || (written.bg == BG_INTRA && written.intra_k >= 4'd1 &&
-                                       written.intra_k <= 4'd8));
+    assume (written.alg == ALG_MATS_PLUS || written.alg == ALG_SIGNATURE);
+    if (written.alg == ALG_MATS_PLUS)
+      assume (written.bg == BG_SOLID || (written.bg == BG_INTRA && written.intra_k >= 4'd1 &&
+                                         written.intra_k <= 4'd8));
     if (busy || busy_q || collar_start_i) assume (!pair_we_i);
     if (started && rst_n_i && (busy || busy_q)) assume (pair_count_i == count_q);
+    if (started && rst_n_i && (busy || busy_q)) assume (sig_valid_i == valid_q);
   end
 
   // ==========================================================================
   // Observers
   // ==========================================================================
 
-  // Read latency of the collar last started
+  // Read latency and type of the collar last started
   logic [LAT_W-1:0] latency_q;
+  logic             rom_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) latency_q <= '0;
-    else if (collar_start_i) latency_q <= CFG.collar[collar_i].latency;
+    if (!rst_n_i) begin
+      latency_q <= '0;
+      rom_q     <= 1'b0;
+    end else if (collar_start_i) begin
+      latency_q <= CFG.collar[collar_i].latency;
+      rom_q     <= CFG.collar[collar_i].port_type == PORT_ROM;
+    end
   end
 
   // Last origin read of the run: its address and the cycles since it was
@@ -209,17 +226,28 @@ module sno_fv_seq #(
   pair_never_origin :
   assert property (@(posedge clk_i) !rst_n_i || !op.pair_desc.origin);
 
+  // A signature read never writes, and a ROM sees signature reads only.
+  signature_read_only :
+  assert property (@(posedge clk_i) !rst_n_i || !(op.valid && op.signature) ||
+    (!op.we && !op.pair_en && op.desc == '0 && op.pass == PASS_NORMAL));
+
+  rom_never_written :
+  assert property (@(posedge clk_i) !rst_n_i || !(op.valid && rom_q) ||
+    (op.signature && !op.we && !op.pair_en));
+
   // ==========================================================================
   // Reachability
   // ==========================================================================
 
   always @(posedge clk_i) begin
     if (rst_n_i && past_valid_q) begin
-      cover_origin_write : cover (origin_write && op.pass == PASS_TEST &&
-                                  since_q == SINCE_W'(latency_q) + 1'b1);
-      cover_held_write : cover (origin_write && op.pass == PASS_TEST &&
-                                since_q > SINCE_W'(latency_q) + 1'b1);
+      cover_origin_write :
+      cover (origin_write && op.pass == PASS_TEST && since_q == SINCE_W'(latency_q) + 1'b1);
+      cover_held_write :
+      cover (origin_write && op.pass == PASS_TEST && since_q > SINCE_W'(latency_q) + 1'b1);
       cover_sweep_write : cover (origin_write && op.pass == PASS_RESTORE && latency_q == 2'd3);
+      cover_rom_last : cover (op.valid && op.signature && op.pass_last && rom_q);
+      cover_pair_signature : cover (op.valid && op.signature && op.pair != '0 && op.element == 1);
     end
   end
 
