@@ -40,7 +40,14 @@ module sno_cmp #(
     output logic             [    sno_pkg::PAIR_W-1:0] sig_pair_o,
     output sno_pkg::sno_bg_e                           sig_bg_o,
     output logic             [sno_pkg::MISR_MAX_W-1:0] sig_pred_o,
-    output logic             [sno_pkg::MISR_MAX_W-1:0] sig_seen_o
+    output logic             [sno_pkg::MISR_MAX_W-1:0] sig_seen_o,
+    input  logic             [sno_pkg::MISR_MAX_W-1:0] sig_expect_i,
+    output logic                                       sig_hold_o,
+    output logic                                       last_valid_o,
+    output logic                                       last_mismatch_o,
+    output logic             [  sno_pkg::COLLAR_W-1:0] last_collar_o,
+    output logic             [    sno_pkg::PAIR_W-1:0] last_pair_o,
+    output logic             [sno_pkg::MISR_MAX_W-1:0] last_sig_o
 );
 
   import sno_pkg::*;
@@ -99,16 +106,37 @@ module sno_cmp #(
     return table_value;
   endfunction
 
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][MISR_MAX_W-1:0] signature_table_t;
+
+  function automatic logic [MAX_COLLARS_PER_CTRL-1:0] rom_table();
+    logic [MAX_COLLARS_PER_CTRL-1:0] table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      table_value[index] = (index < COLLARS) && (geometry(index).port_type == PORT_ROM);
+    end
+    return table_value;
+  endfunction
+
+  function automatic signature_table_t signature_table();
+    signature_table_t table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      table_value[index] = (index < COLLARS) ? geometry(index).rom_signature : '0;
+    end
+    return table_value;
+  endfunction
+
   localparam latency_table_t LATENCY_TABLE = latency_table();
   localparam width_table_t WIDTH_TABLE = width_table();
   localparam logic [MAX_COLLARS_PER_CTRL-1:0] MIRROR_TABLE = mirror_table();
   localparam mask_table_t MASK_TABLE = mask_table();
+  localparam logic [MAX_COLLARS_PER_CTRL-1:0] ROM_TABLE = rom_table();
+  localparam signature_table_t SIGNATURE_TABLE = signature_table();
 
   // The collar is held for its whole test, so its geometry is registered.
   logic [  LAT_W-1:0] latency_q;
   logic [WIDTH_W-1:0] width_q;
   logic               mirror_q;
   logic [ DATA_W-1:0] mask_q;
+  logic               rom_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -116,11 +144,13 @@ module sno_cmp #(
       width_q   <= '0;
       mirror_q  <= 1'b0;
       mask_q    <= '0;
+      rom_q     <= 1'b0;
     end else begin
       latency_q <= LATENCY_TABLE[collar_i];
       width_q   <= WIDTH_TABLE[collar_i];
       mirror_q  <= MIRROR_TABLE[collar_i];
       mask_q    <= MASK_TABLE[collar_i];
+      rom_q     <= ROM_TABLE[collar_i];
     end
   end
 
@@ -147,6 +177,7 @@ module sno_cmp #(
     sno_pass_e pass;
     logic      pass_first;
     logic      pass_last;
+    logic      signature;
     sno_desc_t desc;
     rec_info_t info;
   } read_info_t;
@@ -169,6 +200,7 @@ module sno_cmp #(
     issue_info.pass         = issue_i.pass;
     issue_info.pass_first   = issue_i.pass_first;
     issue_info.pass_last    = issue_i.pass_last;
+    issue_info.signature    = issue_i.signature;
     issue_info.desc         = issue_i.desc;
     issue_info.info.row     = issue_i.row;
     issue_info.info.col     = issue_i.col;
@@ -275,11 +307,13 @@ module sno_cmp #(
   logic [MISR_W-1:0] signature;
   logic              sig_predict_end_q;
   logic              sig_test_end_q;
+  logic              sig_pass_end_q;
 
   // The word is shifted in from the syndrome stage without a register of its
   // own, because the XOR level it adds matches the group OR beside it.
-  assign sig_shift = tap.valid && (tap.pass == PASS_PREDICT || tap.pass == PASS_TEST);
-  assign sig_word  = MISR_W'(difference & mask_q);
+  assign sig_shift = tap.valid && (tap.pass == PASS_PREDICT || tap.pass == PASS_TEST ||
+                                   tap.signature);
+  assign sig_word = MISR_W'(difference & mask_q);
 
   sno_misr #(
       .WIDTH(MISR_W)
@@ -296,18 +330,25 @@ module sno_cmp #(
     if (!rst_n_i) begin
       sig_predict_end_q <= 1'b0;
       sig_test_end_q    <= 1'b0;
+      sig_pass_end_q    <= 1'b0;
     end else begin
       sig_predict_end_q <= sig_shift && tap.pass_last && tap.pass == PASS_PREDICT;
       sig_test_end_q    <= sig_shift && tap.pass_last && tap.pass == PASS_TEST;
+      sig_pass_end_q    <= sig_shift && tap.pass_last && tap.signature;
     end
   end
 
   // ==========================================================================
-  // Signature compare (S7+RL)
+  // Signature compare (S6+RL)
   // ==========================================================================
 
-  logic                   sig_mismatch;
+  // A ROM collar is compared with its constant and any other collar with its
+  // SIG_EXPECT entry, which holds for the whole session.
   logic    [  MISR_W-1:0] predicted_q;
+  logic    [  MISR_W-1:0] expected_sig;
+  logic    [  MISR_W-1:0] reference;
+  logic                   sig_compare;
+  logic                   sig_mismatch;
   logic                   sig_valid_q;
   logic    [  MISR_W-1:0] sig_pred_q;
   logic    [  MISR_W-1:0] sig_seen_q;
@@ -315,7 +356,14 @@ module sno_cmp #(
   logic    [  PAIR_W-1:0] sig_pair_q;
   sno_bg_e                sig_bg_q;
 
-  assign sig_mismatch = sig_test_end_q && (signature != predicted_q);
+  // SIG_EXPECT bits at and above M are always zero
+  logic                   unused_expect_high;
+
+  assign unused_expect_high = ^sig_expect_i;
+  assign expected_sig = rom_q ? MISR_W'(SIGNATURE_TABLE[collar_i]) : MISR_W'(sig_expect_i);
+  assign reference    = sig_pass_end_q ? expected_sig : predicted_q;
+  assign sig_compare  = sig_test_end_q || sig_pass_end_q;
+  assign sig_mismatch = sig_compare && (signature != reference);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -325,7 +373,8 @@ module sno_cmp #(
     end
   end
 
-  // The first mismatching pair since the clear is kept for the registers.
+  // The first mismatching pair or pass since the clear is kept for the
+  // registers.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       sig_valid_q  <= 1'b0;
@@ -343,11 +392,11 @@ module sno_cmp #(
       sig_bg_q     <= BG_SOLID;
     end else if (sig_mismatch && !sig_valid_q) begin
       sig_valid_q  <= 1'b1;
-      sig_pred_q   <= predicted_q;
+      sig_pred_q   <= reference;
       sig_seen_q   <= signature;
       sig_collar_q <= syn_info_q.collar;
       sig_pair_q   <= syn_info_q.pair;
-      sig_bg_q     <= syn_info_q.bg;
+      sig_bg_q     <= sig_pass_end_q ? BG_SOLID : syn_info_q.bg;
     end
   end
 
@@ -357,6 +406,41 @@ module sno_cmp #(
   assign sig_bg_o     = sig_bg_q;
   assign sig_pred_o   = MISR_MAX_W'(sig_pred_q);
   assign sig_seen_o   = MISR_MAX_W'(sig_seen_q);
+
+  // Last compared signature pass
+  logic                last_valid_q;
+  logic                last_mismatch_q;
+  logic [COLLAR_W-1:0] last_collar_q;
+  logic [  PAIR_W-1:0] last_pair_q;
+  logic [  MISR_W-1:0] last_sig_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      last_valid_q    <= 1'b0;
+      last_mismatch_q <= 1'b0;
+      last_collar_q   <= '0;
+      last_pair_q     <= '0;
+      last_sig_q      <= '0;
+    end else if (clear_i) begin
+      last_valid_q    <= 1'b0;
+      last_mismatch_q <= 1'b0;
+      last_collar_q   <= '0;
+      last_pair_q     <= '0;
+      last_sig_q      <= '0;
+    end else if (sig_pass_end_q) begin
+      last_valid_q    <= 1'b1;
+      last_mismatch_q <= sig_mismatch;
+      last_collar_q   <= syn_info_q.collar;
+      last_pair_q     <= syn_info_q.pair;
+      last_sig_q      <= signature;
+    end
+  end
+
+  assign last_valid_o    = last_valid_q;
+  assign last_mismatch_o = last_mismatch_q;
+  assign last_collar_o   = last_collar_q;
+  assign last_pair_o     = last_pair_q;
+  assign last_sig_o      = MISR_MAX_W'(last_sig_q);
 
   // ==========================================================================
   // Group partials (S7+RL)
@@ -391,6 +475,7 @@ module sno_cmp #(
   logic                                      part_read_q;
   logic                                      part_valid_q;
   logic                                      part_sig_fail_q;
+  logic                                      part_sig_pass_q;
   logic                                      part_mixed_q;
   logic      [GROUPS-1:0]                    part_any_q;
   logic      [GROUPS-1:0][  GROUP_IDX_W-1:0] part_first_q;
@@ -404,6 +489,7 @@ module sno_cmp #(
       part_read_q     <= 1'b0;
       part_valid_q    <= 1'b0;
       part_sig_fail_q <= 1'b0;
+      part_sig_pass_q <= 1'b0;
       part_mixed_q    <= 1'b0;
       part_any_q      <= '0;
       part_first_q    <= '0;
@@ -415,6 +501,7 @@ module sno_cmp #(
       part_read_q     <= syn_valid_q;
       part_valid_q    <= syn_emit_q;
       part_sig_fail_q <= sig_mismatch;
+      part_sig_pass_q <= sig_pass_end_q;
       part_mixed_q    <= syn_q != syn_all_q;
       part_any_q      <= group_any;
       part_first_q    <= group_first;
@@ -452,8 +539,8 @@ module sno_cmp #(
     end
   end
 
-  // A signature fail takes the record stage of the last test read, whose
-  // own check is off, so it never meets a read fail.
+  // A signature fail takes the record stage of the last read of its pass,
+  // whose own check is off, so it never meets a read fail.
   assign read_fail = part_valid_q && (part_any_q != '0);
   assign fail      = read_fail || part_sig_fail_q;
 
@@ -463,7 +550,7 @@ module sno_cmp #(
       fail_rec_o.signature = 1'b1;
       fail_rec_o.collar    = part_info_q.collar;
       fail_rec_o.pair      = part_info_q.pair;
-      fail_rec_o.bg        = part_info_q.bg;
+      fail_rec_o.bg        = part_sig_pass_q ? BG_SOLID : part_info_q.bg;
       fail_rec_o.port      = part_info_q.port;
     end else begin
       fail_rec_o.row          = part_info_q.row;
@@ -536,6 +623,20 @@ module sno_cmp #(
   assign busy_o      = issue_info.valid || ((line_valid & line_live) != '0) || syn_valid_q ||
       part_read_q;
 
+  // The expected signature must hold from the issue of the last read of a
+  // signature pass until its compare.
+  logic [LINE_LEN-1:0] line_sig_end;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < LINE_LEN; entry++) begin
+      line_sig_end[entry] = line_q[entry].valid && line_q[entry].signature &&
+                            line_q[entry].pass_last;
+    end
+  end
+
+  assign sig_hold_o = (issue_info.valid && issue_info.signature && issue_info.pass_last) ||
+                      ((line_sig_end & line_live) != '0) || sig_pass_end_q;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -567,6 +668,41 @@ module sno_cmp #(
   transparent_reads_unchecked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     tap.valid && tap.pass != PASS_NORMAL |-> !tap.check);
+
+  signature_reads_unchecked :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    tap.valid && tap.signature |-> !tap.check && tap.pass == PASS_NORMAL);
+
+  // A pass is open from its first read to its compare, so a compare closes
+  // exactly one pass and a pass cut off before its last read compares
+  // nothing.
+  logic sig_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sig_open_q <= 1'b0;
+    end else if (sig_shift && tap.signature) begin
+      sig_open_q <= !tap.pass_last;
+    end
+  end
+
+  signature_pass_opened :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    sig_shift && tap.signature && !tap.pass_first |-> sig_open_q);
+
+  signature_compare_once :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    sig_shift && tap.signature && tap.pass_last |-> tap.pass_first || sig_open_q);
+
+  signature_record_compared :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) fail && fail_rec_o.signature |-> $past(
+      sig_compare
+  ));
+
+  signature_last_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !clear_i && !sig_pass_end_q |=> $stable(
+      {last_valid_q, last_mismatch_q, last_collar_q, last_pair_q, last_sig_q}
+  ));
 
   signature_fail_alone :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !(read_fail && part_sig_fail_q));

@@ -3,14 +3,15 @@
 // ============================================================================
 
 module sno_fv_cmp (
-    input logic                                           clk_i,
-    input logic                                           rst_n_i,
-    input logic                                           clear_i,
-    input logic                                           collar_start_i,
-    input logic                   [sno_pkg::COLLAR_W-1:0] collar_i,
-    input sno_pkg::sno_seq_op_t                           issue_i,
-    input sno_pkg::sno_tbus_rsp_t                         tbus_rsp_i,
-    input logic                                           pop_i
+    input logic                                             clk_i,
+    input logic                                             rst_n_i,
+    input logic                                             clear_i,
+    input logic                                             collar_start_i,
+    input logic                   [  sno_pkg::COLLAR_W-1:0] collar_i,
+    input sno_pkg::sno_seq_op_t                             issue_i,
+    input sno_pkg::sno_tbus_rsp_t                           tbus_rsp_i,
+    input logic                                             pop_i,
+    input logic                   [sno_pkg::MISR_MAX_W-1:0] sig_expect_i
 );
 
   import sno_pkg::*;
@@ -79,7 +80,8 @@ module sno_fv_cmp (
       .fail_rec_o      (fail_rec),
       .fail_syndrome_o (fail_syndrome),
       .busy_o          (busy),
-      .fail_seen_o     (fail_seen)
+      .fail_seen_o     (fail_seen),
+      .sig_expect_i    (sig_expect_i)
   );
 
   // ==========================================================================
@@ -175,6 +177,7 @@ module sno_fv_cmp (
       cover_full_pop_fail : cover (fail_valid && pop_i && fifo_count == 6'(FULL));
       cover_overflow : cover (fail_valid && !pop_i && fifo_count == 6'(FULL));
       cover_empty_pop : cover (past_valid_q && pop_empty_q);
+      cover_signature_fail : cover (fail_valid && fail_rec.signature && !clear_i);
     end
   end
 

@@ -11,4 +11,6 @@ dv/unit/cmp/tb_cmp_bench.sv
 dv/unit/cmp/tb_cmp.sv
 dv/unit/cmp/tb_cmp_transp_bench.sv
 dv/unit/cmp/tb_cmp_transp.sv
+dv/unit/cmp/tb_cmp_sig_bench.sv
+dv/unit/cmp/tb_cmp_sig.sv
 dv/formal/sva_cmp_fifo.sv
