@@ -106,6 +106,20 @@ module sno_ctrl
   sno_bg_e                                    sig_bg;
   logic            [          MISR_MAX_W-1:0] sig_pred;
   logic            [          MISR_MAX_W-1:0] sig_seen;
+  logic                                       sig_last_valid;
+  logic                                       sig_last_mismatch;
+  logic            [            COLLAR_W-1:0] sig_last_collar;
+  logic            [              PAIR_W-1:0] sig_last_pair;
+  logic            [          MISR_MAX_W-1:0] sig_last;
+  logic                                       expect_we;
+  logic                                       expect_re;
+  logic            [            COLLAR_W-1:0] expect_entry;
+  logic            [                     2:0] expect_word;
+  logic            [          REG_DATA_W-1:0] expect_wdata;
+  logic            [          MISR_MAX_W-1:0] expect_value;
+  logic            [MAX_COLLARS_PER_CTRL-1:0] expect_valid;
+  logic                                       expect_hold;
+  logic                                       sig_named;
   logic                                       cmp_clear;
   logic            [            COLLAR_W-1:0] collar;
   logic                                       stopped;
@@ -179,9 +193,52 @@ module sno_ctrl
       .sig_bg_i         (sig_bg),
       .sig_pred_i       (sig_pred),
       .sig_seen_i       (sig_seen),
+      .last_valid_i     (sig_last_valid),
+      .last_mismatch_i  (sig_last_mismatch),
+      .last_collar_i    (sig_last_collar),
+      .last_pair_i      (sig_last_pair),
+      .last_sig_i       (sig_last),
+      .expect_we_o      (expect_we),
+      .expect_re_o      (expect_re),
+      .expect_entry_o   (expect_entry),
+      .expect_word_o    (expect_word),
+      .expect_wdata_o   (expect_wdata),
+      .expect_entry_i   (expect_value),
+      .expect_valid_i   (expect_valid),
+      .expect_hold_i    (expect_hold),
       .node_drop_i      (node_drop),
       .node_stale_i     (node_stale),
       .node_replay_i    (node_replay)
+  );
+
+  // ==========================================================================
+  // Expected signatures
+  // ==========================================================================
+
+  // A ROM collar is compared with its constant instead
+  logic [MAX_COLLARS_PER_CTRL-1:0] collar_rom;
+
+  for (genvar index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin : g_rom
+    localparam int unsigned GIDX = IDX * int'(CFG.collars_per_ctrl) + index;
+
+    assign collar_rom[index] = index < int'(CFG.collars_per_ctrl) &&
+                               CFG.collar[GIDX].port_type == PORT_ROM;
+  end
+
+  sno_ctrl_sig #(
+      .CFG(CFG)
+  ) u_sig (
+      .clk_i    (clk_i),
+      .rst_n_i  (rst_n_i),
+      .we_i     (expect_we),
+      .re_i     (expect_re),
+      .entry_i  (expect_entry),
+      .word_i   (expect_word),
+      .wdata_i  (expect_wdata),
+      .entry_o  (expect_value),
+      .valid_o  (expect_valid),
+      .running_i(running),
+      .collar_i (collar)
   );
 
   // ==========================================================================
@@ -228,10 +285,12 @@ module sno_ctrl
       .prog_state_i    (prog_state),
       .transparent_i   (transparent),
       .transp_refusal_i(transp_refusal),
+      .sig_named_i     (sig_named),
       .refusal_o       (refusal),
       .own_o           (own),
       .collar_o        (collar),
       .own_gnt_i       (tbus_rsp_i.own_gnt),
+      .rom_i           (collar_rom[collar]),
       .repair_we_o     (repair_we),
       .repair_o        (repair),
       .repair_back_i   (tbus_rsp_i.repair),
@@ -311,6 +370,8 @@ module sno_ctrl
       .transp_ok_o      (transp_ok),
       .transp_rule_o    (transp_rule),
       .transp_refusal_o (transp_refusal),
+      .sig_named_o      (sig_named),
+      .sig_valid_i      (expect_valid[collar]),
       .needs_program_o  (needs_program),
       .collar_start_i   (collar_start),
       .collar_i         (collar),
@@ -402,6 +463,7 @@ module sno_ctrl
   logic fail_valid;
   sno_fail_rec_t fail_rec;
   logic [DATA_W-1:0] fail_syndrome;
+  logic cmp_sig_hold;
 
   // The syndrome and sweep index are for diagnosis, which reads them later
   logic unused_fail_stream;
@@ -439,8 +501,19 @@ module sno_ctrl
       .sig_pair_o      (sig_pair),
       .sig_bg_o        (sig_bg),
       .sig_pred_o      (sig_pred),
-      .sig_seen_o      (sig_seen)
+      .sig_seen_o      (sig_seen),
+      .sig_expect_i    (expect_value),
+      .sig_hold_o      (cmp_sig_hold),
+      .last_valid_o    (sig_last_valid),
+      .last_mismatch_o (sig_last_mismatch),
+      .last_collar_o   (sig_last_collar),
+      .last_pair_o     (sig_last_pair),
+      .last_sig_o      (sig_last)
   );
+
+  // The table port stays on the running entry from the issue of the last
+  // read of a signature pass until its compare.
+  assign expect_hold = cmp_sig_hold || (seq_op.valid && seq_op.signature && seq_op.pass_last);
 
   // ==========================================================================
   // Stop on the nth fail
@@ -573,6 +646,23 @@ module sno_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    fail_valid && fail_rec.signature |=> !bira_fail_valid_q)
   else $error("sno_ctrl: signature record passed to BIRA");
+
+  // Signature reads raise no fail and never reach BIRA
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   issue_q.valid && issue_q.signature |-> !issue_q.we && !issue_check_q &&
+                                                          !issue_bira_q)
+  else $error("sno_ctrl: signature read checked, passed to BIRA or writing");
+
+  // A ROM collar is only read
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   tbus_req_o.op.en && collar_rom[collar] |-> !tbus_req_o.op.we &&
+                                                              !tbus_req_o.pair.en &&
+                                                              issue_q.signature)
+  else $error("sno_ctrl: ROM collar sent an operation other than a signature read");
+
+  // The expected signature is the running entry when it is compared
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) expect_re |=> !expect_hold)
+  else $error("sno_ctrl: SIG_EXPECT port lent while a signature compare was pending");
 
   // Scheduler abort handled by the run control
   assert property (@(posedge clk_i) disable iff (!rst_n_i) seq_op.valid |-> running)

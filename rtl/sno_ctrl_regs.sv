@@ -77,6 +77,21 @@ module sno_ctrl_regs
     input  sno_bg_e                                    sig_bg_i,
     input  logic            [          MISR_MAX_W-1:0] sig_pred_i,
     input  logic            [          MISR_MAX_W-1:0] sig_seen_i,
+    // Last signature pass
+    input  logic                                       last_valid_i,
+    input  logic                                       last_mismatch_i,
+    input  logic            [            COLLAR_W-1:0] last_collar_i,
+    input  logic            [              PAIR_W-1:0] last_pair_i,
+    input  logic            [          MISR_MAX_W-1:0] last_sig_i,
+    // Expected signature table
+    output logic                                       expect_we_o,
+    output logic                                       expect_re_o,
+    output logic            [            COLLAR_W-1:0] expect_entry_o,
+    output logic            [                     2:0] expect_word_o,
+    output logic            [          REG_DATA_W-1:0] expect_wdata_o,
+    input  logic            [          MISR_MAX_W-1:0] expect_entry_i,
+    input  logic            [MAX_COLLARS_PER_CTRL-1:0] expect_valid_i,
+    input  logic                                       expect_hold_i,
     // Node counters
     input  logic            [             COUNT_W-1:0] node_drop_i,
     input  logic            [             COUNT_W-1:0] node_stale_i,
@@ -103,12 +118,16 @@ module sno_ctrl_regs
   localparam int unsigned RESUME_BIT = 8;
   localparam int unsigned READ_COUNT_MAX = 4;
   localparam logic [REG_DATA_W-1:0] DIAG_CTRL_FIELDS = 32'h0000_010F;
+  localparam int unsigned MISR_BITS = misr_width(CFG);
+  localparam logic [11:0] EXPECT_SPAN = 12'(SIG_EXPECT_STRIDE * MAX_COLLARS_PER_CTRL);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ACC_IDLE,
     ACC_DECODE,
     ACC_POP,
-    ACC_COMMIT
+    ACC_COMMIT,
+    ACC_EXPECT_PORT,
+    ACC_EXPECT_DATA
   } acc_state_e;
 
   // ==========================================================================
@@ -162,10 +181,24 @@ module sno_ctrl_regs
   assign is_sig_seen = (offset >= CTRL_SIG_SEEN_BASE) && (sig_seen_offset < SIG_SPAN);
   assign table_index = is_alloc ? offset[7:4] : offset[5:2];
   assign alloc_word = offset[3:2];
+  // SIG_EXPECT entry k, word w at 0x400 + 32k + 4w
+  logic                is_expect;
+  logic                expect_hit;
+  logic [        11:0] expect_offset;
+  logic [COLLAR_W-1:0] expect_entry;
+  logic [         2:0] expect_word;
+
+  assign expect_offset = offset - CTRL_SIG_EXPECT_BASE;
+  assign is_expect = (offset >= CTRL_SIG_EXPECT_BASE) && (expect_offset < EXPECT_SPAN);
+  assign expect_entry = expect_offset[8:5];
+  assign expect_word = expect_offset[4:2];
+  assign expect_hit    = is_expect && (32'(expect_entry) < COLLARS_PER_CTRL) &&
+                         (32'(expect_word) <= SIG_EXPECT_VALID_WORD);
+
   assign config_write = req_q.write &&
                         (is_pair || is_prog || offset == CTRL_MASK || offset == CTRL_SESSION ||
                          offset == CTRL_PAIR_COUNT || offset == CTRL_PROG_LEN ||
-                         offset == CTRL_PROG_COMMIT);
+                         offset == CTRL_PROG_COMMIT || expect_hit);
 
   assign diag_write = req_q.write &&
                       (offset == CTRL_DIAG_STOP || offset == CTRL_DIAG_CTRL ||
@@ -177,20 +210,31 @@ module sno_ctrl_regs
   assign pair_wdata_o = req_q.wdata;
 
   // Read view
-  logic [REG_DATA_W-1:0]                 read_data;
-  logic                                  read_hit;
-  logic [           1:0]                 run_state;
+  logic [REG_DATA_W-1:0] read_data;
+  logic                  read_hit;
+  logic [           1:0] run_state;
 
   // Signature words
   // The word tables have a power-of-two size, so the word select never
   // leaves them.
   localparam int unsigned SIG_SLOTS = 8;
 
-  logic [ SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_pred_words;
-  logic [ SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_seen_words;
+  logic [SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_pred_words;
+  logic [SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_seen_words;
 
   assign sig_pred_words = (SIG_SLOTS * REG_DATA_W)'(sig_pred_i);
   assign sig_seen_words = (SIG_SLOTS * REG_DATA_W)'(sig_seen_i);
+
+  // Last signature pass and the expected table
+  logic                                 is_sig_last;
+  logic [         11:0]                 sig_last_offset;
+  logic [SIG_SLOTS-1:0][REG_DATA_W-1:0] sig_last_words;
+  logic [SIG_SLOTS-1:0][REG_DATA_W-1:0] expect_words;
+
+  assign sig_last_offset = offset - CTRL_SIG_LAST_BASE;
+  assign is_sig_last = (offset >= CTRL_SIG_LAST_BASE) && (sig_last_offset < SIG_SPAN);
+  assign sig_last_words = (SIG_SLOTS * REG_DATA_W)'(last_sig_i);
+  assign expect_words = (SIG_SLOTS * REG_DATA_W)'(expect_entry_i);
 
   assign run_state = stopped_i ? STATE_STOPPED :
                      running_i ? STATE_RUNNING : (finished_i ? STATE_DONE : STATE_IDLE);
@@ -210,6 +254,11 @@ module sno_ctrl_regs
       read_data = sig_pred_words[sig_pred_offset[4:2]];
     end else if (is_sig_seen) begin
       read_data = sig_seen_words[sig_seen_offset[4:2]];
+    end else if (is_sig_last) begin
+      read_data = sig_last_words[sig_last_offset[4:2]];
+    end else if (is_expect) begin
+      // Read through the table port in ACC_EXPECT_DATA
+      read_hit = expect_hit;
     end else begin
       unique case (offset)
         CTRL_STATUS: begin
@@ -252,6 +301,12 @@ module sno_ctrl_regs
           read_data[14:12] = sig_bg_i;
           read_data[23:16] = MISR_WIDTH;
         end
+        CTRL_SIG_LAST_INFO: begin
+          read_data[0] = last_valid_i;
+          read_data[1] = last_mismatch_i;
+          read_data[7:4] = last_collar_i;
+          read_data[11:8] = last_pair_i;
+        end
         default:             read_hit = 1'b0;
       endcase
     end
@@ -259,7 +314,10 @@ module sno_ctrl_regs
 
   // Write checks
   logic read_only;
+  logic last_read_only;
   logic value_bad;
+
+  assign last_read_only = offset == CTRL_SIG_LAST_INFO || is_sig_last;
 
   assign read_only  = is_result || is_alloc || offset == CTRL_STATUS ||
                       (offset >= CTRL_FIFO_COUNT && offset <= CTRL_NODE_REPLAY) ||
@@ -284,7 +342,19 @@ module sno_ctrl_regs
     endcase
     if (is_prog && !prog_word_ok_i) value_bad = 1'b1;
     if (is_pair && !pair_word_ok_i) value_bad = 1'b1;
+    if (expect_hit) value_bad = (req_q.wdata & ~expect_mask(expect_word)) != '0;
   end
+
+  // Bits of SIG_EXPECT word w that a write may set: the signature below M,
+  // or the valid bit
+  function automatic logic [REG_DATA_W-1:0] expect_mask(logic [2:0] word);
+    logic [REG_DATA_W-1:0] mask;
+    for (int unsigned bit_index = 0; bit_index < REG_DATA_W; bit_index++) begin
+      if (32'(word) == SIG_EXPECT_VALID_WORD) mask[bit_index] = bit_index == 0;
+      else mask[bit_index] = 32'(word) * REG_DATA_W + bit_index < MISR_BITS;
+    end
+    return mask;
+  endfunction
 
   // Word 1 of a popped record, with the valid flag on top
   logic [REG_DATA_W-1:0] pop_high;
@@ -322,6 +392,7 @@ module sno_ctrl_regs
       pop_o          <= 1'b0;
       commit_wait_q  <= 1'b0;
       resume_o       <= 1'b0;
+      expect_we_o    <= 1'b0;
     end else begin
       rsp_valid_q   <= 1'b0;
       prog_we_o     <= 1'b0;
@@ -330,6 +401,7 @@ module sno_ctrl_regs
       commit_o      <= 1'b0;
       pop_o         <= 1'b0;
       resume_o      <= 1'b0;
+      expect_we_o   <= 1'b0;
 
       unique case (state_q)
         ACC_IDLE: begin
@@ -350,11 +422,13 @@ module sno_ctrl_regs
             if (offset == CTRL_FIFO_POP) begin
               pop_o   <= 1'b1;
               state_q <= ACC_POP;
+            end else if (is_expect) begin
+              state_q <= ACC_EXPECT_PORT;
             end else begin
               rsp_q.rdata <= read_data;
               rsp_valid_q <= 1'b1;
             end
-          end else if (read_only) begin
+          end else if (read_only || last_read_only) begin
             rsp_q.status <= ST_ILLEGAL;
             rsp_valid_q  <= 1'b1;
           end else if ((config_write && running_i) || (diag_write && running_i && !stopped_i)) begin
@@ -367,6 +441,7 @@ module sno_ctrl_regs
             rsp_valid_q <= 1'b1;
             if (is_prog) prog_we_o <= 1'b1;
             if (is_pair) pair_we_o <= 1'b1;
+            if (expect_hit) expect_we_o <= 1'b1;
             unique case (offset)
               CTRL_MASK:         mask_q <= req_q.wdata[MAX_COLLARS_PER_CTRL-1:0];
               CTRL_SESSION: begin
@@ -403,6 +478,21 @@ module sno_ctrl_regs
             rsp_valid_q <= 1'b1;
             state_q     <= ACC_IDLE;
           end
+        end
+
+        // The table port is lent only while no signature compare is pending
+        ACC_EXPECT_PORT: begin
+          if (!expect_hold_i) state_q <= ACC_EXPECT_DATA;
+        end
+
+        ACC_EXPECT_DATA: begin
+          if (32'(expect_word) == SIG_EXPECT_VALID_WORD) begin
+            rsp_q.rdata <= 32'(expect_valid_i[expect_entry]);
+          end else begin
+            rsp_q.rdata <= expect_words[expect_word] & expect_mask(expect_word);
+          end
+          rsp_valid_q <= 1'b1;
+          state_q     <= ACC_IDLE;
         end
 
         ACC_COMMIT: begin
@@ -450,6 +540,10 @@ module sno_ctrl_regs
   // Outputs
   // ==========================================================================
 
+  assign expect_re_o       = state_q == ACC_EXPECT_PORT && !expect_hold_i;
+  assign expect_entry_o    = expect_entry;
+  assign expect_word_o     = expect_word;
+  assign expect_wdata_o    = req_q.wdata;
   assign reg_rsp_valid_o   = rsp_valid_q;
   assign reg_rsp_o         = rsp_q;
   assign mask_o            = mask_q;

@@ -24,11 +24,13 @@ module sno_ctrl_run
     input  sno_prog_state_e                            prog_state_i,
     input  logic                                       transparent_i,
     input  sno_refusal_e                               transp_refusal_i,
+    input  logic                                       sig_named_i,
     output sno_refusal_e                               refusal_o,
     // Collar ownership
     output logic                                       own_o,
     output logic            [            COLLAR_W-1:0] collar_o,
     input  logic                                       own_gnt_i,
+    input  logic                                       rom_i,
     output logic                                       repair_we_o,
     output sno_repair_t                                repair_o,
     input  logic            [             CHAIN_W-1:0] repair_back_i,
@@ -140,12 +142,15 @@ module sno_ctrl_run
 
   assign diagnosis_on = diag_stop_i != '0 || restart_en_i || read_copies_m1_i != '0;
 
-  // Causes in priority order
+  // Causes in priority order. SIGNATURE is refused in a session that is not
+  // transparent, whatever else the pairs hold.
   always_comb begin
     refusal = REFUSE_NONE;
     if (transparent_i) begin
       if (transp_refusal_i != REFUSE_NONE) refusal = transp_refusal_i;
       else if (diagnosis_on) refusal = REFUSE_DIAGNOSIS;
+    end else if (sig_named_i) begin
+      refusal = REFUSE_SIGNATURE;
     end
   end
 
@@ -262,17 +267,26 @@ module sno_ctrl_run
 
   // The sequencer keeps issuing through a restore sweep, so the drain also
   // waits for the sweep's last write.
+  // A ROM collar runs its signature pass alone, with no BIRA, verify pass or
+  // repair write. The nth fail can be its signature record, whose stop is
+  // seen in the cycle the comparator drains, so that cycle holds the drain
+  // too.
+  logic signature_only;
+
+  assign signature_only = rom_i && (state_q != RUN_IDLE) && (state_q != RUN_DONE);
   assign drained = !pipe_busy_i && !cmp_busy_i && !seq_abort_q && !restore_i;
-  assign drain_hold = stop_q && !stopping;
+  assign drain_hold = (stop_q || stop_hit_i) && !stopping;
   assign verify = bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
                   ({1'b0, passes_q} + 4'd1) <= 4'(VERIFY_PASSES);
 
   assign take_grant = state_q == RUN_WAIT_GRANT && grant_q;
   assign take_deny = state_q == RUN_WAIT_GRANT && !grant_q && deny_q;
   assign grant_unowned = take_grant && abort_q;
-  assign grant_check = state_q == RUN_OWN && !stopping && own_gnt_i && transparent_i;
-  assign pass_end = state_q == RUN_DRAIN && !drain_hold && drained && !stopping && !transparent_i;
-  assign collar_end = state_q == RUN_DRAIN && !drain_hold && drained && (stopping || transparent_i);
+  assign grant_check = state_q == RUN_OWN && !stopping && own_gnt_i && transparent_i && !rom_i;
+  assign pass_end = state_q == RUN_DRAIN && !drain_hold && drained && !stopping && !transparent_i &&
+                    !signature_only;
+  assign collar_end = state_q == RUN_DRAIN && !drain_hold && drained &&
+                      (stopping || transparent_i || signature_only);
   assign analysis_end = state_q == RUN_ANALYZE && !stopping && !msg_collar_abort && bira_done_i &&
                         !verify;
   assign send_result = state_q == RUN_RESULT && !up_q.valid;
@@ -324,7 +338,7 @@ module sno_ctrl_run
       if (stop_hit_i && (state_q == RUN_TEST || state_q == RUN_DRAIN)) stop_q <= 1'b1;
       if (resume_i && stopped) begin
         stop_q <= 1'b0;
-        if (restart_en_i) begin
+        if (restart_en_i && !rom_i) begin
           restart_q    <= 1'b1;
           diagnostic_q <= 1'b1;
         end
@@ -430,8 +444,9 @@ module sno_ctrl_run
           end else if (own_gnt_i) begin
             // The entry write leaves with the collar start, so the redundancy
             // pins have settled before the first operation reaches the macro.
-            // A transparent session only reads the entry back.
-            repair_we_q    <= !transparent_i;
+            // A transparent session only reads the entry back, and a ROM
+            // collar has no repair register.
+            repair_we_q    <= !transparent_i && !rom_i;
             collar_start_q <= 1'b1;
             state_q        <= RUN_TEST;
           end
@@ -447,7 +462,7 @@ module sno_ctrl_run
         end
 
         RUN_DRAIN: begin
-          if (resume_i && stopped && restart_en_i) begin
+          if (resume_i && stopped && restart_en_i && !rom_i) begin
             // A restart after the last operation runs the pair again
             state_q <= RUN_TEST;
           end else if (pass_end) begin
@@ -530,7 +545,7 @@ module sno_ctrl_run
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
       .transparent_i   (transparent_i),
-      .diagnostic_i    (diagnostic_q),
+      .diagnostic_i    (diagnostic_q && !rom_i),
       .grant_i         (take_grant),
       .grant_check_i   (grant_check),
       .granted_i       (entry_q[CHAIN_W-1:0]),
@@ -544,8 +559,8 @@ module sno_ctrl_run
       .stopping_i      (stopping),
       .stop_reason_i   (stop_reason),
       .deny_reason_i   (deny_reason_q),
-      .pair_na_i       (pair_na_i),
-      .interact_na_i   (interact_na_i),
+      .pair_na_i       (pair_na_i && !rom_i),
+      .interact_na_i   (interact_na_i && !rom_i),
       .entry_i         (entry_q),
       .work_i          (work_q),
       .bira_status_i   (bira_status_i),
@@ -687,6 +702,37 @@ module sno_ctrl_run
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    up_q.valid && up_q.kind == SB_ADMIT |-> session_error_q != ERR_NOT_TRANSPARENT)
   else $error("sno_ctrl_run: ADMIT in a session refused as not transparent");
+
+  // A session that is not transparent and names SIGNATURE admits nothing
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   msg_start && sig_named_i && !transparent_i &&
+                   (state_q == RUN_IDLE || state_q == RUN_DONE) |=>
+                   pending_q == '0 && refusal_q == REFUSE_SIGNATURE && session_error_q != ERR_NONE)
+  else $error("sno_ctrl_run: SIGNATURE accepted in a session that is not transparent");
+
+  // A ROM collar is never written, read back or analysed, and its RESULT has
+  // no BIRA outcome and no allocation change
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   rom_i && own_q |-> !repair_we_o && !grant_check && !bira_finish_q &&
+                                      state_q != RUN_ANALYZE && state_q != RUN_APPLY)
+  else $error("sno_ctrl_run: ROM collar written, read back or analysed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   rom_i && up_q.valid && up_q.kind == SB_RESULT |->
+                   up_q.result.bira == BIRA_NONE && up_q.result.repair == entry_q &&
+                   !up_q.result.pair_na && !up_q.result.interact_na && !up_q.result.diagnostic &&
+                   !up_q.result.held && !up_q.result.readback &&
+                   up_q.result.transparent == transparent_i)
+  else $error("sno_ctrl_run: ROM collar RESULT with BIRA status, allocation or flags");
+
+  // A restart on a ROM collar acts as a plain resume
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) rom_i |-> !restart_q)
+  else $error("sno_ctrl_run: restart on a ROM collar");
+
+  // The sequencer runs a ROM collar's pass whatever the pair list holds
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   rom_i && state_q == RUN_DRAIN |-> !pair_na_i && !interact_na_i)
+  else $error("sno_ctrl_run: pair not applicable on a ROM collar");
 
   // SESSION is configuration and holds through a run
   assert property (@(posedge clk_i) disable iff (!rst_n_i) running_o && $past(

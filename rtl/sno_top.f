@@ -42,6 +42,7 @@ rtl/sno_bira_control.sv
 rtl/sno_bira.sv
 rtl/sno_ctrl_regs.sv
 rtl/sno_ctrl_result.sv
+rtl/sno_ctrl_sig.sv
 rtl/sno_ctrl_run.sv
 rtl/sno_ctrl.sv
 rtl/sno_collar_repair.sv
