@@ -459,20 +459,21 @@ module tb_cmp_sig_bench #(
   endfunction
 
   // Image of a ROM collar as the testbench loads it into its macro
+  word_t rom_words[MAX_DEPTH];
+
   function automatic void load_rom(sno_collar_cfg_t geom);
     string path;
-    word_t loaded[];
-    path   = $sformatf("dv/tests/cases/rom_d%0d_w%0d.hex", geom.depth, geom.width);
-    loaded = new[geom.depth];
-    foreach (loaded[word]) loaded[word] = 'x;
-    $readmemh(path, loaded);
-    foreach (loaded[word]) begin
-      if ($isunknown(loaded[word]) || (loaded[word] & ~width_mask(geom.width)) != '0) begin
+    path = $sformatf("dv/tests/cases/rom_d%0d_w%0d.hex", geom.depth, geom.width);
+    foreach (rom_words[word]) rom_words[word] = 'x;
+    $readmemh(path, rom_words);
+    image = new[geom.depth];
+    foreach (image[word]) begin
+      image[word] = rom_words[word];
+      if ($isunknown(image[word]) || (image[word] & ~width_mask(geom.width)) != '0) begin
         fail($sformatf("%s: word %0d missing or too wide", path, word));
-        loaded[word] = '0;
+        image[word] = '0;
       end
     end
-    image = loaded;
   endfunction
 
   // ==========================================================================
