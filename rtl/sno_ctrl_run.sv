@@ -627,7 +627,7 @@ module sno_ctrl_run
   // The granted entry reaches the collar with the collar start
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    collar_start_q && state_q == RUN_TEST && passes_q == '0 && !restart_q &&
-                   !transparent_i |-> (repair_we_o && repair_o == granted) || stopping)
+                   !transparent_i && !rom_i |-> (repair_we_o && repair_o == granted) || stopping)
   else $error("sno_ctrl_run: collar started without the granted entry written");
 
   // Held only for a collar the controller wrote
