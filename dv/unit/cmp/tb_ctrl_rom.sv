@@ -23,6 +23,7 @@ module tb_ctrl_rom;
   // RESULT fields
   localparam logic [31:0] PASS = 32'h1;
   localparam logic [31:0] FAIL = 32'h2;
+  localparam logic [31:0] ABORTED = 32'h3;
   localparam logic [31:0] PAIR_NA = 32'h200;
   localparam logic [31:0] TRANSPARENT = 32'h2000;
   // held and readback are measurements on a RAM collar
@@ -90,7 +91,11 @@ module tb_ctrl_rom;
     forever #5 clk = ~clk;
   end
 
-  always_ff @(posedge clk) quiesce_ack <= quiesce_req;
+  // A blocked acknowledge falls, which sends PAUSE and after the timeout
+  // ABORT_COLLAR
+  logic [NUM_COLLARS-1:0] ack_block;
+
+  always_ff @(posedge clk) quiesce_ack <= quiesce_req & ~ack_block;
 
   // ==========================================================================
   // Macro models
@@ -317,9 +322,10 @@ module tb_ctrl_rom;
     int unsigned        word;
     int                 cycles;
 
-    errors  = 0;
-    checks  = 0;
-    apb_req = '0;
+    errors    = 0;
+    checks    = 0;
+    apb_req   = '0;
+    ack_block = '0;
     rst_n   = 1'b0;
 
     // Contents: the images of the ROMs and random words in the RAMs
@@ -383,6 +389,37 @@ module tb_ctrl_rom;
     read_check(ctrl_reg(CTRL_FAIL_COUNT), 32'd1, "ROM resume, FAIL_COUNT");
     write(ctrl_reg(CTRL_DIAG_CTRL), 32'h0);
     write(ctrl_reg(CTRL_DIAG_STOP), 32'd0);
+
+    // A PAUSE inside the pass of ROM 2 holds the MISR, so the pass still
+    // matches
+    write(ctrl_reg(CTRL_MASK), 32'b100);
+    start();
+    repeat (900) @(posedge clk);
+    ack_block[ROM_B] = 1'b1;
+    repeat (300) @(posedge clk);
+    ack_block[ROM_B] = 1'b0;
+    wait_done();
+    check_results(32'h0, 32'h0, PASS, "ROM pause");
+    read_check(ctrl_reg(CTRL_SIG_LAST_INFO), 32'h1 | (ROM_B << 4), "ROM pause, SIG_LAST_INFO");
+    read_signature(CTRL_SIG_LAST_BASE, rom_b, "ROM pause, SIG_LAST");
+
+    // An ABORT_COLLAR after the quiesce timeout, and a RUN_ABORT, cut the pass
+    // off: ABORTED with the reason, no compare and no record
+    start();
+    repeat (900) @(posedge clk);
+    ack_block[ROM_B] = 1'b1;
+    wait_done();
+    ack_block[ROM_B] = 1'b0;
+    check_results(32'h0, 32'h0, ABORTED | (ERR_QUIESCE_TIMEOUT << 5), "ROM quiesce timeout");
+    read_check(ctrl_reg(CTRL_SIG_LAST_INFO), 32'h0, "ROM quiesce timeout, SIG_LAST_INFO");
+    read_check(ctrl_reg(CTRL_FAIL_COUNT), 32'd0, "ROM quiesce timeout, FAIL_COUNT");
+    start();
+    repeat (1500) @(posedge clk);
+    write({4'h0, HUB_RUN_ABORT}, 32'h1);
+    wait_done();
+    check_results(32'h0, 32'h0, ABORTED | (ERR_ABORTED << 5), "ROM abort");
+    read_check(ctrl_reg(CTRL_SIG_LAST_INFO), 32'h0, "ROM abort, SIG_LAST_INFO");
+    read_check(ctrl_reg(CTRL_FAIL_COUNT), 32'd0, "ROM abort, FAIL_COUNT");
 
     // SIGNATURE refused outside a transparent session, also in-field
     write(ctrl_reg(CTRL_PAIR_BASE), 32'(ALG_SIGNATURE));
