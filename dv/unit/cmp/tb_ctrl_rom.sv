@@ -320,7 +320,7 @@ module tb_ctrl_rom;
     word_t              ram_sig;
     word_t              seen;
     int unsigned        word;
-    int                 cycles;
+    word_t              original[MAX_DEPTH];
 
     errors    = 0;
     checks    = 0;
@@ -470,6 +470,38 @@ module tb_ctrl_rom;
     check_results(32'h0, TRANSPARENT | PASS | PAIR_NA, 32'h0, "entry not valid");
     read_check(ctrl_reg(CTRL_FAIL_COUNT), 32'd0, "entry not valid, FAIL_COUNT");
     read_check(ctrl_reg(CTRL_SIG_LAST_INFO), 32'h0, "entry not valid, SIG_LAST_INFO");
+
+    // A SIGNATURE pair and then MATS+: an abort in the test pass of MATS+
+    // still runs its restore sweep, after the signature pass compared
+    write(expect_reg(RAM, 1), ram_sig[63:32]);
+    write(expect_reg(RAM, SIG_EXPECT_VALID_WORD), 32'h1);
+    write(ctrl_reg(12'(CTRL_PAIR_BASE + 4)), 32'(ALG_MATS_PLUS));
+    write(ctrl_reg(CTRL_PAIR_COUNT), 32'd2);
+    for (int unsigned address = 0; address < CFG.collar[RAM].depth; address++) begin
+      original[address] = memory[RAM][address] & width_mask(CFG.collar[RAM].width);
+    end
+    start();
+    repeat (5 * CFG.collar[RAM].depth + 3000) @(posedge clk);
+    write({4'h0, HUB_RUN_ABORT}, 32'h1);
+    wait_done();
+    check_results(32'h0, TRANSPARENT | ABORTED | (ERR_ABORTED << 5), 32'h0,
+                  "abort after SIGNATURE");
+    read_check(ctrl_reg(CTRL_SIG_LAST_INFO), 32'h1 | (RAM << 4),
+               "abort after SIGNATURE, SIG_LAST_INFO");
+    read_signature(CTRL_SIG_LAST_BASE, ram_sig, "abort after SIGNATURE, SIG_LAST");
+    read_check(ctrl_reg(CTRL_FAIL_COUNT), 32'd0, "abort after SIGNATURE, FAIL_COUNT");
+    for (int unsigned address = 0; address < CFG.collar[RAM].depth; address++) begin
+      if ((memory[RAM][address] & width_mask(CFG.collar[RAM].width)) !== original[address]) begin
+        fail($sformatf(
+             "abort after SIGNATURE: word %0d is %h after the restore sweep, %h at the start",
+             address,
+             memory[RAM][address],
+             original[address]
+             ));
+        break;
+      end
+    end
+    checks++;
 
     check(checks > 80, $sformatf("only %0d checks", checks));
     if (errors != 0) $fatal(1, "tb_ctrl_rom: %0d errors in %0d checks", errors, checks);
