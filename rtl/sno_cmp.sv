@@ -302,145 +302,49 @@ module sno_cmp #(
 
   localparam int unsigned MISR_W = misr_width(CFG);
 
-  logic              sig_shift;
-  logic [MISR_W-1:0] sig_word;
-  logic [MISR_W-1:0] signature;
-  logic              sig_predict_end_q;
-  logic              sig_test_end_q;
-  logic              sig_pass_end_q;
-
-  // The word is shifted in from the syndrome stage without a register of its
-  // own, because the XOR level it adds matches the group OR beside it.
-  assign sig_shift = tap.valid && (tap.pass == PASS_PREDICT || tap.pass == PASS_TEST ||
-                                   tap.signature);
-  assign sig_word = MISR_W'(difference & mask_q);
-
-  sno_misr #(
-      .WIDTH(MISR_W)
-  ) u_misr (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .clear_i(sig_shift && tap.pass_first),
-      .shift_i(sig_shift),
-      .data_i (sig_word),
-      .sig_o  (signature)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      sig_predict_end_q <= 1'b0;
-      sig_test_end_q    <= 1'b0;
-      sig_pass_end_q    <= 1'b0;
-    end else begin
-      sig_predict_end_q <= sig_shift && tap.pass_last && tap.pass == PASS_PREDICT;
-      sig_test_end_q    <= sig_shift && tap.pass_last && tap.pass == PASS_TEST;
-      sig_pass_end_q    <= sig_shift && tap.pass_last && tap.signature;
-    end
-  end
-
-  // ==========================================================================
-  // Signature compare (S6+RL)
-  // ==========================================================================
+  logic [MISR_W-1:0] expected_sig;
+  logic              sig_compare;
+  logic              sig_mismatch;
+  logic              sig_pass_end;
+  logic              unused_expect_high;
 
   // A ROM collar is compared with its constant and any other collar with its
-  // SIG_EXPECT entry, which holds for the whole session.
-  logic    [  MISR_W-1:0] predicted_q;
-  logic    [  MISR_W-1:0] expected_sig;
-  logic    [  MISR_W-1:0] reference;
-  logic                   sig_compare;
-  logic                   sig_mismatch;
-  logic                   sig_valid_q;
-  logic    [  MISR_W-1:0] sig_pred_q;
-  logic    [  MISR_W-1:0] sig_seen_q;
-  logic    [COLLAR_W-1:0] sig_collar_q;
-  logic    [  PAIR_W-1:0] sig_pair_q;
-  sno_bg_e                sig_bg_q;
-
-  // SIG_EXPECT bits at and above M are always zero
-  logic                   unused_expect_high;
-
+  // SIG_EXPECT entry, which holds for the whole session. SIG_EXPECT bits at
+  // and above M are always zero.
   assign unused_expect_high = ^sig_expect_i;
   assign expected_sig = rom_q ? MISR_W'(SIGNATURE_TABLE[collar_i]) : MISR_W'(sig_expect_i);
-  assign reference    = sig_pass_end_q ? expected_sig : predicted_q;
-  assign sig_compare  = sig_test_end_q || sig_pass_end_q;
-  assign sig_mismatch = sig_compare && (signature != reference);
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      predicted_q <= '0;
-    end else if (sig_predict_end_q) begin
-      predicted_q <= signature;
-    end
-  end
-
-  // The first mismatching pair or pass since the clear is kept for the
-  // registers.
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      sig_valid_q  <= 1'b0;
-      sig_pred_q   <= '0;
-      sig_seen_q   <= '0;
-      sig_collar_q <= '0;
-      sig_pair_q   <= '0;
-      sig_bg_q     <= BG_SOLID;
-    end else if (clear_i) begin
-      sig_valid_q  <= 1'b0;
-      sig_pred_q   <= '0;
-      sig_seen_q   <= '0;
-      sig_collar_q <= '0;
-      sig_pair_q   <= '0;
-      sig_bg_q     <= BG_SOLID;
-    end else if (sig_mismatch && !sig_valid_q) begin
-      sig_valid_q  <= 1'b1;
-      sig_pred_q   <= reference;
-      sig_seen_q   <= signature;
-      sig_collar_q <= syn_info_q.collar;
-      sig_pair_q   <= syn_info_q.pair;
-      sig_bg_q     <= sig_pass_end_q ? BG_SOLID : syn_info_q.bg;
-    end
-  end
-
-  assign sig_valid_o  = sig_valid_q;
-  assign sig_collar_o = sig_collar_q;
-  assign sig_pair_o   = sig_pair_q;
-  assign sig_bg_o     = sig_bg_q;
-  assign sig_pred_o   = MISR_MAX_W'(sig_pred_q);
-  assign sig_seen_o   = MISR_MAX_W'(sig_seen_q);
-
-  // Last compared signature pass
-  logic                last_valid_q;
-  logic                last_mismatch_q;
-  logic [COLLAR_W-1:0] last_collar_q;
-  logic [  PAIR_W-1:0] last_pair_q;
-  logic [  MISR_W-1:0] last_sig_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      last_valid_q    <= 1'b0;
-      last_mismatch_q <= 1'b0;
-      last_collar_q   <= '0;
-      last_pair_q     <= '0;
-      last_sig_q      <= '0;
-    end else if (clear_i) begin
-      last_valid_q    <= 1'b0;
-      last_mismatch_q <= 1'b0;
-      last_collar_q   <= '0;
-      last_pair_q     <= '0;
-      last_sig_q      <= '0;
-    end else if (sig_pass_end_q) begin
-      last_valid_q    <= 1'b1;
-      last_mismatch_q <= sig_mismatch;
-      last_collar_q   <= syn_info_q.collar;
-      last_pair_q     <= syn_info_q.pair;
-      last_sig_q      <= signature;
-    end
-  end
-
-  assign last_valid_o    = last_valid_q;
-  assign last_mismatch_o = last_mismatch_q;
-  assign last_collar_o   = last_collar_q;
-  assign last_pair_o     = last_pair_q;
-  assign last_sig_o      = MISR_MAX_W'(last_sig_q);
+  sno_cmp_sig #(
+      .MISR_W(MISR_W)
+  ) u_sig (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .clear_i        (clear_i),
+      .read_i         (tap.valid),
+      .pass_i         (tap.pass),
+      .signature_i    (tap.signature),
+      .pass_first_i   (tap.pass_first),
+      .pass_last_i    (tap.pass_last),
+      .word_i         (MISR_W'(difference & mask_q)),
+      .expected_i     (expected_sig),
+      .collar_i       (syn_info_q.collar),
+      .pair_i         (syn_info_q.pair),
+      .bg_i           (syn_info_q.bg),
+      .compare_o      (sig_compare),
+      .mismatch_o     (sig_mismatch),
+      .pass_end_o     (sig_pass_end),
+      .sig_valid_o    (sig_valid_o),
+      .sig_collar_o   (sig_collar_o),
+      .sig_pair_o     (sig_pair_o),
+      .sig_bg_o       (sig_bg_o),
+      .sig_pred_o     (sig_pred_o),
+      .sig_seen_o     (sig_seen_o),
+      .last_valid_o   (last_valid_o),
+      .last_mismatch_o(last_mismatch_o),
+      .last_collar_o  (last_collar_o),
+      .last_pair_o    (last_pair_o),
+      .last_sig_o     (last_sig_o)
+  );
 
   // ==========================================================================
   // Group partials (S7+RL)
@@ -501,7 +405,7 @@ module sno_cmp #(
       part_read_q     <= syn_valid_q;
       part_valid_q    <= syn_emit_q;
       part_sig_fail_q <= sig_mismatch;
-      part_sig_pass_q <= sig_pass_end_q;
+      part_sig_pass_q <= sig_pass_end;
       part_mixed_q    <= syn_q != syn_all_q;
       part_any_q      <= group_any;
       part_first_q    <= group_first;
@@ -635,7 +539,7 @@ module sno_cmp #(
   end
 
   assign sig_hold_o = (issue_info.valid && issue_info.signature && issue_info.pass_last) ||
-                      ((line_sig_end & line_live) != '0) || sig_pass_end_q;
+                      ((line_sig_end & line_live) != '0) || sig_pass_end;
 
   // ==========================================================================
   // Assertions
@@ -673,52 +577,14 @@ module sno_cmp #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     tap.valid && tap.signature |-> !tap.check && tap.pass == PASS_NORMAL);
 
-  // A pass is open from its first read to its compare, so a compare closes
-  // exactly one pass and a pass cut off before its last read compares
-  // nothing.
-  logic sig_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      sig_open_q <= 1'b0;
-    end else if (sig_shift && tap.signature) begin
-      sig_open_q <= !tap.pass_last;
-    end
-  end
-
-  signature_pass_opened :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    sig_shift && tap.signature && !tap.pass_first |-> sig_open_q);
-
-  signature_compare_once :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    sig_shift && tap.signature && tap.pass_last |-> tap.pass_first || sig_open_q);
-
   signature_record_compared :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) fail && fail_rec_o.signature |-> $past(
       sig_compare
   ));
 
-  signature_last_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) !clear_i && !sig_pass_end_q |=> $stable(
-      {last_valid_q, last_mismatch_q, last_collar_q, last_pair_q, last_sig_q}
-  ));
-
   signature_fail_alone :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !(read_fail && part_sig_fail_q));
 
-  signature_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    sig_valid_q && !clear_i |=> sig_valid_q && $stable(
-      sig_pred_q
-  ) && $stable(
-      sig_seen_q
-  ));
-
-  signature_pair_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) sig_valid_q && !clear_i |=> $stable(
-      {sig_collar_q, sig_pair_q, sig_bg_q}
-  ));
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ rtl/sno_seq_transp.sv
 rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
+rtl/sno_cmp_sig.sv
 rtl/sno_cmp.sv
 rtl/sno_bira_search.sv
 rtl/sno_bira_collect.sv

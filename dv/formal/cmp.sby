@@ -17,7 +17,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_ram_1r1w.sv sno_cmp_fifo.sv sno_misr.sv sno_cmp.sv sno_fv_cmp.sv --top sno_fv_cmp
+read_slang -D SYNTHESIS sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_ram_1r1w.sv sno_cmp_fifo.sv sno_misr.sv sno_cmp_sig.sv sno_cmp.sv sno_fv_cmp.sv --top sno_fv_cmp
 prep -top sno_fv_cmp
 
 [files]
@@ -27,5 +27,6 @@ rtl/sno_bg.sv
 rtl/sno_ram_1r1w.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
+rtl/sno_cmp_sig.sv
 rtl/sno_cmp.sv
 dv/formal/sno_fv_cmp.sv

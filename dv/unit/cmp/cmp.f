@@ -4,6 +4,7 @@ rtl/sno_bg.sv
 rtl/sno_ram_1r1w.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
+rtl/sno_cmp_sig.sv
 rtl/sno_cmp.sv
 dv/unit/collar/tb_sno_ref_pkg.sv
 dv/unit/cmp/tb_cmp_pkg.sv
