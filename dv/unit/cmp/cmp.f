@@ -4,6 +4,7 @@ rtl/sno_bg.sv
 rtl/sno_ram_1r1w.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
+rtl/sno_cmp_sig.sv
 rtl/sno_cmp.sv
 dv/unit/collar/tb_sno_ref_pkg.sv
 dv/unit/cmp/tb_cmp_pkg.sv
@@ -11,4 +12,6 @@ dv/unit/cmp/tb_cmp_bench.sv
 dv/unit/cmp/tb_cmp.sv
 dv/unit/cmp/tb_cmp_transp_bench.sv
 dv/unit/cmp/tb_cmp_transp.sv
+dv/unit/cmp/tb_cmp_sig_bench.sv
+dv/unit/cmp/tb_cmp_sig.sv
 dv/formal/sva_cmp_fifo.sv
