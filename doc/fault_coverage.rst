@@ -695,7 +695,7 @@ Corrupted tables detected           1,000 of 1,000, each with one signature reco
 Intact table sessions               2 of 2 passed
 Corruptions aliased in the model    None
 Content sessions                    1,002, 1.27 million clk cycles
-Run time                            44 s (rom_fault_detection) and 34 s
+Run time                            46 s (rom_fault_detection) and 32 s
                                     (rom_content_check) under the simulator, run
                                     side by side
 =================================== ==============================================
