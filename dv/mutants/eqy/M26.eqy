@@ -3,7 +3,7 @@
 # ============================================================================
 
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_ram_1r1w.sv gold/rtl/sno_cmp_fifo.sv gold/rtl/sno_cmp.sv --top sno_cmp
+read_slang -D SYNTHESIS --keep-hierarchy gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_ram_1r1w.sv gold/rtl/sno_cmp_fifo.sv gold/rtl/sno_misr.sv gold/rtl/sno_cmp_sig.sv gold/rtl/sno_cmp.sv --top sno_cmp
 hierarchy -top sno_cmp
 blackbox sno_cmp_fifo*
 prep -top sno_cmp
@@ -11,7 +11,7 @@ flatten
 async2sync
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_bg.sv gate/rtl/sno_ram_1r1w.sv gate/rtl/sno_cmp_fifo.sv gate/rtl/sno_cmp.sv --top sno_cmp
+read_slang -D SYNTHESIS --keep-hierarchy gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_bg.sv gate/rtl/sno_ram_1r1w.sv gate/rtl/sno_cmp_fifo.sv gate/rtl/sno_misr.sv gate/rtl/sno_cmp_sig.sv gate/rtl/sno_cmp.sv --top sno_cmp
 hierarchy -top sno_cmp
 blackbox sno_cmp_fifo*
 prep -top sno_cmp
