@@ -1180,6 +1180,88 @@ task held_sweep(session_cfg session, int unsigned local_index, bit infield, stri
   tb_check(outcomes[1] > 0, $sformatf("%s: no ABORT crossed the GRANT", what));
 endtask
 
+// ============================================================================
+// Signature sessions
+// ============================================================================
+
+// Runs the sessions to DONE, in the field or from a plain RUN_START, with
+// the signature model watching their grants
+task sig_run(session_cfg sessions[$], bit infield, longint max_cycles, string what);
+  configure_all(sessions);
+  sig_arm(sessions);
+  expect_sessions(sessions);
+  mark_dones();
+  apb_regs.write(hub(HUB_RUN_START), {23'h0, infield, ctrl_mask(sessions)});
+  wait_dones(ctrl_mask(sessions), max_cycles, what);
+endtask
+
+// Pair words written as given, PAIR_COUNT count, then a START that the
+// controller must refuse: no admission, no quiesce request, no test
+// operation, DONE at once with the session error and refusal 4 in STATUS
+task signature_refusal(int unsigned ctrl, logic [31:0] words[$], int unsigned count, bit infield,
+                       string what);
+  logic [31:0] data;
+  sig_t        seen;
+  session_cfg  session;
+  int unsigned starts_before;
+  int unsigned dones_before;
+  sno_err_e    error;
+  session      = new(ctrl);
+  session.mask = 16'(low_mask(PER_CTRL));
+  apb_regs.write(ctrl_reg(ctrl, CTRL_MASK), low_mask(PER_CTRL));
+  apb_regs.write(ctrl_reg(ctrl, CTRL_SESSION), 32'h1);
+  foreach (words[p]) apb_regs.write(ctrl_reg(ctrl, CTRL_PAIR_BASE + 12'(4 * p)), words[p]);
+  apb_regs.write(ctrl_reg(ctrl, CTRL_PAIR_COUNT), count);
+  apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+  sb.expect_refusal(session);
+  starts_before   = starts[ctrl];
+  dones_before    = dones[ctrl];
+  port_watch_ctrl = ctrl;
+  port_ops        = 0;
+  port_watch      = 1'b1;
+  quiet_start(ctrl);
+  mark_dones();
+  apb_regs.write(hub(HUB_RUN_START), {23'h0, infield, 8'(1 << ctrl)});
+  wait_dones(8'(1 << ctrl), 20000, what);
+  wait_cycles(40);
+  quiet_enable = 1'b0;
+  port_watch   = 1'b0;
+
+  // Nothing admitted, nothing on a macro port, DONE at once
+  tb_check(quiet_admits == 0 && quiet_requests == 0 && quiet_ops == 0 && port_ops == 0,
+           $sformatf("%s: %0d ADMIT, %0d quiesce requests, %0d test operations, %0d cycles of macro port operations",
+                     what, quiet_admits, quiet_requests, quiet_ops, port_ops));
+  tb_check(starts[ctrl] == starts_before + 1 && dones[ctrl] == dones_before + 1,
+           $sformatf("%s: %0d START and %0d DONE on the sideband", what, starts[ctrl] - starts_before,
+                     dones[ctrl] - dones_before));
+  tb_check(done_cycle[ctrl] - start_cycle[ctrl] <= longint'(REFUSE_DONE_MAX),
+           $sformatf("%s: DONE %0d cycles after START", what, done_cycle[ctrl] - start_cycle[ctrl]));
+
+  // An in-field start reports NOT_TRANSPARENT, which is checked first
+  error = infield ? ERR_NOT_TRANSPARENT : ERR_ILLEGAL_PROGRAM;
+  apb_regs.read(ctrl_reg(ctrl, CTRL_STATUS), data);
+  tb_check(data[1:0] == 2'd3 && data[11:8] == error && data[23:21] == REFUSE_SIGNATURE,
+           $sformatf("%s: STATUS %h, state %0d, session error %0d, refusal %0d, expected DONE, %s, SIGNATURE",
+                     what, data, data[1:0], data[11:8], data[23:21], error.name()));
+  apb_regs.read(hub(HUB_RUN_STATUS), data);
+  tb_check(!data[ctrl] && data[8+ctrl] && data[16+ctrl], $sformatf("%s: RUN_STATUS %h", what, data));
+  apb_regs.read(hub(HUB_INT_STATUS), data);
+  tb_check(data[INT_RUN_ERROR] && data[INT_RUN_DONE] && !data[INT_TRANSP_FAIL],
+           $sformatf("%s: INT_STATUS %h, expected RUN_ERROR and RUN_DONE", what, data));
+  check_pins(data, what);
+  for (int k = 0; k < PER_CTRL; k++) begin
+    apb_regs.read_check(ctrl_reg(ctrl, CTRL_RESULT_BASE + 12'(4 * k)), 32'h0,
+                        $sformatf("%s: RESULT[%0d]", what, k));
+  end
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_FAIL_COUNT), 32'h0, {what, ": FAIL_COUNT"});
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_FIFO_COUNT), 32'h0, {what, ": FIFO_COUNT"});
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_SIG_INFO), 32'(misr_width(CFG)) << 16, {what, ": SIG_INFO"});
+  apb_regs.read_sig_last(ctrl, data, seen);
+  tb_check(data == 32'h0 && seen == '0,
+           $sformatf("%s: SIG_LAST_INFO %h SIG_LAST %h after a refused START", what, data, seen));
+  apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+endtask
+
 function void init_infield();
   quiet_enable = 1'b0;
   own_watch = 1'b0;

@@ -2456,10 +2456,524 @@ task early_sweep(string what, session_cfg session, int unsigned local_index, bit
            hits, last, last);
 endtask
 
+// ============================================================================
+// Signature pairs
+// ============================================================================
+
+typedef struct {
+  bit          signature;
+  int unsigned pair;
+} sig_segment_t;
+
+// SIG_EXPECT as the testbench wrote it. Valid falls at every core reset.
+sig_t         sig_table      [N];
+bit           sig_valid      [N];
+
+// SIG_LAST and SIG_LAST_INFO of each controller
+bit           sig_last_valid    [NUM_CTRL];
+bit           sig_last_mismatch [NUM_CTRL];
+int unsigned  sig_last_collar   [NUM_CTRL];
+int unsigned  sig_last_pair     [NUM_CTRL];
+sig_t         sig_last_seen     [NUM_CTRL];
+
+// Grants of sessions that name SIGNATURE, checked here in place of the
+// scoreboard's pair list
+bit           sig_enable;
+bit           sig_taken      [N];
+longint       sig_grant_at   [N];
+bit           sig_ended      [N];
+sig_segment_t sig_segments   [N][$];
+int unsigned  sig_index      [N];
+transp_gen    sig_march      [N];
+content_t     sig_shadow     [N];
+int unsigned  sig_reads      [N];
+sig_t         sig_state      [N];
+longint       sig_last_op    [N];
+bit           sig_disturbed  [N];
+bit           sig_paused     [N];
+bit           sig_aborted    [N];
+longint       sig_abort_at   [N];
+int unsigned  sig_ops        [N];
+int unsigned  sig_compares   [N];
+int unsigned  sig_bus_reads  [N];
+int unsigned  sig_bus_writes [N];
+int unsigned  sig_errors     [N];
+
+function void sig_reset_model();
+  foreach (sig_valid[g]) sig_valid[g] = 1'b0;
+  foreach (sig_last_valid[c]) sig_last_valid[c] = 1'b0;
+endfunction
+
+function bit names_signature(session_cfg session);
+  if (session == null) return 1'b0;
+  foreach (session.pairs[p]) if (session.pairs[p].alg == ALG_SIGNATURE) return 1'b1;
+  return 1'b0;
+endfunction
+
+function pair_cfg_t signature_pair(bit main_b = 1'b0);
+  return make_pair(ALG_SIGNATURE, BG_SOLID, 1'b0, main_b);
+endfunction
+
+// MISR over the words 0 to n - 1 and back down to 0
+function sig_t table_signature(int unsigned gidx, content_t words);
+  sig_t        state;
+  sig_t        poly;
+  word_t       mask;
+  int unsigned n;
+  n     = words.size();
+  poly  = misr_poly(sb.misr_w);
+  mask  = sb.collars[gidx].geo.width_mask;
+  state = '0;
+  for (int a = 0; a < int'(n); a++) state = misr_step(state, words[a] & mask, sb.misr_w, poly);
+  for (int a = int'(n) - 1; a >= 0; a--) state = misr_step(state, words[a] & mask, sb.misr_w, poly);
+  return state;
+endfunction
+
+// Entry k of a controller written through the register layer. The model
+// takes the entry only when the write is expected to execute.
+task sig_expect_write(reg_layer regs, int unsigned ctrl, int unsigned local_index,
+                      sig_t signature, bit valid, sno_status_e expected = ST_OK);
+  int unsigned gidx;
+  gidx = sb.gidx_of(ctrl, local_index);
+  regs.write_sig_expect(ctrl, local_index, signature, valid, expected);
+  if (expected == ST_OK) begin
+    sig_table[gidx] = signature & sig_mask(sb.misr_w);
+    sig_valid[gidx] = valid;
+  end
+endtask
+
+// Entry read back against the model
+task sig_expect_check(reg_layer regs, int unsigned ctrl, int unsigned local_index, string what);
+  sig_t        signature;
+  logic [31:0] valid_word;
+  int unsigned gidx;
+  gidx = sb.gidx_of(ctrl, local_index);
+  regs.read_sig_expect(ctrl, local_index, signature, valid_word);
+  tb_check(valid_word == 32'(sig_valid[gidx]),
+           $sformatf("%s: SIG_EXPECT[%0d] valid word %h, expected %0d", what, local_index, valid_word,
+                     sig_valid[gidx]));
+  tb_check(signature == sig_table[gidx],
+           $sformatf("%s: SIG_EXPECT[%0d] holds %h, expected %h", what, local_index, signature,
+                     sig_table[gidx]));
+endtask
+
+// Writes the table through the functional port of the collar
+task load_table(int unsigned gidx, content_t words);
+  word_t rdata;
+  foreach (words[a]) client_access(gidx, 1'b1, a, words[a], rdata);
+endtask
+
+function content_t make_table(int unsigned gidx, int unsigned seed);
+  content_t    words;
+  word_t       mask;
+  int unsigned value;
+  mask  = sb.collars[gidx].geo.width_mask;
+  words = new[sb.collars[gidx].geo.depth];
+  value = seed;
+  foreach (words[a]) begin
+    for (int b = 0; b < MAX_WIDTH; b += 32) begin
+      value       = value * 1103515245 + 12345;
+      words[a][b+:32] = value ^ (a << 8);
+    end
+    words[a] &= mask;
+  end
+  return words;
+endfunction
+
+// ============================================================================
+// Grant model
+// ============================================================================
+
+function void sig_error(int unsigned gidx, string message);
+  sig_errors[gidx]++;
+  if (sig_errors[gidx] <= 8) begin
+    tb_fail($sformatf("collar %0d.%0d signature session: %s", gidx / PER_CTRL, gidx % PER_CTRL,
+                      message));
+  end
+endfunction
+
+// A SIGNATURE pair runs when its entry is valid and its port exists
+function bit sig_pair_runs(collar_track track, pair_cfg_t pair);
+  if (pair.main_b && track.geo.port_type == PORT_SP) return 1'b0;
+  if (pair.alg == ALG_SIGNATURE) return sig_valid[track.gidx];
+  return flip_mask(pair.bg, 4'(pair.intra_k), WIDTH_W'(track.geo.width)) != '0;
+endfunction
+
+// Takes the grant over from the scoreboard once it has made its transparent
+// track: the scoreboard keeps its RESULT, content and read-back checks, and
+// the segments here fill in its pair outcomes.
+function void sig_take(collar_track track);
+  session_cfg   session;
+  sig_segment_t segment;
+  int unsigned  gidx;
+  int unsigned  total;
+  word_list_t   elements;
+  gidx    = track.gidx;
+  session = track.session;
+  sig_segments[gidx].delete();
+  total   = 0;
+  track.tp.pair_na = 1'b0;
+  foreach (session.pairs[p]) begin
+    if (!sig_pair_runs(track, session.pairs[p])) begin
+      track.tp.pair_na = 1'b1;
+      continue;
+    end
+    segment.signature = session.pairs[p].alg == ALG_SIGNATURE;
+    segment.pair      = p;
+    sig_segments[gidx].push_back(segment);
+    if (segment.signature) begin
+      total += 2 * track.geo.depth;
+    end else begin
+      elements = transparent_source(session.pairs[p].alg, session.user_program);
+      total += (form_reads_per_word(elements) + form_ops_per_word(elements)) * track.geo.depth;
+    end
+  end
+  track.tp.lost      = 1'b1;
+  sig_grant_at[gidx] = track.grant_cycle;
+  track.ops_expected = total;
+  track.ops_seen     = 0;
+  sig_taken[gidx]    = 1'b1;
+  sig_ended[gidx]    = 1'b0;
+  sig_index[gidx]    = 0;
+  sig_march[gidx]    = null;
+  sig_shadow[gidx]   = new[0];
+  sig_ops[gidx]      = 0;
+  sig_compares[gidx] = 0;
+  sig_paused[gidx]   = 1'b0;
+  sig_aborted[gidx]  = 1'b0;
+  sig_disturbed[gidx] = 1'b0;
+  sig_errors[gidx]   = 0;
+  sig_bus_reads[gidx]  = 0;
+  sig_bus_writes[gidx] = 0;
+  sig_open_segment(track);
+endfunction
+
+function void sig_open_segment(collar_track track);
+  int unsigned gidx;
+  session_cfg  single;
+  pair_cfg_t   pair;
+  gidx = track.gidx;
+  sig_reads[gidx] = 0;
+  sig_state[gidx] = '0;
+  sig_march[gidx] = null;
+  if (sig_index[gidx] >= sig_segments[gidx].size()) return;
+  if (sig_segments[gidx][sig_index[gidx]].signature) return;
+  pair                = track.session.pairs[sig_segments[gidx][sig_index[gidx]].pair];
+  single              = new(track.session.ctrl);
+  single.mask         = track.session.mask;
+  single.scramble     = track.session.scramble;
+  single.transparent  = 1'b1;
+  single.pairs        = '{pair};
+  single.user_program = track.session.user_program;
+  sig_march[gidx]     = new(track.geo, single, sb.misr_w);
+endfunction
+
+// Outcome of one pair, in the scoreboard's track and FIFO model
+function void sig_pair_end(collar_track track, int unsigned pair, sig_t predicted, sig_t seen,
+                           bit signature);
+  fail_rec_t   rec;
+  sig_record_t first;
+  int unsigned ctrl;
+  ctrl                      = track.ctrl;
+  track.tp.pair_done[pair]  = 1'b1;
+  track.tp.pred_sig[pair]   = predicted;
+  track.tp.seen_sig[pair]   = seen;
+  track.tp.mismatched[pair] = predicted != seen;
+  if (signature) begin
+    sig_compares[track.gidx]++;
+    sig_last_valid[ctrl]    = 1'b1;
+    sig_last_mismatch[ctrl] = predicted != seen;
+    sig_last_collar[ctrl]   = track.local_index;
+    sig_last_pair[ctrl]     = pair;
+    sig_last_seen[ctrl]     = seen;
+  end
+  if (predicted == seen) return;
+  rec           = '{default: 0};
+  rec.collar    = track.local_index;
+  rec.pair      = pair;
+  rec.bg        = signature ? 0 : track.session.pairs[pair].bg;
+  rec.port_b    = track.geo.port_type == PORT_DP && track.session.pairs[pair].main_b;
+  rec.signature = 1'b1;
+  track.tp.records.push_back(rec);
+  sb.ctrl_fails[ctrl].push_back(rec);
+  if (!sb.sig_first[ctrl].valid) begin
+    first.valid           = 1'b1;
+    first.collar          = track.local_index;
+    first.pair            = pair;
+    first.bg              = rec.bg;
+    first.predicted       = predicted;
+    first.seen            = seen;
+    sb.sig_first[ctrl]    = first;
+  end
+endfunction
+
+// One test operation on the test bus of a taken grant
+function void sig_observe(collar_track track, sno_tbus_op_t bus, longint cycle);
+  int unsigned  gidx;
+  int unsigned  n;
+  int unsigned  expected_addr;
+  int unsigned  expected_gap;
+  sig_segment_t segment;
+  transp_op_t   op;
+  word_t        data;
+  longint       gap;
+  gidx = track.gidx;
+  n    = track.geo.depth;
+  if (sig_ops[gidx] == 0) begin
+    sig_shadow[gidx] = new[n];
+    for (int a = 0; a < int'(n); a++) sig_shadow[gidx][a] = track.mem.peek(a);
+  end
+  if (bus.we) sig_bus_writes[gidx]++;
+  else sig_bus_reads[gidx]++;
+  gap = sig_ops[gidx] == 0 ? 0 : cycle - sig_last_op[gidx] - 1;
+  sig_ops[gidx]++;
+  track.ops_seen = sig_ops[gidx];
+  sig_last_op[gidx] = cycle;
+  if (sig_errors[gidx] != 0) return;
+  if (sig_index[gidx] >= sig_segments[gidx].size()) begin
+    sig_error(gidx, $sformatf("%s %0d in cycle %0d after the last pass of the pair list",
+                              bus.we ? "write" : "read", bus.addr, cycle));
+    return;
+  end
+  segment = sig_segments[gidx][sig_index[gidx]];
+
+  // Signature pass: up, then down, one read a cycle
+  if (segment.signature) begin
+    if (sig_aborted[gidx] && cycle > sig_abort_at[gidx] + ABORT_LAST_AFTER) begin
+      sig_error(gidx, $sformatf("read %0d in cycle %0d, after the abort of cycle %0d cut the signature pass off",
+                                bus.addr, cycle, sig_abort_at[gidx]));
+      return;
+    end
+    expected_addr = sig_reads[gidx] < n ? sig_reads[gidx] : 2 * n - 1 - sig_reads[gidx];
+    if (bus.we || int'(bus.addr) != int'(expected_addr)) begin
+      sig_error(gidx, $sformatf("pair %0d read %0d of the signature pass: %s %0d, expected read %0d",
+                                segment.pair, sig_reads[gidx], bus.we ? "write" : "read", bus.addr,
+                                expected_addr));
+      return;
+    end
+    if (sig_ops[gidx] > 1 && !sig_disturbed[gidx] && gap != 0) begin
+      sig_error(gidx, $sformatf("pair %0d read %0d of the signature pass after %0d idle cycles",
+                                segment.pair, sig_reads[gidx], gap));
+    end
+    sig_disturbed[gidx] = sig_paused[gidx];
+    data = sig_shadow[gidx][expected_addr] & track.geo.width_mask;
+    sig_state[gidx] = misr_step(sig_state[gidx], data, sb.misr_w, misr_poly(sb.misr_w));
+    sig_reads[gidx]++;
+    if (sig_reads[gidx] == 2 * n) begin
+      sig_pair_end(track, segment.pair, sig_table[gidx], sig_state[gidx], 1'b1);
+      sig_index[gidx]++;
+      sig_open_segment(track);
+    end
+    return;
+  end
+
+  // March pair, against the transparent reading of that pair alone
+  if (sig_aborted[gidx]) begin
+    sig_error(gidx, "abort in a March pair of a session that names SIGNATURE, which this model does not follow");
+    return;
+  end
+  sig_march[gidx].current(op);
+  if (bus.we != op.we || int'(bus.addr) != int'(op.addr)) begin
+    sig_error(gidx, $sformatf("pair %0d: %s %0d, expected %s %0d (pass %s element %0d step %0d)",
+                              segment.pair, bus.we ? "write" : "read", bus.addr,
+                              op.we ? "write" : "read", op.addr, op.pass.name(), op.element,
+                              op.step));
+    return;
+  end
+  expected_gap = op.gap_before;
+  if (sig_ops[gidx] > 1 && !sig_disturbed[gidx] && gap != longint'(expected_gap)) begin
+    sig_error(gidx, $sformatf("pair %0d: %s %0d after %0d idle cycles, expected %0d",
+                              segment.pair, op.we ? "write" : "read", op.addr, gap, expected_gap));
+  end
+  sig_disturbed[gidx] = sig_paused[gidx];
+  data = op.we ? '0 : sig_shadow[gidx][op.addr];
+  if (op.we) sig_shadow[gidx][op.addr] = sig_march[gidx].write_data(op);
+  sig_march[gidx].take(op, data, cycle);
+  if (sig_march[gidx].test_end) begin
+    sig_pair_end(track, segment.pair, sig_march[gidx].end_predicted, sig_march[gidx].end_seen,
+                 1'b0);
+  end
+  if (sig_march[gidx].done) begin
+    sig_index[gidx]++;
+    sig_open_segment(track);
+  end
+endfunction
+
+// RESULT of a taken grant against the segments
+function void sig_result(collar_track track, sno_result_t result);
+  int unsigned  gidx;
+  sno_verdict_e expected;
+  gidx = track.gidx;
+  sig_ended[gidx] = 1'b1;
+  if (sig_aborted[gidx]) begin
+    if (result.verdict != VERDICT_ABORTED) begin
+      sig_error(gidx, $sformatf("RESULT %s after an abort in cycle %0d", result.verdict.name(),
+                                sig_abort_at[gidx]));
+    end
+    return;
+  end
+  if (sig_index[gidx] != sig_segments[gidx].size()) begin
+    sig_error(gidx, $sformatf("RESULT %s after %0d of %0d passes (%0d operations)",
+                              result.verdict.name(), sig_index[gidx], sig_segments[gidx].size(),
+                              sig_ops[gidx]));
+    return;
+  end
+  expected = track.tp.verdict_expected();
+  if (result.verdict != expected || result.error != ERR_NONE || result.bira != BIRA_NONE ||
+      result.pair_na != track.tp.pair_na || !result.transparent || result.diagnostic ||
+      result.interact_na) begin
+    sig_error(gidx, $sformatf("RESULT verdict %s error %s bira %s pair_na %0d transparent %0d, the model gives %s, pair_na %0d",
+                              result.verdict.name(), result.error.name(), result.bira.name(),
+                              result.pair_na, result.transparent, expected.name(),
+                              track.tp.pair_na));
+  end
+endfunction
+
+task watch_signature();
+  collar_track  track;
+  sno_tbus_req_t bus;
+  int unsigned  gidx;
+  forever begin
+    @(posedge vif.clk or negedge vif.rst_n);
+    if (vif.rst_n !== 1'b1) begin
+      sig_reset_model();
+      foreach (sig_taken[g]) sig_taken[g] = 1'b0;
+    end else if (sig_enable && sb != null) begin
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        // Take each new grant before its first operation
+        for (int k = 0; k < PER_CTRL; k++) begin
+          track = sb.collars[c * PER_CTRL + k];
+          if (track.granted && track.tp != null && names_signature(track.session) &&
+              (!sig_taken[track.gidx] || sig_grant_at[track.gidx] != track.grant_cycle)) begin
+            sig_take(track);
+          end
+        end
+
+        // START clears SIG_LAST
+        if (vif.sb_down[c].valid && vif.sb_down_ready[c] && vif.sb_down[c].kind == SB_START) begin
+          sig_last_valid[c] = 1'b0;
+        end
+
+        // Hub messages to a taken grant
+        if (vif.sb_down[c].valid && vif.sb_down_ready[c]) begin
+          for (int k = 0; k < PER_CTRL; k++) begin
+            gidx = c * PER_CTRL + k;
+            if (!sig_taken[gidx] || sig_ended[gidx]) continue;
+            if (vif.sb_down[c].kind == SB_ABORT ||
+                (vif.sb_down[c].kind == SB_ABORT_COLLAR && int'(vif.sb_down[c].collar) == k)) begin
+              if (!sig_aborted[gidx]) begin
+                sig_aborted[gidx]  = 1'b1;
+                sig_abort_at[gidx] = vif.cycle;
+              end
+            end else if (int'(vif.sb_down[c].collar) == k && vif.sb_down[c].kind == SB_PAUSE) begin
+              sig_paused[gidx]    = 1'b1;
+              sig_disturbed[gidx] = 1'b1;
+            end else if (int'(vif.sb_down[c].collar) == k && vif.sb_down[c].kind == SB_RESUME) begin
+              sig_paused[gidx] = 1'b0;
+            end
+          end
+        end
+
+        // Test bus
+        bus = vif.tbus_req[c];
+        gidx = c * PER_CTRL + int'(bus.collar);
+        if (bus.own && bus.op.en && int'(bus.collar) < PER_CTRL && sig_taken[gidx] &&
+            !sig_ended[gidx]) begin
+          sig_observe(sb.collars[gidx], bus.op, vif.cycle);
+        end
+
+        // RESULT
+        if (vif.sb_up[c].valid && vif.sb_up_ready[c] && vif.sb_up[c].kind == SB_RESULT) begin
+          gidx = c * PER_CTRL + int'(vif.sb_up[c].collar);
+          if (sig_taken[gidx] && !sig_ended[gidx]) sig_result(sb.collars[gidx], vif.sb_up[c].result);
+        end
+      end
+    end
+  end
+endtask
+
+// ============================================================================
+// Signature checks
+// ============================================================================
+
+// Grants of the sessions are checked from here on, and the collars count as
+// not granted yet
+function void sig_arm(session_cfg sessions[$]);
+  sig_enable = 1'b1;
+  foreach (sessions[s]) begin
+    for (int k = 0; k < PER_CTRL; k++) sig_taken[sb.gidx_of(sessions[s].ctrl, k)] = 1'b0;
+  end
+endfunction
+
+// SIG_LAST_INFO and SIG_LAST against the last compared signature pass
+task check_sig_last(reg_layer regs, int unsigned ctrl, string what);
+  logic [31:0] info;
+  logic [31:0] expected;
+  sig_t        seen;
+  regs.read_sig_last(ctrl, info, seen);
+  expected = '0;
+  if (sig_last_valid[ctrl]) begin
+    expected[0]    = 1'b1;
+    expected[1]    = sig_last_mismatch[ctrl];
+    expected[7:4]  = 4'(sig_last_collar[ctrl]);
+    expected[11:8] = 4'(sig_last_pair[ctrl]);
+  end
+  tb_check(info == expected, $sformatf("%s: controller %0d SIG_LAST_INFO %h, expected %h", what,
+                                       ctrl, info, expected));
+  tb_check(seen == (sig_last_valid[ctrl] ? sig_last_seen[ctrl] : '0),
+           $sformatf("%s: controller %0d SIG_LAST %h, expected %h", what, ctrl, seen,
+                     sig_last_valid[ctrl] ? sig_last_seen[ctrl] : '0));
+endtask
+
+// Every taken grant of the sessions ran through its model without a
+// finding, and the number of compares matches the valid entries
+task check_sig_grants(session_cfg sessions[$], string what);
+  int unsigned gidx;
+  foreach (sessions[s]) begin
+    for (int k = 0; k < PER_CTRL; k++) begin
+      if (!sessions[s].mask[k]) continue;
+      gidx = sb.gidx_of(sessions[s].ctrl, k);
+      tb_check(sig_taken[gidx] && sig_ended[gidx],
+               $sformatf("%s: collar %0d.%0d was %s", what, sessions[s].ctrl, k,
+                         !sig_taken[gidx] ? "never granted" : "granted without a RESULT"));
+      tb_check(sig_bus_writes[gidx] == 0 || !only_signature(sessions[s]),
+               $sformatf("%s: collar %0d.%0d saw %0d test writes in a session of SIGNATURE pairs",
+                         what, sessions[s].ctrl, k, sig_bus_writes[gidx]));
+      $display("INFO: %s: collar %0d.%0d %0d test reads, %0d writes, %0d signature compares, pair_na %0d",
+               what, sessions[s].ctrl, k, sig_bus_reads[gidx], sig_bus_writes[gidx],
+               sig_compares[gidx], sb.collars[gidx].tp == null ? 0 : sb.collars[gidx].tp.pair_na);
+    end
+  end
+endtask
+
+function bit only_signature(session_cfg session);
+  foreach (session.pairs[p]) if (session.pairs[p].alg != ALG_SIGNATURE) return 1'b0;
+  return 1'b1;
+endfunction
+
+// INT_STATUS TRANSP_FAIL and error_o after a run, then cleared
+task check_transp_fail(bit expected, string what);
+  logic [31:0] data;
+  apb_regs.read(hub(HUB_INT_STATUS), data);
+  tb_check(data[INT_TRANSP_FAIL] == expected,
+           $sformatf("%s: INT_STATUS %h, TRANSP_FAIL expected %0d", what, data, expected));
+  if (expected) tb_check(vif.error === 1'b1, $sformatf("%s: error_o low with TRANSP_FAIL set", what));
+  apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+  wait_cycles(4);
+  tb_check(vif.error === 1'b0, $sformatf("%s: error_o high after INT_STATUS was cleared", what));
+endtask
+
+// ============================================================================
+// Start
+// ============================================================================
+
 function void init_transparent();
   probe_enable = 1'b0;
   cross_watch = 1'b0;
   early_enable = 1'b0;
+  sig_enable = 1'b0;
+  sig_reset_model();
+  foreach (sig_taken[g]) sig_taken[g] = 1'b0;
 endfunction
 
 task start_transparent();
@@ -2467,5 +2981,6 @@ task start_transparent();
     probe_collar_ops();
     watch_crossing();
     watch_early_pause();
+    watch_signature();
   join_none
 endtask

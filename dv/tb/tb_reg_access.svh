@@ -304,4 +304,49 @@ class reg_layer;
             sno_status_e expected = ST_OK);
     write({4'h0, HUB_LOCK_CTRL}, {force_free, 15'h0, release_mask, acquire}, expected);
   endtask
+
+  // ==========================================================================
+  // Signature registers
+  // ==========================================================================
+
+  static function logic [15:0] sig_expect_addr(int unsigned ctrl, int unsigned entry,
+                                               int unsigned word);
+    return ctrl_addr(ctrl, CTRL_SIG_EXPECT_BASE + 12'(SIG_EXPECT_STRIDE * entry + 4 * word));
+  endfunction
+
+  // Signature words in order, then the valid word. Every write expects the
+  // same status.
+  task write_sig_expect(int unsigned ctrl, int unsigned entry, sig_t signature, bit valid,
+                        sno_status_e expected = ST_OK);
+    logic [32*SIG_WORDS-1:0] words;
+    words = (32 * SIG_WORDS)'(signature);
+    for (int w = 0; w < SIG_WORDS; w++) begin
+      write(sig_expect_addr(ctrl, entry, w), words[32*w+:32], expected);
+    end
+    write(sig_expect_addr(ctrl, entry, SIG_EXPECT_VALID_WORD), {31'h0, valid}, expected);
+  endtask
+
+  task read_sig_expect(int unsigned ctrl, int unsigned entry, output sig_t signature,
+                       output logic [31:0] valid_word);
+    logic [32*SIG_WORDS-1:0] words;
+    for (int w = 0; w < SIG_WORDS; w++) read(sig_expect_addr(ctrl, entry, w), words[32*w+:32]);
+    read(sig_expect_addr(ctrl, entry, SIG_EXPECT_VALID_WORD), valid_word);
+    signature = sig_t'(words);
+    if (words[32*SIG_WORDS-1:MISR_MAX_W] !== '0) begin
+      tb_fail($sformatf("SIG_EXPECT[%0d] of controller %0d has bits set above bit %0d: %h", entry,
+                        ctrl, MISR_MAX_W - 1, words));
+    end
+  endtask
+
+  // SIG_LAST_INFO and the five SIG_LAST words
+  task read_sig_last(int unsigned ctrl, output logic [31:0] info, output sig_t signature);
+    logic [32*SIG_WORDS-1:0] words;
+    read(ctrl_addr(ctrl, CTRL_SIG_LAST_INFO), info);
+    for (int w = 0; w < SIG_WORDS; w++) read(ctrl_addr(ctrl, CTRL_SIG_LAST_BASE + 12'(4 * w)), words[32*w+:32]);
+    signature = sig_t'(words);
+    if (words[32*SIG_WORDS-1:MISR_MAX_W] !== '0) begin
+      tb_fail($sformatf("SIG_LAST of controller %0d has bits set above bit %0d: %h", ctrl,
+                        MISR_MAX_W - 1, words));
+    end
+  endtask
 endclass
