@@ -25,6 +25,7 @@ package tb_top_pkg;
   `include "tb_transparent_client_tests.svh"
   `include "tb_infield_tests.svh"
   `include "tb_gate_tests.svh"
+  `include "tb_signature_tests.svh"
 
   // ==========================================================================
   // Ports-only builds
@@ -163,6 +164,13 @@ package tb_top_pkg;
       `TB_TEST(held_infield_abort)
       `TB_TEST(held_abort_before_grant)
       `TB_TEST(gate_session)
+      `TB_TEST(sig_tables)
+      `TB_TEST(sig_transparent)
+      `TB_TEST(sig_normal_refused)
+      `TB_TEST(sig_pair_word)
+      `TB_TEST(sig_expect_regs)
+      `TB_TEST(sig_regfile)
+      `TB_TEST(sig_pause)
       default: return null;
     endcase
   endfunction
