@@ -2491,6 +2491,8 @@ sig_t         sig_state      [N];
 longint       sig_last_op    [N];
 bit           sig_disturbed  [N];
 bit           sig_paused     [N];
+longint       sig_hold_from  [N];
+longint       sig_hold_until [N];
 bit           sig_aborted    [N];
 longint       sig_abort_at   [N];
 int unsigned  sig_ops        [N];
@@ -2640,6 +2642,8 @@ function void sig_take(collar_track track);
   sig_ops[gidx]      = 0;
   sig_compares[gidx] = 0;
   sig_paused[gidx]   = 1'b0;
+  sig_hold_from[gidx]  = NEVER;
+  sig_hold_until[gidx] = NEVER;
   sig_aborted[gidx]  = 1'b0;
   sig_disturbed[gidx] = 1'b0;
   sig_errors[gidx]   = 0;
@@ -2730,6 +2734,12 @@ function void sig_observe(collar_track track, sno_tbus_op_t bus, longint cycle);
   track.ops_seen = sig_ops[gidx];
   sig_last_op[gidx] = cycle;
   if (sig_errors[gidx] != 0) return;
+  if (cycle >= sig_hold_from[gidx] && cycle < sig_hold_until[gidx]) begin
+    sig_error(gidx, $sformatf("%s %0d in cycle %0d, a PAUSE holds issue from cycle %0d to %0d",
+                              bus.we ? "write" : "read", bus.addr, cycle, sig_hold_from[gidx],
+                              sig_hold_until[gidx]));
+    return;
+  end
   if (sig_index[gidx] >= sig_segments[gidx].size()) begin
     sig_error(gidx, $sformatf("%s %0d in cycle %0d after the last pass of the pair list",
                               bus.we ? "write" : "read", bus.addr, cycle));
@@ -2865,11 +2875,16 @@ task watch_signature();
                 sig_aborted[gidx]  = 1'b1;
                 sig_abort_at[gidx] = vif.cycle;
               end
-            end else if (int'(vif.sb_down[c].collar) == k && vif.sb_down[c].kind == SB_PAUSE) begin
-              sig_paused[gidx]    = 1'b1;
-              sig_disturbed[gidx] = 1'b1;
-            end else if (int'(vif.sb_down[c].collar) == k && vif.sb_down[c].kind == SB_RESUME) begin
-              sig_paused[gidx] = 1'b0;
+            end else if (int'(vif.sb_down[c].collar) == k && vif.sb_down[c].kind == SB_PAUSE &&
+                         !sig_paused[gidx] && !sig_aborted[gidx]) begin
+              sig_paused[gidx]     = 1'b1;
+              sig_disturbed[gidx]  = 1'b1;
+              sig_hold_from[gidx]  = vif.cycle + PAUSE_HOLD_AFTER;
+              sig_hold_until[gidx] = NEVER;
+            end else if (int'(vif.sb_down[c].collar) == k && vif.sb_down[c].kind == SB_RESUME &&
+                         sig_paused[gidx] && !sig_aborted[gidx]) begin
+              sig_paused[gidx]     = 1'b0;
+              sig_hold_until[gidx] = vif.cycle + RESUME_OP_AFTER;
             end
           end
         end
@@ -2906,7 +2921,7 @@ function void sig_arm(session_cfg sessions[$]);
 endfunction
 
 // SIG_LAST_INFO and SIG_LAST against the last compared signature pass
-task check_sig_last(reg_layer regs, int unsigned ctrl, string what);
+task check_sig_last_regs(reg_layer regs, int unsigned ctrl, string what);
   logic [31:0] info;
   logic [31:0] expected;
   sig_t        seen;

@@ -29,7 +29,7 @@ class sig_env extends tb_env;
     foreach (sessions[s]) begin
       check_results(apb_regs, sessions[s]);
       check_fifo(apb_regs, sessions[s].ctrl);
-      check_sig_last(apb_regs, sessions[s].ctrl, what);
+      check_sig_last_regs(apb_regs, sessions[s].ctrl, what);
     end
     check_sig_grants(sessions, what);
   endtask
@@ -301,6 +301,7 @@ class test_sig_regfile extends sig_env;
     int unsigned  gidx;
     int unsigned  long_gidx;
     int unsigned  address;
+    longint       limit;
     apb_regs.lock(8'h04);
     gidx = sb.gidx_of(2, 5);
 
@@ -351,7 +352,8 @@ class test_sig_regfile extends sig_env;
     expect_sessions('{long_session});
     mark_dones();
     apb_regs.write(hub(HUB_RUN_START), 32'h4);
-    wait (sig_ops[long_gidx] >= 1000 || vif.cycle > 60000);
+    limit = vif.cycle + 60000;
+    wait (sig_ops[long_gidx] >= 1000 || vif.cycle > limit);
     tb_check(sig_ops[long_gidx] >= 1000, "no signature read of collar 2.13 in time");
     apb_regs.write(hub(HUB_RUN_ABORT), 32'h4);
     wait_dones(8'h04, 40000, "aborted signature pass");
@@ -373,7 +375,7 @@ class test_sig_regfile extends sig_env;
                        "aborted signature pass");
     check_counts(2, 0, 0, 0, 0, "aborted signature pass");
     check_no_signature(2, "aborted signature pass");
-    check_sig_last(apb_regs, 2, "aborted signature pass");
+    check_sig_last_regs(apb_regs, 2, "aborted signature pass");
     compare_words(long_gidx, kept, "aborted signature pass");
     check_no_transp_fail("aborted signature pass");
     apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
@@ -399,9 +401,10 @@ class test_sig_pause extends sig_env;
     end
   endtask
 
-  // Acknowledge low for a while once the pass has issued reads reads
-  task drop_at(int unsigned gidx, int unsigned reads, int unsigned low);
-    wait (sig_reads[gidx] >= reads);
+  // Acknowledge low for a while once the pass of the grant after cycle
+  // after has issued reads reads
+  task drop_at(int unsigned gidx, longint after, int unsigned reads, int unsigned low);
+    wait (sig_taken[gidx] && sig_grant_at[gidx] > after && sig_reads[gidx] >= reads);
     @(negedge vif.clk);
     vif.ack_force[gidx]       = 1'b1;
     vif.ack_force_value[gidx] = 1'b0;
@@ -419,6 +422,7 @@ class test_sig_pause extends sig_env;
     logic [31:0] info;
     int unsigned gidx;
     int unsigned n;
+    longint      after;
     apb_regs.lock(8'h04);
     gidx = sb.gidx_of(2, 13);
     n    = sb.collars[gidx].geo.depth;
@@ -437,11 +441,12 @@ class test_sig_pause extends sig_env;
     // Paused in the up sweep, at the turn and in the down sweep
     pauses  = 0;
     resumes = 0;
+    after   = vif.cycle;
     fork
       begin
-        drop_at(gidx, n / 3, 150);
-        drop_at(gidx, n - 2, 60);
-        drop_at(gidx, n + n / 2, 300);
+        drop_at(gidx, after, n / 3, 150);
+        drop_at(gidx, after, n - 2, 60);
+        drop_at(gidx, after, n + n / 2, 300);
       end
     join_none
     sig_run('{session}, 1'b0, 60000, "signature pass with pauses");
