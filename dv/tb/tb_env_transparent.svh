@@ -2500,6 +2500,7 @@ int unsigned  sig_compares   [N];
 int unsigned  sig_bus_reads  [N];
 int unsigned  sig_bus_writes [N];
 int unsigned  sig_errors     [N];
+bit           sig_ports      [N][$];
 
 function void sig_reset_model();
   foreach (sig_valid[g]) sig_valid[g] = 1'b0;
@@ -2649,6 +2650,7 @@ function void sig_take(collar_track track);
   sig_errors[gidx]   = 0;
   sig_bus_reads[gidx]  = 0;
   sig_bus_writes[gidx] = 0;
+  sig_ports[gidx].delete();
   sig_open_segment(track);
 endfunction
 
@@ -2766,6 +2768,8 @@ function void sig_observe(collar_track track, sno_tbus_op_t bus, longint cycle);
                                 segment.pair, sig_reads[gidx], gap));
     end
     sig_disturbed[gidx] = sig_paused[gidx];
+    sig_ports[gidx].push_back(track.geo.port_type == PORT_DP &&
+                              track.session.pairs[segment.pair].main_b);
     data = sig_shadow[gidx][expected_addr] & track.geo.width_mask;
     sig_state[gidx] = misr_step(sig_state[gidx], data, sb.misr_w, misr_poly(sb.misr_w));
     sig_reads[gidx]++;
@@ -2796,6 +2800,7 @@ function void sig_observe(collar_track track, sno_tbus_op_t bus, longint cycle);
                               segment.pair, op.we ? "write" : "read", op.addr, gap, expected_gap));
   end
   sig_disturbed[gidx] = sig_paused[gidx];
+  sig_ports[gidx].push_back(op.port_b);
   data = op.we ? '0 : sig_shadow[gidx][op.addr];
   if (op.we) sig_shadow[gidx][op.addr] = sig_march[gidx].write_data(op);
   sig_march[gidx].take(op, data, cycle);
@@ -2806,6 +2811,25 @@ function void sig_observe(collar_track track, sno_tbus_op_t bus, longint cycle);
   if (sig_march[gidx].done) begin
     sig_index[gidx]++;
     sig_open_segment(track);
+  end
+endfunction
+
+function void sig_port_check(int unsigned gidx);
+  bit test_a;
+  bit test_b;
+  bit port_b;
+  test_a = vif.mem_req[gidx].a.en && !(vif.fn_req[gidx].a.req && vif.fn_rsp[gidx].gnt_a);
+  test_b = vif.mem_req[gidx].b.en && !(vif.fn_req[gidx].b.req && vif.fn_rsp[gidx].gnt_b);
+  if (!test_a && !test_b) return;
+  if (sig_ports[gidx].size() == 0) begin
+    sig_error(gidx, "test operation on a macro port without one on the test bus");
+    return;
+  end
+  port_b = sig_ports[gidx].pop_front();
+  if (test_a && test_b) sig_error(gidx, "test operations on both macro ports in one cycle");
+  else if (test_b != port_b) begin
+    sig_error(gidx, $sformatf("test operation on port %s, expected port %s", test_b ? "b" : "a",
+                              port_b ? "b" : "a"));
   end
 endfunction
 
@@ -2887,6 +2911,12 @@ task watch_signature();
               sig_hold_until[gidx] = vif.cycle + RESUME_OP_AFTER;
             end
           end
+        end
+
+        // Macro port of each operation, a cycle after the test bus
+        for (int k = 0; k < PER_CTRL; k++) begin
+          gidx = c * PER_CTRL + k;
+          if (sig_taken[gidx] && !sig_ended[gidx]) sig_port_check(gidx);
         end
 
         // Test bus
