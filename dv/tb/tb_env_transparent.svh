@@ -2574,9 +2574,9 @@ function content_t make_table(int unsigned gidx, int unsigned seed);
   words = new[sb.collars[gidx].geo.depth];
   value = seed;
   foreach (words[a]) begin
-    for (int b = 0; b < MAX_WIDTH; b += 32) begin
-      value       = value * 1103515245 + 12345;
-      words[a][b+:32] = value ^ (a << 8);
+    for (int b = 0; b < DATA_W; b += 16) begin
+      value           = value * 1103515245 + 12345;
+      words[a][b+:16] = 16'(value >> 8) ^ 16'(a);
     end
     words[a] &= mask;
   end
