@@ -2818,6 +2818,7 @@ function void sig_port_check(int unsigned gidx);
   bit test_a;
   bit test_b;
   bit port_b;
+  if (sig_errors[gidx] != 0) return;
   test_a = vif.mem_req[gidx].a.en && !(vif.fn_req[gidx].a.req && vif.fn_rsp[gidx].gnt_a);
   test_b = vif.mem_req[gidx].b.en && !(vif.fn_req[gidx].b.req && vif.fn_rsp[gidx].gnt_b);
   if (!test_a && !test_b) return;

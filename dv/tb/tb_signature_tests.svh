@@ -406,13 +406,10 @@ class test_sig_pause extends sig_env;
   task drop_at(int unsigned gidx, longint after, int unsigned reads, int unsigned low);
     wait (sig_taken[gidx] && sig_grant_at[gidx] > after && sig_reads[gidx] >= reads);
     @(negedge vif.clk);
-    vif.ack_force[gidx]       = 1'b1;
-    vif.ack_force_value[gidx] = 1'b0;
-    vif.ack_force_count++;
-    wait_cycles(low);
-    @(negedge vif.clk);
-    vif.ack_force[gidx] = 1'b0;
-    vif.ack_force_count++;
+    client_drop_back[gidx] = low;
+    client_drop_ack[gidx]  = 1'b1;
+    wait (!client_drop_ack[gidx]);
+    wait_cycles(low + 8);
   endtask
 
   virtual task body();
@@ -437,6 +434,9 @@ class test_sig_pause extends sig_env;
     sig_checks('{session}, "signature pass without a pause");
     expect_clean('{session});
     apb_regs.read_sig_last(2, info, plain);
+    tb_check(result_cycle[gidx] - grant_cycle[gidx] <= 2 * n + 32,
+             $sformatf("signature pass of %0d words at RL 2: %0d cycles from GRANT to RESULT, at most 2n + 32",
+                       n, result_cycle[gidx] - grant_cycle[gidx]));
 
     // Paused in the up sweep, at the turn and in the down sweep
     pauses  = 0;
@@ -460,5 +460,6 @@ class test_sig_pause extends sig_env;
     tb_check(paused == plain && plain == sig_table[gidx] && info == 32'h0000_00D1,
              $sformatf("signature %h after pauses, %h without, entry %h, SIG_LAST_INFO %h", paused,
                        plain, sig_table[gidx], info));
+    client_drop_back[gidx] = 0;
   endtask
 endclass
