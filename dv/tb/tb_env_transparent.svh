@@ -2566,6 +2566,12 @@ task load_table(int unsigned gidx, content_t words);
   foreach (words[a]) client_access(gidx, 1'b1, a, words[a], rdata);
 endtask
 
+// Writes the table straight into the macro model, for a two-port collar
+// whose client cannot write on port a
+function void poke_table(int unsigned gidx, content_t words);
+  foreach (words[a]) sb.collars[gidx].mem.poke(a, words[a]);
+endfunction
+
 function content_t make_table(int unsigned gidx, int unsigned seed);
   content_t    words;
   word_t       mask;

@@ -191,6 +191,7 @@ class test_sig_expect_regs extends sig_env;
   virtual task body();
     session_cfg  session;
     session_cfg  busy_session;
+    session_cfg  stop_session;
     content_t    words;
     sig_t        signature;
     sig_t        wrong;
@@ -257,6 +258,25 @@ class test_sig_expect_regs extends sig_env;
     sig_expect_check(jtag_regs, 1, 11, "entry 11 after BUSY writes");
     wait_dones(8'h02, 400000, "session of collar 1.5");
     check_results(jtag_regs, busy_session);
+
+    // BUSY while STOPPED on the first fail of a stuck cell of collar 1.8
+    sb.collars[sb.gidx_of(1, 8)].mem.add_fault(fault_at(FAULT_SA1, 3, 40));
+    stop_session = one_collar(1, 8, '{make_pair(ALG_MATS_PLUS)});
+    configure(jtag_regs, stop_session);
+    sb.expect_session(stop_session);
+    jtag_regs.write(ctrl_reg(1, CTRL_DIAG_STOP), 32'd1);
+    mark_dones();
+    jtag_regs.write(hub(HUB_RUN_START), 32'h2);
+    diag_wait_state(jtag_regs, 1, 2'd2, 40);
+    sig_expect_write(jtag_regs, 1, 11, signature, 1'b1, ST_BUSY);
+    sig_expect_check(jtag_regs, 1, 11, "entry 11 after writes while STOPPED");
+    sb.stop_gap(sb.gidx_of(1, 8));
+    jtag_regs.write(ctrl_reg(1, CTRL_DIAG_CTRL), DIAG_RESUME);
+    wait_dones(8'h02, 40000, "stopped session of collar 1.8");
+    jtag_regs.write(ctrl_reg(1, CTRL_DIAG_STOP), 32'd0);
+    tb_check(sb.collars[sb.gidx_of(1, 8)].result_seen &&
+             sb.collars[sb.gidx_of(1, 8)].result.verdict == VERDICT_FAIL,
+             "collar 1.8 with a stuck cell did not end FAIL after the resume");
     jtag_regs.lock(8'h00, 8'h02);
     apb_regs.lock(8'h02);
 
@@ -423,6 +443,7 @@ class test_sig_pause extends sig_env;
     apb_regs.lock(8'h04);
     gidx = sb.gidx_of(2, 13);
     n    = sb.collars[gidx].geo.depth;
+    tb_check(CFG.collar[gidx].latency == 2, "collar 2.13 is not at RL 2");
     sig_expect_write(apb_regs, 2, 13, table_signature(gidx, take_content(gidx)), 1'b1);
     session = one_transparent(2, 13, '{signature_pair()});
     fork
@@ -461,5 +482,113 @@ class test_sig_pause extends sig_env;
              $sformatf("signature %h after pauses, %h without, entry %h, SIG_LAST_INFO %h", paused,
                        plain, sig_table[gidx], info));
     client_drop_back[gidx] = 0;
+  endtask
+endclass
+
+// ============================================================================
+// Entries that are not valid
+// ============================================================================
+
+// Collar 3.14 had a valid entry and lost it, 3.11 was never written and 3.6
+// has its table. Only 3.6 compares, and the others run MATS+ with pair_na.
+class test_sig_not_valid extends sig_env;
+  virtual task body();
+    session_cfg  session;
+    content_t    words;
+    int unsigned skipped [2];
+    apb_regs.lock(8'h08);
+    tb_check(CFG.collar[sb.gidx_of(3, 14)].port_type == PORT_DP &&
+             CFG.collar[sb.gidx_of(3, 6)].port_type == PORT_2P, "collars 3.14 and 3.6 are not DP and 2P");
+    table_entry(3, 14, 3, words);
+    apb_regs.write(reg_layer::sig_expect_addr(3, 14, SIG_EXPECT_VALID_WORD), 32'h0);
+    sig_valid[sb.gidx_of(3, 14)] = 1'b0;
+    sig_expect_check(apb_regs, 3, 14, "entry 14 after valid was cleared");
+    words = make_table(sb.gidx_of(3, 6), 9);
+    poke_table(sb.gidx_of(3, 6), words);
+    sig_expect_write(apb_regs, 3, 6, table_signature(sb.gidx_of(3, 6), words), 1'b1);
+    apb_regs.read_check(reg_layer::sig_expect_addr(3, 11, SIG_EXPECT_VALID_WORD), 32'h0,
+                        "valid of entry 11, never written");
+
+    session = transparent_session(3, '{6, 11, 14},
+                                  '{signature_pair(), make_pair(ALG_MATS_PLUS), signature_pair(1'b1)});
+    apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+    sig_run('{session}, 1'b0, 40000, "entries not valid");
+    sig_checks('{session}, "entries not valid");
+    expect_clean('{session});
+    skipped = '{sb.gidx_of(3, 11), sb.gidx_of(3, 14)};
+    foreach (skipped[i]) begin
+      tb_check(sig_compares[skipped[i]] == 0 && sb.collars[skipped[i]].tp.pair_na &&
+               sb.collars[skipped[i]].tp.pair_done[1],
+               $sformatf("collar %0d: %0d compares, pair_na %0d, MATS+ done %0d", skipped[i],
+                         sig_compares[skipped[i]], sb.collars[skipped[i]].tp.pair_na,
+                         sb.collars[skipped[i]].tp.pair_done[1]));
+    end
+    tb_check(sig_compares[sb.gidx_of(3, 6)] == 2 && !sb.collars[sb.gidx_of(3, 6)].tp.pair_na,
+             "collar 3.6 did not compare both SIGNATURE pairs, main_b having no effect on 2P");
+    check_transp_fail(1'b0, "entries not valid");
+  endtask
+endclass
+
+// ============================================================================
+// SIG_LAST and SIG_LAST_INFO
+// ============================================================================
+
+// Every compared pass replaces them, START clears them and March pairs
+// leave them alone. The dual-port collar 2.6 holds a wrong entry and fails
+// both SIGNATURE pairs, the second on port b.
+class test_sig_last extends sig_env;
+  virtual task body();
+    session_cfg  both;
+    session_cfg  march;
+    session_cfg  second;
+    content_t    first_words;
+    content_t    second_words;
+    logic [31:0] info;
+    sig_t        seen;
+    int unsigned gidx;
+    apb_regs.lock(8'h04);
+    gidx = sb.gidx_of(2, 6);
+    tb_check(CFG.collar[gidx].port_type == PORT_DP, "collar 2.6 is not dual-port");
+    table_entry(2, 5, 41, first_words);
+    second_words = make_table(gidx, 43);
+    load_table(gidx, second_words);
+    sig_expect_write(apb_regs, 2, 6, table_signature(gidx, second_words) ^ sig_t'(1), 1'b1);
+
+    // A match, then two mismatches, with a MATS+ pair between
+    both = transparent_session(2, '{5, 6}, '{signature_pair(), make_pair(ALG_MATS_PLUS),
+                                               signature_pair(1'b1)});
+    apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+    sig_run('{both}, 1'b0, 40000, "match and mismatch");
+    sig_checks('{both}, "match and mismatch");
+    tb_check(sig_last_valid[2] && sig_last_mismatch[2] && sig_last_collar[2] == 6 &&
+             sig_last_pair[2] == 2 && sig_last_seen[2] == table_signature(gidx, second_words),
+             "the model's last pass is not the second mismatch of collar 2.6");
+    tb_check(sb.fail_total(2) == 2 && !sb.ctrl_fails[2][0].port_b && sb.ctrl_fails[2][1].port_b,
+             "the model does not give collar 2.6 one record on port a and one on port b");
+    tb_check(sb.collars[gidx].result.verdict == VERDICT_FAIL &&
+             sb.collars[sb.gidx_of(2, 5)].result.verdict == VERDICT_PASS,
+             "collar 2.6 did not fail or collar 2.5 did not pass");
+    check_transp_fail(1'b1, "match and mismatch");
+
+    // START clears them, and a session without a signature pass leaves them clear
+    march = one_transparent(2, 5, '{make_pair(ALG_MATS_PLUS)});
+    sig_run('{march}, 1'b0, 20000, "MATS+ alone");
+    check_results(apb_regs, march);
+    check_fifo(apb_regs, 2);
+    expect_clean('{march});
+    apb_regs.read_sig_last(2, info, seen);
+    tb_check(info == 32'h0 && seen == '0,
+             $sformatf("MATS+ alone: SIG_LAST_INFO %h SIG_LAST %h, START clears them", info, seen));
+
+    // The entry put right
+    sig_expect_write(apb_regs, 2, 6, table_signature(gidx, second_words), 1'b1);
+    second = one_transparent(2, 6, '{make_pair(ALG_MATS_PLUS), signature_pair()});
+    sig_run('{second}, 1'b0, 20000, "entry put right");
+    sig_checks('{second}, "entry put right");
+    expect_clean('{second});
+    apb_regs.read_sig_last(2, info, seen);
+    tb_check(info == 32'h0000_0161 && seen == table_signature(gidx, second_words),
+             $sformatf("entry put right: SIG_LAST_INFO %h SIG_LAST %h", info, seen));
+    check_transp_fail(1'b0, "entry put right");
   endtask
 endclass
