@@ -171,6 +171,8 @@ package tb_top_pkg;
       `TB_TEST(sig_expect_regs)
       `TB_TEST(sig_regfile)
       `TB_TEST(sig_pause)
+      `TB_TEST(sig_not_valid)
+      `TB_TEST(sig_last)
       default: return null;
     endcase
   endfunction
