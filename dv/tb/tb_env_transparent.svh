@@ -2846,10 +2846,14 @@ function void sig_result(collar_track track, sno_result_t result);
   sno_verdict_e expected;
   gidx = track.gidx;
   sig_ended[gidx] = 1'b1;
+  // An abort taken after the last compare may find the RESULT decided
   if (sig_aborted[gidx]) begin
-    if (result.verdict != VERDICT_ABORTED) begin
-      sig_error(gidx, $sformatf("RESULT %s after an abort in cycle %0d", result.verdict.name(),
-                                sig_abort_at[gidx]));
+    if (result.verdict != VERDICT_ABORTED &&
+        !(sig_index[gidx] == sig_segments[gidx].size() &&
+          result.verdict == track.tp.verdict_expected())) begin
+      sig_error(gidx, $sformatf("RESULT %s after an abort in cycle %0d with %0d of %0d passes done",
+                                result.verdict.name(), sig_abort_at[gidx], sig_index[gidx],
+                                sig_segments[gidx].size()));
     end
     return;
   end

@@ -592,3 +592,65 @@ class test_sig_last extends sig_env;
     check_transp_fail(1'b0, "entry put right");
   endtask
 endclass
+
+// ============================================================================
+// RUN_ABORT around the last read of a pass
+// ============================================================================
+
+// The entry of collar 2.5 is wrong, so a pass that reaches its compare
+// leaves a record and SIG_LAST. The abort is moved across the last read,
+// and the runs must show both outcomes.
+class test_sig_abort_edge extends sig_env;
+  virtual task body();
+    session_cfg  session;
+    content_t    words;
+    longint      after;
+    longint      limit;
+    int unsigned gidx;
+    int unsigned n;
+    int unsigned compared;
+    int unsigned cut;
+    apb_regs.lock(8'h04);
+    gidx = sb.gidx_of(2, 5);
+    n    = sb.collars[gidx].geo.depth;
+    words = make_table(gidx, 57);
+    load_table(gidx, words);
+    sig_expect_write(apb_regs, 2, 5, table_signature(gidx, words) ^ (sig_t'(1) << 7), 1'b1);
+    session  = one_transparent(2, 5, '{signature_pair()});
+    compared = 0;
+    cut      = 0;
+    for (int target = 2 * n - 18; target < 2 * n; target++) begin
+      string what;
+      what = $sformatf("abort after %0d of %0d reads", target, 2 * n);
+      configure_all('{session});
+      sig_arm('{session});
+      expect_sessions('{session});
+      apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+      mark_dones();
+      after = vif.cycle;
+      apb_regs.write(hub(HUB_RUN_START), 32'h4);
+      limit = vif.cycle + 20000;
+      wait ((sig_taken[gidx] && sig_grant_at[gidx] > after && sig_ops[gidx] >= target) ||
+            vif.cycle > limit);
+      apb_regs.write(hub(HUB_RUN_ABORT), 32'h4);
+      wait_dones(8'h04, 20000, what);
+      wait_cycles(20);
+      $display("INFO: %s: abort %s, %0d reads, last read %0d cycles after the ABORT, %0d compares, RESULT %s",
+               what, sig_aborted[gidx] ? "taken" : "not taken", sig_ops[gidx],
+               sig_last_op[gidx] - sig_abort_at[gidx], sig_compares[gidx],
+               sb.collars[gidx].result.verdict.name());
+      if (sig_aborted[gidx] && sig_compares[gidx] != 0) compared++;
+      if (sig_aborted[gidx] && sig_compares[gidx] == 0) cut++;
+      check_results(apb_regs, session);
+      check_fifo(apb_regs, 2);
+      check_sig_last_regs(apb_regs, 2, what);
+      check_sig_grants('{session}, what);
+      compare_words(gidx, words, what);
+    end
+    $display("MEASURE: %0d aborted passes reached their compare, %0d were cut off", compared, cut);
+    tb_check(compared > 0 && cut > 0,
+             $sformatf("the aborts did not cross the last read: %0d compared, %0d cut off", compared,
+                       cut));
+    apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+  endtask
+endclass
