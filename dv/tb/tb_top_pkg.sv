@@ -173,6 +173,7 @@ package tb_top_pkg;
       `TB_TEST(sig_pause)
       `TB_TEST(sig_not_valid)
       `TB_TEST(sig_last)
+      `TB_TEST(sig_abort_edge)
       default: return null;
     endcase
   endfunction
