@@ -2981,14 +2981,20 @@ task check_sig_last_regs(reg_layer regs, int unsigned ctrl, string what);
                      sig_last_valid[ctrl] ? sig_last_seen[ctrl] : '0));
 endtask
 
-// Every taken grant of the sessions ran through its model without a
-// finding, and the number of compares matches the valid entries
+// Every collar of the sessions was granted and ended, and one that was not
+// aborted compared each SIGNATURE pair that runs on it
 task check_sig_grants(session_cfg sessions[$], string what);
   int unsigned gidx;
+  int unsigned runs;
   foreach (sessions[s]) begin
     for (int k = 0; k < PER_CTRL; k++) begin
       if (!sessions[s].mask[k]) continue;
       gidx = sb.gidx_of(sessions[s].ctrl, k);
+      runs = 0;
+      foreach (sig_segments[gidx][i]) runs += sig_segments[gidx][i].signature;
+      tb_check(sig_aborted[gidx] || sig_compares[gidx] == runs,
+               $sformatf("%s: collar %0d.%0d compared %0d signature passes of %0d", what,
+                         sessions[s].ctrl, k, sig_compares[gidx], runs));
       tb_check(sig_taken[gidx] && sig_ended[gidx],
                $sformatf("%s: collar %0d.%0d was %s", what, sessions[s].ctrl, k,
                          !sig_taken[gidx] ? "never granted" : "granted without a RESULT"));
