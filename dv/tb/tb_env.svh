@@ -149,7 +149,14 @@ class tb_env;
     sb = new(CFG);
     foreach (sb.collars[i]) begin
       sb.collars[i].mem = new(sb.collars[i].geo);
-      sb.collars[i].mem.randomize_contents();
+      if (sb.collars[i].mem.read_only()) begin
+        string error;
+        if (!sb.collars[i].mem.load_image(error) || !sb.collars[i].load_rom_image(error)) begin
+          tb_fail($sformatf("collar %0d ROM image: %s", i, error));
+        end
+      end else begin
+        sb.collars[i].mem.randomize_contents();
+      end
     end
     jtag_port = new(jtag);
     apb_port  = new(apb);

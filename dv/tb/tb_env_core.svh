@@ -122,6 +122,10 @@ task check_results(reg_layer regs, session_cfg session);
     if (!session.mask[k]) continue;
     gidx  = sb.gidx_of(session.ctrl, k);
     track = sb.collars[gidx];
+    if (track.rom) begin
+      check_rom_result(regs, track);
+      continue;
+    end
     regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
     if (!track.result_seen) begin
       tb_fail($sformatf("collar %0d.%0d: no RESULT on the sideband", session.ctrl, k));
@@ -278,7 +282,10 @@ task check_fifo(reg_layer regs, int unsigned ctrl);
   regs.read(ctrl_reg(ctrl, CTRL_FIFO_HIGH), high);
   tb_check(low == 0 && high == 0, $sformatf("controller %0d pop of an empty FIFO gave %h %h", ctrl,
                                             high, low));
-  if (sb.sessions[ctrl] != null && sb.sessions[ctrl].transparent) check_signatures(regs, ctrl);
+  if (sb.sessions[ctrl] != null && (sb.sessions[ctrl].transparent || sb.sig_tracked[ctrl])) begin
+    check_signatures(regs, ctrl);
+  end
+  if (sb.sig_tracked[ctrl]) check_sig_last(regs, ctrl);
   regs.read(ctrl_reg(ctrl, CTRL_FIFO_COUNT), count);
   regs.read(ctrl_reg(ctrl, CTRL_POP_COUNT), pops);
   regs.read(ctrl_reg(ctrl, CTRL_FAIL_COUNT), fails);
@@ -341,6 +348,10 @@ task check_transparent_results(reg_layer regs, session_cfg session);
     gidx  = sb.gidx_of(session.ctrl, k);
     track = sb.collars[gidx];
     name  = $sformatf("collar %0d.%0d", session.ctrl, k);
+    if (track.rom) begin
+      check_rom_result(regs, track);
+      continue;
+    end
     regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
     verdict = sno_verdict_e'(data[2:0]);
     tb_check(data[13], $sformatf("%s: RESULT %h of a transparent session without transparent", name,
@@ -421,6 +432,90 @@ task check_signatures(reg_layer regs, int unsigned ctrl);
     regs.read_check(ctrl_reg(ctrl, CTRL_SIG_SEEN_BASE + 12'(4 * w)),
                     seen[32*w+:32],
                     $sformatf("controller %0d SIG_SEEN[%0d]", ctrl, w));
+  end
+endtask
+
+// ============================================================================
+// ROM collars
+// ============================================================================
+
+// RESULT, ALLOC, repair table entry and held bit of a ROM collar. The tests
+// start from a clean power-up load, which sets every held bit.
+task check_rom_result(reg_layer regs, collar_track track);
+  logic [31:0]  data;
+  logic [31:0]  word;
+  logic [31:0]  expected;
+  sno_verdict_e verdict;
+  string        name;
+  name = $sformatf("collar %0d.%0d", track.ctrl, track.local_index);
+  regs.read(ctrl_reg(track.ctrl, CTRL_RESULT_BASE + 12'(4 * track.local_index)), data);
+  verdict = sno_verdict_e'(data[2:0]);
+  if (track.denied) begin
+    tb_check(verdict == VERDICT_DENIED && data[8:5] == track.deny_reason,
+             $sformatf("%s: ROM RESULT %h after a DENY with %s", name, data, track.deny_reason.name()));
+    return;
+  end
+  if (!track.result_seen) begin
+    tb_fail($sformatf("%s: no RESULT of the ROM on the sideband", name));
+    return;
+  end
+  $display("INFO: %s ROM verdict %s error %s, %0d of %0d reads, signature %h, image gives %h, grant to result %0d cycles",
+           name, track.result.verdict.name(), track.result.error.name(), track.rom_reads,
+           2 * track.geo.depth, track.rom_seen, track.rom_good,
+           result_cycle[track.gidx] - grant_cycle[track.gidx]);
+  expected        = '0;
+  expected[2:0]   = track.result.verdict;
+  expected[4:3]   = BIRA_NONE;
+  expected[8:5]   = track.result.error;
+  expected[13]    = track.session.transparent;
+  tb_check(data[14:0] == expected[14:0],
+           $sformatf("%s: ROM RESULT register %h, expected %h", name, data, expected));
+  if (verdict != VERDICT_ABORTED) begin
+    tb_check(verdict == sb.rom_verdict_expected(track) && track.rom_compared,
+             $sformatf("%s: ROM verdict %s, the model gives %s", name, verdict.name(),
+                       sb.rom_verdict_expected(track).name()));
+  end
+  for (int w = 0; w < 4; w++) begin
+    regs.read(ctrl_reg(track.ctrl, CTRL_ALLOC_BASE + 12'(16 * track.local_index + 4 * w)), word);
+    tb_check(word == repair_word(track.granted_entry, 2'(w)),
+             $sformatf("%s: ALLOC word %0d is %h, the granted entry gives %h", name, w, word,
+                       repair_word(track.granted_entry, 2'(w))));
+  end
+  check_table_entry(regs, track);
+  for (int w = 0; w < 4; w++) begin
+    regs.read(hub(HUB_REPAIR_BASE + 12'(16 * track.gidx + 4 * w)), word);
+    if (w < 3) tb_check(word == 0, $sformatf("%s: ROM repair entry word %0d is %h, spares not FREE",
+                                             name, w, word));
+    else tb_check(word[2:1] == BIRA_NONE, $sformatf("%s: ROM repair entry status %0d", name, word[2:1]));
+  end
+  regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (track.gidx / 32))), word);
+  tb_check(word[track.gidx%32], $sformatf("%s: REPAIR_HELD bit of the ROM clear after its RESULT", name));
+  if (track.session.transparent && verdict == VERDICT_FAIL) begin
+    regs.read(hub(HUB_INT_STATUS), word);
+    tb_check(word[INT_TRANSP_FAIL], $sformatf("%s: transparent ROM FAIL without INT_STATUS TRANSP_FAIL", name));
+  end
+endtask
+
+// SIG_LAST_INFO and SIG_LAST describe the last compared signature pass
+task check_sig_last(reg_layer regs, int unsigned ctrl);
+  logic [31:0]             expected;
+  logic [32*SIG_WORDS-1:0] seen;
+  sig_last_t               last;
+  last     = sb.sig_last[ctrl];
+  expected = '0;
+  seen     = '0;
+  if (last.valid) begin
+    expected[0]    = 1'b1;
+    expected[1]    = last.mismatch;
+    expected[7:4]  = 4'(last.collar);
+    expected[11:8] = 4'(last.pair);
+    seen           = last.seen;
+  end
+  regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_INFO), expected,
+                  $sformatf("controller %0d SIG_LAST_INFO", ctrl));
+  for (int w = 0; w < int'(SIG_WORDS); w++) begin
+    regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_BASE + 12'(4 * w)), seen[32*w+:32],
+                    $sformatf("controller %0d SIG_LAST[%0d]", ctrl, w));
   end
 endtask
 

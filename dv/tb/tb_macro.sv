@@ -98,6 +98,15 @@ module tb_macro
         tb_fail($sformatf(
                 "collar %0d.%0d: port b of a single-port macro not held at zero", ctrl, local_index));
       end
+      if (collar.port_type == PORT_ROM && ((req.a.en && req.a.we) || req.b != '0 || req.red != '0)) begin
+        tb_fail($sformatf("collar %0d.%0d: ROM macro written, or port b or redundancy pins not at zero",
+                          ctrl, local_index));
+      end
+      if (collar.port_type == PORT_ROM && ((fn_req.a.req && fn_req.a.we && fn_rsp.gnt_a) ||
+                                           fn_rsp.gnt_b)) begin
+        tb_fail($sformatf("collar %0d.%0d: functional write or port b granted on a ROM", ctrl,
+                          local_index));
+      end
       if (collar.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
         tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", ctrl, local_index));
       end

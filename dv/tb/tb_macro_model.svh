@@ -137,7 +137,10 @@ typedef enum {
   FAULT_AF_REMAP,
   FAULT_DRDF,
   FAULT_WDF,
-  FAULT_INTERMITTENT
+  FAULT_INTERMITTENT,
+  FAULT_BITLINE_AND,
+  FAULT_BITLINE_OR,
+  FAULT_BITLINE_OPEN
 } fault_kind_e;
 
 // A fault sits on a physical victim cell. Coupling faults, bridges and
@@ -481,6 +484,73 @@ class bridge_fault extends pair_fault;
 endclass
 
 // ============================================================================
+// Bit line faults
+// ============================================================================
+
+// A bit line fault acts on every row of its physical column. A read senses
+// one column per IO, so only the reads whose mux position puts that IO's
+// bit on the faulty column see it.
+virtual class bitline_fault extends mem_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void place(macro_model mem);
+  endfunction
+
+  // Bit of the word at raddr sensed on the column, or -1
+  function int bit_on(macro_model mem, int unsigned raddr, int unsigned column);
+    int unsigned position;
+    int unsigned bit_index;
+    position  = raddr % mem.geo.mux;
+    bit_index = column / mem.geo.mux;
+    if (bit_index >= mem.geo.width) return -1;
+    if (mem.geo.physical_column(bit_index, position, 1'b1) != column) return -1;
+    return int'(bit_index);
+  endfunction
+
+  // Stored bit of the physical cell in the row of raddr on a column
+  function bit cell_bit(macro_model mem, int unsigned raddr, int unsigned column);
+    int unsigned addr;
+    int unsigned bit_index;
+    mem.geo.cell_of(mem.geo.physical_row(raddr / mem.geo.mux), column, addr, bit_index);
+    return mem.words[addr][bit_index];
+  endfunction
+endclass
+
+// Two neighbor bit lines shorted: a read of a cell on either line gives the
+// AND (value 0) or OR (value 1) of the two cells of its row
+class bitline_bridge_fault extends bitline_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    bit level;
+    level = desc.value ? (cell_bit(mem, raddr, desc.column) | cell_bit(mem, raddr, desc.aggressor_column))
+                       : (cell_bit(mem, raddr, desc.column) & cell_bit(mem, raddr, desc.aggressor_column));
+    b = bit_on(mem, raddr, desc.column);
+    if (b >= 0) data[b] = level;
+    b = bit_on(mem, raddr, desc.aggressor_column);
+    if (b >= 0) data[b] = level;
+  endfunction
+endclass
+
+// Open bit line: the sense amplifier of its IO keeps the previous read's bit
+class bitline_open_fault extends bitline_fault;
+  function new(fault_desc_t desc);
+    super.new(desc);
+  endfunction
+
+  virtual function void on_read(macro_model mem, int unsigned raddr, bit port_b, ref word_t data);
+    int b;
+    b = bit_on(mem, raddr, desc.column);
+    if (b >= 0) data[b] = mem.sense[port_b][b];
+  endfunction
+endclass
+
+// ============================================================================
 // Address decoder faults
 // ============================================================================
 
@@ -537,6 +607,8 @@ function automatic mem_fault make_fault(fault_desc_t desc);
   coupling_state_fault      state;
   bridge_fault              bridge;
   decoder_fault             decoder;
+  bitline_bridge_fault      bitline_bridge;
+  bitline_open_fault        bitline_open;
   case (desc.kind)
     FAULT_SA0, FAULT_SA1: begin
       desc.value = (desc.kind == FAULT_SA1);
@@ -573,6 +645,15 @@ function automatic mem_fault make_fault(fault_desc_t desc);
       decoder = new(desc);
       return decoder;
     end
+    FAULT_BITLINE_AND, FAULT_BITLINE_OR: begin
+      desc.value     = (desc.kind == FAULT_BITLINE_OR);
+      bitline_bridge = new(desc);
+      return bitline_bridge;
+    end
+    FAULT_BITLINE_OPEN: begin
+      bitline_open = new(desc);
+      return bitline_open;
+    end
     FAULT_DRDF: begin
       deceptive = new(desc);
       return deceptive;
@@ -590,6 +671,89 @@ function automatic mem_fault make_fault(fault_desc_t desc);
       return destructive;
     end
   endcase
+endfunction
+
+// ============================================================================
+// ROM images
+// ============================================================================
+
+function automatic string rom_image_path(int unsigned depth, int unsigned width);
+  return $sformatf("dv/tests/cases/rom_d%0d_w%0d.hex", depth, width);
+endfunction
+
+function automatic bit hex_digit(byte c);
+  return (c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F");
+endfunction
+
+// Reads an image as $readmemh would: one hexadecimal word a line, blank
+// lines and // comments ignored. Returns 0 with the reason in error when the
+// file is missing, a line does not parse, a word is wider than the collar
+// or the word count is not depth.
+function automatic bit rom_image_read(string path, int unsigned depth, int unsigned width,
+                                      ref word_t image[], output string error);
+  int          fd;
+  int          line_no;
+  int          cut;
+  string       line;
+  string       text;
+  word_t       word;
+  word_t       upper;
+  int unsigned count;
+  error = "";
+  image = new[depth];
+  upper = {DATA_W{1'b1}} << width;
+  fd    = $fopen(path, "r");
+  if (fd == 0) begin
+    error = $sformatf("%s: cannot open", path);
+    return 1'b0;
+  end
+  count   = 0;
+  line_no = 0;
+  while ($fgets(line, fd) != 0) begin
+    line_no++;
+    cut = -1;
+    for (int i = 0; i + 1 < line.len(); i++) begin
+      if (line[i] == "/" && line[i+1] == "/") begin
+        cut = i;
+        break;
+      end
+    end
+    if (cut >= 0) line = line.substr(0, cut - 1);
+    text = "";
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] inside {" ", "\t", "\n", "\r"}) continue;
+      if (!hex_digit(line[i])) begin
+        error = $sformatf("%s line %0d: not a hexadecimal word", path, line_no);
+        $fclose(fd);
+        return 1'b0;
+      end
+      text = {text, line.substr(i, i)};
+    end
+    if (text.len() == 0) continue;
+    if (text.len() > (DATA_W + 3) / 4 || $sscanf(text, "%h", word) != 1) begin
+      error = $sformatf("%s line %0d: word %s does not parse", path, line_no, text);
+      $fclose(fd);
+      return 1'b0;
+    end
+    if ((word & upper) != '0) begin
+      error = $sformatf("%s line %0d: word %s is wider than %0d bits", path, line_no, text, width);
+      $fclose(fd);
+      return 1'b0;
+    end
+    if (count >= depth) begin
+      error = $sformatf("%s: more than %0d words", path, depth);
+      $fclose(fd);
+      return 1'b0;
+    end
+    image[count] = word;
+    count++;
+  end
+  $fclose(fd);
+  if (count != depth) begin
+    error = $sformatf("%s: %0d words, the collar has %0d", path, count, depth);
+    return 1'b0;
+  end
+  return 1'b1;
 endfunction
 
 // ============================================================================
@@ -618,6 +782,32 @@ class macro_model;
     sense[0] = '0;
     sense[1] = '0;
     clear_faults();
+  endfunction
+
+  // A ROM holds its image from time zero and is never written
+  function bit read_only();
+    return geo.port_type == PORT_ROM;
+  endfunction
+
+  function void load_words(word_t image[]);
+    foreach (words[i]) words[i] = (i < image.size()) ? (image[i] & geo.width_mask) : '0;
+  endfunction
+
+  // Loads the image at path, by default the one of the collar's geometry
+  function bit load_image(output string error, input string path = "");
+    word_t image[];
+    if (path == "") path = rom_image_path(geo.depth, geo.width);
+    if (!rom_image_read(path, geo.depth, geo.width, image, error)) return 1'b0;
+    load_words(image);
+    return 1'b1;
+  endfunction
+
+  // Wrong content of one physical cell
+  function void flip_cell(int unsigned row, int unsigned column);
+    int unsigned addr;
+    int unsigned bit_index;
+    geo.cell_of(row, column, addr, bit_index);
+    words[addr][bit_index] = ~words[addr][bit_index];
   endfunction
 
   // Contents are random before the first write
@@ -843,7 +1033,7 @@ class macro_model;
   function void write(int unsigned addr, word_t data, word_t enables, bit port_b = 1'b0);
     int unsigned targets [$];
     bit          wired_or;
-    if (addr >= geo.depth) return;
+    if (addr >= geo.depth || read_only()) return;
     enables = (enables & ~enable_low[port_b]) | enable_high[port_b];
     decode(addr, targets, wired_or);
     foreach (targets[i]) write_word(targets[i], data, enables);

@@ -534,6 +534,17 @@ function automatic sig_t misr_step(sig_t state, word_t data, int unsigned width,
   return next ^ (sig_t'(data) & sig_mask(width));
 endfunction
 
+// Signature pass of a ROM: the words up from address 0, then down to it
+function automatic sig_t rom_image_signature(word_t image[], int unsigned width);
+  sig_t state;
+  sig_t poly;
+  state = '0;
+  poly  = misr_poly(width);
+  for (int a = 0; a < image.size(); a++) state = misr_step(state, image[a], width, poly);
+  for (int a = image.size() - 1; a >= 0; a--) state = misr_step(state, image[a], width, poly);
+  return state;
+endfunction
+
 // ============================================================================
 // Transparent operations
 // ============================================================================

@@ -347,6 +347,15 @@ typedef struct {
   sig_t        seen;
 } sig_record_t;
 
+// Last signature pass compared since START (SIG_LAST and SIG_LAST_INFO)
+typedef struct {
+  bit          valid;
+  bit          mismatch;
+  int unsigned collar;
+  int unsigned pair;
+  sig_t        seen;
+} sig_last_t;
+
 class transp_track;
   transp_gen          hyps          [$];
   transp_gen          sweeps        [$];
@@ -487,6 +496,25 @@ class collar_track;
   int unsigned   turn_from [$];
   int unsigned   turn_to   [$];
 
+  // ROM collar: the image, its signature and the pass of the grant
+  bit            rom;
+  int unsigned   misr_w;
+  word_t         rom_image [];
+  sig_t          rom_good;
+  sig_t          rom_misr;
+  sig_t          rom_seen;
+  int unsigned   rom_reads;
+  bit            rom_compared;
+  bit            rom_mismatch;
+  bit            rom_held;
+  longint        rom_hold_from;
+  longint        rom_hold_until;
+  bit            rom_abort_seen;
+  longint        rom_abort_cycle;
+  longint        rom_abort_last;
+  sno_err_e      rom_abort_reason;
+  int unsigned   rom_gaps;
+
   function new(int unsigned gidx, sno_collar_cfg_t cfg, int unsigned collars_per_ctrl);
     this.gidx   = gidx;
     ctrl        = gidx / collars_per_ctrl;
@@ -494,6 +522,16 @@ class collar_track;
     geo         = new(cfg);
     model_mem   = new(geo);
     grant_mem   = new(geo);
+    rom         = cfg.port_type == PORT_ROM;
+    rom_good    = '0;
+  endfunction
+
+  // The expected signature comes from the image file, never from the build
+  function bit load_rom_image(output string error, input string path = "");
+    if (path == "") path = rom_image_path(geo.depth, geo.width);
+    if (!rom_image_read(path, geo.depth, geo.width, rom_image, error)) return 1'b0;
+    rom_good = rom_image_signature(rom_image, misr_w);
+    return 1'b1;
   endfunction
 endclass
 
@@ -508,6 +546,8 @@ class scoreboard;
   session_cfg  sessions [MAX_CTRL];
   fail_rec_t   ctrl_fails[MAX_CTRL][$];
   sig_record_t sig_first [MAX_CTRL];
+  sig_last_t   sig_last  [MAX_CTRL];
+  bit          sig_tracked [MAX_CTRL];
   int unsigned misr_w;
   longint      cycle;
   int unsigned mismatch_limit = 8;
@@ -518,8 +558,13 @@ class scoreboard;
     num_collars = int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl);
     collars     = new[num_collars];
     misr_w      = misr_width(cfg);
-    foreach (collars[i]) collars[i] = new(i, cfg.collar[i], int'(cfg.collars_per_ctrl));
+    foreach (collars[i]) begin
+      collars[i]        = new(i, cfg.collar[i], int'(cfg.collars_per_ctrl));
+      collars[i].misr_w = misr_w;
+    end
     foreach (sig_first[c]) sig_first[c].valid = 1'b0;
+    foreach (sig_last[c]) sig_last[c].valid = 1'b0;
+    foreach (sig_tracked[c]) sig_tracked[c] = 1'b0;
   endfunction
 
   function int unsigned gidx_of(int unsigned ctrl, int unsigned local_index);
@@ -544,6 +589,11 @@ class scoreboard;
     sessions[session.ctrl] = session;
     ctrl_fails[session.ctrl].delete();
     sig_first[session.ctrl].valid = 1'b0;
+    sig_last[session.ctrl].valid  = 1'b0;
+    sig_tracked[session.ctrl]     = 1'b0;
+    for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) begin
+      if (session.mask[k] && collars[gidx_of(session.ctrl, k)].rom) sig_tracked[session.ctrl] = 1'b1;
+    end
     for (int k = 0; k < int'(cfg.collars_per_ctrl); k++) begin
       collar_track track;
       track             = collars[gidx_of(session.ctrl, k)];
@@ -603,6 +653,10 @@ class scoreboard;
     track.ops_expected   = ops_per_collar(track);
     track.pass_red       = entry_pins(entry, cfg);
     track.tp             = null;
+    if (track.rom) begin
+      rom_grant(track);
+      return;
+    end
     if (track.session.transparent) begin
       transp_gen reading;
       track.tp = new();
@@ -636,6 +690,11 @@ class scoreboard;
       return;
     end
     track.repair_writes++;
+    if (track.rom) begin
+      tb_fail($sformatf("collar %0d.%0d: repair write on the test bus to a ROM collar", track.ctrl,
+                        track.local_index));
+      return;
+    end
     if (track.session.transparent) begin
       tb_fail($sformatf("collar %0d.%0d: repair write on the test bus during a transparent grant",
                         track.ctrl, track.local_index));
@@ -688,6 +747,10 @@ class scoreboard;
     track.result_seen  = 1'b1;
     track.result       = result;
     track.result_cycle = cycle;
+    if (track.rom) begin
+      rom_result(track, result);
+      return;
+    end
     if (track.tp != null) begin
       transparent_result(track, result);
       return;
@@ -779,6 +842,10 @@ class scoreboard;
     track  = collars[gidx];
     test_a = req.a.en && !fn_a;
     test_b = req.b.en && !fn_b;
+    if (track.rom) begin
+      observe_rom(track, req, test_a, test_b);
+      return;
+    end
     if (track.session != null && track.session.transparent) begin
       observe_transparent(track, req, test_a, test_b);
       return;
@@ -935,6 +1002,10 @@ class scoreboard;
       end
     end else if (kind inside {SB_PAUSE, SB_RESUME, SB_ABORT_COLLAR}) begin
       track = collars[gidx_of(ctrl, local_index)];
+    end
+    if (track != null && track.granted && track.rom) begin
+      rom_down(track, kind, reason, at);
+      return;
     end
     if (track == null || !track.granted || track.tp == null) return;
     tp = track.tp;
@@ -1377,6 +1448,198 @@ class scoreboard;
         tb_fail($sformatf("%s: content changed in %0d places by a transparent %s grant, first %s",
                           name, diffs, result.verdict.name(), first));
       end
+    end
+  endfunction
+
+  // ==========================================================================
+  // ROM collars
+  // ==========================================================================
+
+  function void rom_grant(collar_track track);
+    track.ops_expected     = 2 * track.geo.depth;
+    track.rom_misr         = '0;
+    track.rom_seen         = '0;
+    track.rom_reads        = 0;
+    track.rom_compared     = 1'b0;
+    track.rom_mismatch     = 1'b0;
+    track.rom_held         = 1'b0;
+    track.rom_hold_from    = NEVER;
+    track.rom_hold_until   = NEVER;
+    track.rom_abort_seen   = 1'b0;
+    track.rom_abort_reason = ERR_NONE;
+    track.rom_gaps         = 0;
+    track.table_entry      = track.granted_entry;
+  endfunction
+
+  // PAUSE holds issue from cycle m + 4 on the test bus, RESUME gives the
+  // next read in cycle m' + 4, and an abort allows no read after m + 4
+  function void rom_down(collar_track track, sno_sb_down_e kind, sno_err_e reason, longint at);
+    if (track.rom_abort_seen) return;
+    case (kind)
+      SB_ABORT, SB_ABORT_COLLAR: begin
+        track.rom_abort_seen   = 1'b1;
+        track.rom_abort_cycle  = at;
+        track.rom_abort_reason = reason;
+        track.rom_abort_last   = at + ABORT_LAST_AFTER + BUS_TO_MACRO;
+      end
+      SB_PAUSE: begin
+        if (track.rom_hold_from != NEVER && track.rom_hold_until == NEVER) return;
+        track.rom_held       = 1'b1;
+        track.rom_hold_from  = at + PAUSE_HOLD_AFTER + BUS_TO_MACRO;
+        track.rom_hold_until = NEVER;
+      end
+      SB_RESUME: begin
+        if (track.rom_hold_from == NEVER || track.rom_hold_until != NEVER) return;
+        track.rom_hold_until = at + RESUME_OP_AFTER + BUS_TO_MACRO;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A signature pass reads 0 to n - 1 and n - 1 to 0 on port a, one read a
+  // cycle, and never writes. The model reads its own copy of the macro, so
+  // the seen signature includes every planted fault.
+  function void observe_rom(collar_track track, sno_mem_req_t req, bit test_a, bit test_b);
+    int unsigned n;
+    int unsigned expected;
+    word_t       data;
+    n = track.geo.depth;
+    if (req.b != '0 || req.red != '0) begin
+      mismatch(track, $sformatf("ROM port b %h or redundancy pins %h not held at zero", req.b, req.red));
+    end
+    if (test_a && (req.a.we || req.a.wdata != '0 || req.a.bwe != '0)) begin
+      mismatch(track, $sformatf("ROM port a with we %b wdata %h bwe %h", req.a.we, req.a.wdata,
+                                req.a.bwe));
+    end
+    if (!test_a) begin
+      if (track.granted && track.rom_reads > 0 && track.rom_reads < 2 * n) track.rom_gaps++;
+      return;
+    end
+    if (!track.granted) begin
+      tb_fail($sformatf("collar %0d.%0d: ROM read on the macro port without a GRANT", track.ctrl,
+                        track.local_index));
+      return;
+    end
+    if (track.mismatches >= mismatch_limit) return;
+    if (track.rom_reads >= 2 * n) begin
+      mismatch(track, $sformatf("ROM read of %0d after the %0d reads of the pass", req.a.addr, 2 * n));
+      return;
+    end
+    if (track.rom_abort_seen && cycle > track.rom_abort_last) begin
+      mismatch(track, $sformatf("ROM read in cycle %0d, the abort sent in cycle %0d allows none after cycle %0d",
+                                cycle, track.rom_abort_cycle, track.rom_abort_last));
+    end
+    if (track.rom_hold_from != NEVER && cycle >= track.rom_hold_from &&
+        cycle < track.rom_hold_until) begin
+      mismatch(track, $sformatf("ROM read in cycle %0d, a PAUSE holds issue from cycle %0d to %0d",
+                                cycle, track.rom_hold_from, track.rom_hold_until));
+    end
+    expected = (track.rom_reads < n) ? track.rom_reads : 2 * n - 1 - track.rom_reads;
+    if (int'(req.a.addr) != int'(expected)) begin
+      mismatch(track, $sformatf("ROM read %0d of the pass at address %0d, expected %0d",
+                                track.rom_reads, req.a.addr, expected));
+    end
+    if (track.rom_reads == 0) begin
+      track.model_mem.copy_from(track.mem);
+      track.first_op_cycle = cycle;
+      track.in_pass        = 1'b1;
+    end
+    data           = track.model_mem.read(expected);
+    track.rom_misr = misr_step(track.rom_misr, data, misr_w, misr_poly(misr_w));
+    track.rom_reads++;
+    track.ops_seen++;
+    track.last_op_cycle = cycle;
+    if (track.rom_reads == 2 * n) begin
+      track.in_pass  = 1'b0;
+      track.rom_seen = track.rom_misr;
+      rom_compare(track);
+    end
+  endfunction
+
+  // The compare of a pass whose last read came in time
+  function void rom_compare(collar_track track);
+    fail_rec_t   rec;
+    sig_record_t sig;
+    track.rom_compared  = 1'b1;
+    track.rom_mismatch  = track.rom_seen != track.rom_good;
+    sig_last[track.ctrl].valid    = 1'b1;
+    sig_last[track.ctrl].mismatch = track.rom_mismatch;
+    sig_last[track.ctrl].collar   = track.local_index;
+    sig_last[track.ctrl].pair     = 0;
+    sig_last[track.ctrl].seen     = track.rom_seen;
+    if (!track.rom_mismatch) return;
+    rec           = '{default: 0};
+    rec.collar    = track.local_index;
+    rec.signature = 1'b1;
+    track.fails.push_back(rec);
+    ctrl_fails[track.ctrl].push_back(rec);
+    sig.valid     = 1'b1;
+    sig.collar    = track.local_index;
+    sig.pair      = 0;
+    sig.bg        = 0;
+    sig.predicted = track.rom_good;
+    sig.seen      = track.rom_seen;
+    if (!sig_first[track.ctrl].valid) sig_first[track.ctrl] = sig;
+  endfunction
+
+  function sno_verdict_e rom_verdict_expected(collar_track track);
+    return track.rom_mismatch ? VERDICT_FAIL : VERDICT_PASS;
+  endfunction
+
+  function void rom_result(collar_track track, sno_result_t result);
+    string name;
+    bit    decided;
+    name = collar_name(track);
+    if (result.bira != BIRA_NONE || result.pair_na || result.interact_na || result.diagnostic ||
+        result.held || result.readback || result.transparent != track.session.transparent) begin
+      tb_fail($sformatf("%s: ROM RESULT bira %s pair_na %b interact_na %b diagnostic %b held %b readback %b transparent %b, session transparent %b",
+                        name, result.bira.name(), result.pair_na, result.interact_na,
+                        result.diagnostic, result.held, result.readback, result.transparent,
+                        track.session.transparent));
+    end
+    if (result.repair != track.granted_entry) begin
+      tb_fail($sformatf("%s: ROM RESULT entry %h, granted entry %h", name, result.repair,
+                        track.granted_entry));
+    end
+    track.table_entry = track.granted_entry;
+    if (track.rom_compared && !track.rom_held && track.rom_gaps != 0) begin
+      tb_fail($sformatf("%s: %0d idle cycles between the first and the last of %0d ROM reads",
+                        name, track.rom_gaps, 2 * track.geo.depth));
+    end
+
+    // The RESULT is decided up to three cycles before it is sent, and an
+    // abort taken after that leaves it standing
+    decided = track.rom_compared && track.rom_abort_seen &&
+              track.rom_abort_cycle + 1 >= cycle - 3;
+    if (result.verdict == VERDICT_ABORTED) begin
+      if (!track.rom_abort_seen) begin
+        tb_fail($sformatf("%s: ABORTED ROM RESULT without an ABORT or ABORT_COLLAR", name));
+      end else if (result.error != track.rom_abort_reason) begin
+        tb_fail($sformatf("%s: ABORTED ROM RESULT with error %s, the first abort gave %s", name,
+                          result.error.name(), track.rom_abort_reason.name()));
+      end
+      $display("INFO: %s ROM ABORTED, abort at cycle %0d, %0d of %0d reads, compared %0d, RESULT at +%0d",
+               name, track.rom_abort_cycle, track.rom_reads, 2 * track.geo.depth,
+               track.rom_compared, cycle - track.rom_abort_cycle);
+    end else if (result.verdict inside {VERDICT_PASS, VERDICT_FAIL}) begin
+      if (track.rom_abort_seen && !decided) begin
+        tb_fail($sformatf("%s: ROM RESULT %s after an abort sent in cycle %0d, RESULT in cycle %0d",
+                          name, result.verdict.name(), track.rom_abort_cycle, cycle));
+      end
+      if (!track.rom_compared) begin
+        tb_fail($sformatf("%s: ROM RESULT %s after %0d of %0d reads", name, result.verdict.name(),
+                          track.rom_reads, 2 * track.geo.depth));
+      end else if (result.verdict != rom_verdict_expected(track)) begin
+        tb_fail($sformatf("%s: ROM verdict %s, the model's signature %h against the image's %h gives %s",
+                          name, result.verdict.name(), track.rom_seen, track.rom_good,
+                          rom_verdict_expected(track).name()));
+      end
+      if (result.error != ERR_NONE) begin
+        tb_fail($sformatf("%s: ROM RESULT %s with error %s", name, result.verdict.name(),
+                          result.error.name()));
+      end
+    end else begin
+      tb_fail($sformatf("%s: ROM RESULT verdict %s after a GRANT", name, result.verdict.name()));
     end
   endfunction
 

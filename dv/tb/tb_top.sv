@@ -190,10 +190,12 @@ module tb_top;
 
 `ifndef SNO_TB_PORTS_ONLY
     // The whole update stage is forced, because not every simulator forces a
-    // bit of a variable
-    always @(top.update_flip_count) begin
-      if (top.update_flip[g]) force dut.g_collar[g].u_collar.g_ram.u_repair.update_q = top.update_flip_value[g];
-      else release dut.g_collar[g].u_collar.g_ram.u_repair.update_q;
+    // bit of a variable. A ROM collar has none.
+    if (CFG.collar[g].port_type != PORT_ROM) begin : g_update
+      always @(top.update_flip_count) begin
+        if (top.update_flip[g]) force dut.g_collar[g].u_collar.g_ram.u_repair.update_q = top.update_flip_value[g];
+        else release dut.g_collar[g].u_collar.g_ram.u_repair.update_q;
+      end
     end
 `endif
   end

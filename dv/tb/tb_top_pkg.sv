@@ -36,7 +36,7 @@ package tb_top_pkg;
     collar_track track;
     sno_repair_t seen;
     track = sb.collars[gidx];
-    if (!track.granted || track.repair_writes != 0) return;
+    if (!track.granted || track.repair_writes != 0 || track.rom) return;
     seen         = track.granted_entry;
     seen.applied = 1'b1;
     for (int s = 0; s < int'(CFG.spare_rows); s++) begin
