@@ -49,6 +49,8 @@ module tb_client
   int unsigned free_cycles;
   bit          read_due_a [4];
   bit          read_due_b [4];
+  bit          rom_due    [4];
+  int unsigned rom_addr   [4];
   bit          direct_valid;
   sno_fn_req_t direct_req;
 
@@ -87,6 +89,7 @@ module tb_client
       read_due_b[i] = 1'b0;
       own_due_a[i]  = 1'b0;
       own_due_b[i]  = 1'b0;
+      rom_due[i]    = 1'b0;
     end
     own_mode    = OWN_OFF;
     own_cursor  = 0;
@@ -140,6 +143,8 @@ module tb_client
       read_due_a[3] = 1'b0;
       read_due_b[3] = 1'b0;
 
+      rom_track();
+
       // Grant rules
       if (fn_req.a.req && fn_rsp.gnt_a) begin
         client_grants[gidx]++;
@@ -152,7 +157,8 @@ module tb_client
       if (owned && ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b))) begin
         tb_fail($sformatf("collar %0d.%0d: functional grant while owned by test", ctrl, local_index));
       end
-      if (free_cycles > 2 && ((fn_req.a.req && !fn_rsp.gnt_a) || (fn_req.b.req && !fn_rsp.gnt_b))) begin
+      if (free_cycles > 2 && ((fn_req.a.req && !fn_rsp.gnt_a && !rom_refusal(fn_req.a, 1'b0)) ||
+                              (fn_req.b.req && !fn_rsp.gnt_b && !rom_refusal(fn_req.b, 1'b1)))) begin
         tb_fail($sformatf("collar %0d.%0d: functional request refused while not owned", ctrl, local_index));
       end
       free_cycles <= (owned || quiesce_req || !repair_ready) ? 0 : free_cycles + 1;
@@ -203,6 +209,42 @@ module tb_client
       endcase
     end
   end
+
+  // ==========================================================================
+  // ROM collars
+  // ==========================================================================
+
+  // A ROM refuses every write and every port b request
+  function automatic bit rom_refusal(sno_fn_port_t port, bit port_b);
+    return collar.port_type == PORT_ROM && (port_b || port.we);
+  endfunction
+
+  // Granted reads return the image word latency edges later. A granted
+  // write is reported by the macro model.
+  function automatic void rom_track();
+    word_t expected;
+    if (collar.port_type != PORT_ROM) return;
+    if (rom_due[0] && sb != null && sb.collars[gidx].rom_image.size() == depth) begin
+      expected = sb.collars[gidx].rom_image[rom_addr[0]];
+      client_rom_reads[gidx]++;
+      if ((fn_rsp.rdata_a & mask) != expected) begin
+        tb_fail($sformatf("collar %0d.%0d: functional ROM read of word %0d gave %h, the image holds %h",
+                          ctrl, local_index, rom_addr[0], fn_rsp.rdata_a & mask, expected));
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      rom_due[i]  = rom_due[i+1];
+      rom_addr[i] = rom_addr[i+1];
+    end
+    rom_due[3] = 1'b0;
+    if (fn_req.a.req && fn_rsp.gnt_a && !fn_req.a.we) begin
+      rom_due[latency-1]  = 1'b1;
+      rom_addr[latency-1] = int'(fn_req.a.addr);
+    end
+    if ((fn_req.a.req && fn_req.a.we && !fn_rsp.gnt_a) || (fn_req.b.req && !fn_rsp.gnt_b)) begin
+      client_rom_refused[gidx]++;
+    end
+  endfunction
 
   // ==========================================================================
   // Own-data mode
@@ -359,6 +401,10 @@ module tb_client
         $urandom_range(1)) begin
       case (collar.port_type)
         PORT_SP: next.a = random_port($urandom_range(1));
+        PORT_ROM: begin
+          next.a = random_port($urandom_range(3) == 0);
+          if ($urandom_range(3) == 0) next.b = random_port($urandom_range(1));
+        end
         PORT_2P: begin
           if ($urandom_range(1)) next.a = random_port(1'b0);
           if ($urandom_range(1)) next.b = random_port(1'b1);

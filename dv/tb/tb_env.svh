@@ -123,6 +123,11 @@ class tb_env;
   virtual task body();
   endtask
 
+  // A test of the models alone leaves the design in reset
+  virtual function bit uses_design();
+    return 1'b1;
+  endfunction
+
   // Starts the monitors at time zero, resets the design, runs the test and
   // ends the simulation
   task run(string name, virtual tb_top_if top_vif, virtual tb_jtag_if jtag_vif,
@@ -169,7 +174,8 @@ class tb_env;
     join_none
 
     #0.5;
-    reset_all();
+    if (uses_design()) reset_all();
+    else vif.rst_n = 1'b0;
     $display("INFO: test %s starts at cycle %0d", test_name, vif.cycle);
 `ifdef SNO_TB_PORTS_ONLY
     // Every other test reads or forces nets inside the design, or relies on

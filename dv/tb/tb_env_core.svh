@@ -519,6 +519,89 @@ task check_sig_last(reg_layer regs, int unsigned ctrl);
   end
 endtask
 
+// Global index of the ROM collar of the given rank, or the first collar
+function int unsigned rom_collar(int unsigned rank);
+  for (int g = 0; g < N; g++) begin
+    if (CFG.collar[g].port_type != PORT_ROM) continue;
+    if (rank == 0) return g;
+    rank--;
+  end
+  tb_fail("the build has too few ROM collars for the test");
+  return 0;
+endfunction
+
+function int unsigned rom_ctrl_mask();
+  int unsigned mask;
+  mask = 0;
+  for (int g = 0; g < N; g++) if (CFG.collar[g].port_type == PORT_ROM) mask |= 1 << (g / PER_CTRL);
+  return mask;
+endfunction
+
+task rom_read_sig(int unsigned ctrl, logic [11:0] base, output sig_t value);
+  logic [31:0]             word;
+  logic [32*SIG_WORDS-1:0] words;
+  for (int w = 0; w < int'(SIG_WORDS); w++) begin
+    apb_regs.read(ctrl_reg(ctrl, base + 12'(4 * w)), word);
+    words[32*w+:32] = word;
+  end
+  value = sig_t'(words);
+endtask
+
+// SIG_LAST of a ROM pass, and SIG_INFO, SIG_PRED and SIG_SEEN after a mismatch
+task rom_check_sig(int unsigned ctrl, int unsigned local_index, bit mismatch, sig_t predicted,
+                   sig_t seen, string what);
+  logic [31:0] data;
+  sig_t        value;
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_INFO),
+                      32'h1 | (32'(mismatch) << 1) | (32'(local_index) << 4),
+                      {what, ": SIG_LAST_INFO"});
+  rom_read_sig(ctrl, CTRL_SIG_LAST_BASE, value);
+  tb_check(value == seen, $sformatf("%s: SIG_LAST %h, the model gives %h", what, value, seen));
+  apb_regs.read(ctrl_reg(ctrl, CTRL_SIG_INFO), data);
+  if (!mismatch) begin
+    tb_check(data[15:0] == 0, $sformatf("%s: SIG_INFO %h without a mismatch", what, data));
+    return;
+  end
+  tb_check(data[15:0] == (16'h1 | 16'(local_index << 4)),
+           $sformatf("%s: SIG_INFO %h, expected valid, collar %0d, pair 0, background 0", what, data,
+                     local_index));
+  rom_read_sig(ctrl, CTRL_SIG_PRED_BASE, value);
+  tb_check(value == predicted, $sformatf("%s: SIG_PRED %h, the model's signature of the image is %h",
+                                         what, value, predicted));
+  rom_read_sig(ctrl, CTRL_SIG_SEEN_BASE, value);
+  tb_check(value == seen, $sformatf("%s: SIG_SEEN %h, the model gives %h", what, value, seen));
+endtask
+
+task rom_check_last_clear(int unsigned ctrl, string what);
+  sig_t value;
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_INFO), 32'h0, {what, ": SIG_LAST_INFO"});
+  rom_read_sig(ctrl, CTRL_SIG_LAST_BASE, value);
+  tb_check(value == '0, $sformatf("%s: SIG_LAST %h with no pass compared", what, value));
+endtask
+
+task rom_wait_reads(int unsigned gidx, int unsigned count, string what);
+  longint limit;
+  limit = vif.cycle + 100000;
+  while (sb.collars[gidx].rom_reads < count && vif.cycle < limit) @(posedge vif.clk);
+  tb_check(sb.collars[gidx].rom_reads >= count,
+           $sformatf("%s: collar %0d made %0d of %0d reads", what, gidx, sb.collars[gidx].rom_reads,
+                     count));
+endtask
+
+task rom_wait_granted(int unsigned gidx, string what);
+  longint limit;
+  limit = vif.cycle + 100000;
+  while (!sb.collars[gidx].granted && vif.cycle < limit) @(posedge vif.clk);
+  tb_check(sb.collars[gidx].granted, $sformatf("%s: collar %0d not granted", what, gidx));
+endtask
+
+task rom_wait_result(int unsigned gidx, string what);
+  longint limit;
+  limit = vif.cycle + 100000;
+  while (!sb.collars[gidx].result_seen && vif.cycle < limit) @(posedge vif.clk);
+  tb_check(sb.collars[gidx].result_seen, $sformatf("%s: no RESULT of collar %0d", what, gidx));
+endtask
+
 function fault_desc_t fault_at(fault_kind_e kind, int unsigned row, int unsigned column);
   fault_desc_t desc;
   desc.kind             = kind;
@@ -708,6 +791,8 @@ task port_results(reg_layer regs, logic [7:0] mask);
       result.interact_na = data[10];
       result.diagnostic  = data[11];
       result.held        = data[12];
+      result.transparent = data[13];
+      result.readback    = data[14];
       result.repair      = port_words_entry(words);
       sb.on_result(c, k, result);
     end

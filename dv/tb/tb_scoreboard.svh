@@ -1666,6 +1666,11 @@ endclass
 // Handle shared by the testbench modules
 scoreboard sb;
 
+// Functional traffic on ROM collars: reads checked against the image, and
+// writes and port b requests tried and refused
+int unsigned client_rom_reads   [MAX_COLLARS];
+int unsigned client_rom_refused [MAX_COLLARS];
+
 // ============================================================================
 // Fuse records
 // ============================================================================

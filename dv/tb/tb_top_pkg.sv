@@ -25,6 +25,7 @@ package tb_top_pkg;
   `include "tb_transparent_client_tests.svh"
   `include "tb_infield_tests.svh"
   `include "tb_gate_tests.svh"
+  `include "tb_rom_tests.svh"
 
   // ==========================================================================
   // Ports-only builds
@@ -66,6 +67,15 @@ package tb_top_pkg;
 
   function automatic tb_env create_test(string name);
     case (name)
+      `TB_TEST(rom_model)
+      `TB_TEST(rom_mixed)
+      `TB_TEST(rom_por)
+      `TB_TEST(rom_transparent)
+      `TB_TEST(rom_wrong_image)
+      `TB_TEST(rom_pause_abort)
+      `TB_TEST(rom_diag_stop)
+      `TB_TEST(rom_client)
+      `TB_TEST(rom_cycles_16k)
       `TB_TEST(jtag_mats)
       `TB_TEST(apb_mats)
       `TB_TEST(faults_mats)
