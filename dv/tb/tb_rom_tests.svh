@@ -508,3 +508,61 @@ class test_rom_cycles_16k extends tb_env;
     tb_check(track.result.verdict == VERDICT_PASS, $sformatf("verdict %s", track.result.verdict.name()));
   endtask
 endclass
+
+// ============================================================================
+// Repair chain and fuses
+// ============================================================================
+
+// Records of RAM collars load past the ROM collars, a record copy naming a
+// ROM counts as damaged, and every held bit follows the readbacks
+class test_rom_fuse extends tb_env;
+  virtual task body();
+    fuse_model   model;
+    otp_copy_t   copy_a;
+    otp_copy_t   copy_b;
+    logic [31:0] image [];
+    int unsigned rams  [$];
+    int unsigned rom;
+    session_cfg  session;
+    rom = rom_collar(0);
+    for (int g = 0; g < N; g++) if (CFG.collar[g].port_type != PORT_ROM) rams.push_back(g);
+    if (rams.size() < 2) begin
+      tb_fail("the build has fewer than two RAM collars");
+      return;
+    end
+
+    // Copy A of the second record names the ROM, so only copy B is taken
+    model = new(CFG);
+    otp_clear();
+    copy_a = record_copy(spare_rows_entry(5), rams[0]);
+    otp_put(0, copy_a, copy_a);
+    copy_a = record_copy(spare_rows_entry(2), rom);
+    copy_b = record_copy(spare_col_entry(0), rams[rams.size()-1]);
+    otp_put(1, copy_a, copy_b);
+    otp_image(image);
+    model.load(image);
+    tb_check(!model.fuse_error && model.warnings == 1 && count_used(model) == 2,
+             "fuse model: a copy naming a ROM is not taken as damaged");
+    power_up_load(1'b0);
+    check_fuse_load(apb_regs, model, "load past the ROM collars");
+    check_chain_state(apb_regs, model, 1'b0, no_collars(), "load past the ROM collars");
+    fuse_command(FUSE_CMD_READBACK, "readback");
+    check_chain_state(apb_regs, model, 1'b0, no_collars(), "readback");
+
+    // A broken link clears every held bit, the ROM's too
+    chain_fault(CHAIN_LINK_BROKEN);
+    fuse_command(FUSE_CMD_READBACK, "readback over a broken link");
+    check_chain_state(apb_regs, model, 1'b1, no_collars(), "readback over a broken link");
+    chain_fault(CHAIN_INTACT);
+    fuse_command(FUSE_CMD_READBACK, "readback after the repair of the link");
+    // Only a reload clears the CHAIN error of FUSE_STATUS
+    check_chain_state(apb_regs, model, 1'b0, no_collars(), "readback after the repair of the link",
+                      1'b1);
+
+    // A session leaves the ROM's table entry and held bit as loaded
+    apb_regs.lock(8'(1 << (rom / PER_CTRL)));
+    session = one_collar(rom / PER_CTRL, rom % PER_CTRL, '{make_pair(ALG_MATS_PLUS)});
+    run_and_check(apb_regs, session, 200000);
+    check_chain_state(apb_regs, model, 1'b0, no_collars(), "after a ROM session", 1'b1);
+  endtask
+endclass

@@ -1740,6 +1740,7 @@ class fuse_model;
     sno_repair_t entry;
     if (record_crc(copy) != copy[3][15:0]) return 1'b0;
     if (copy[3][31:24] != RECORD_MARK || int'(copy[3][22:16]) >= num_collars) return 1'b0;
+    if (cfg.collar[copy[3][22:16]].port_type == PORT_ROM) return 1'b0;
     entry = copy_entry(copy);
     for (int s = 0; s < MAX_SPARE_ROWS; s++) begin
       if (entry.rows[s].state == 2'd3) return 1'b0;

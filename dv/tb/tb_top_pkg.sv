@@ -76,6 +76,7 @@ package tb_top_pkg;
       `TB_TEST(rom_diag_stop)
       `TB_TEST(rom_client)
       `TB_TEST(rom_cycles_16k)
+      `TB_TEST(rom_fuse)
       `TB_TEST(jtag_mats)
       `TB_TEST(apb_mats)
       `TB_TEST(faults_mats)
