@@ -582,8 +582,10 @@ endtask
 task rom_wait_reads(int unsigned gidx, int unsigned count, string what);
   longint limit;
   limit = vif.cycle + 100000;
-  while (sb.collars[gidx].rom_reads < count && vif.cycle < limit) @(posedge vif.clk);
-  tb_check(sb.collars[gidx].rom_reads >= count,
+  while (!(sb.collars[gidx].granted && sb.collars[gidx].rom_reads >= count) && vif.cycle < limit) begin
+    @(posedge vif.clk);
+  end
+  tb_check(sb.collars[gidx].granted && sb.collars[gidx].rom_reads >= count,
            $sformatf("%s: collar %0d made %0d of %0d reads", what, gidx, sb.collars[gidx].rom_reads,
                      count));
 endtask

@@ -611,6 +611,7 @@ class scoreboard;
       track.turn_from.delete();
       track.turn_to.delete();
       track.tp          = null;
+      if (track.rom) rom_grant(track);
     end
   endfunction
 
