@@ -248,6 +248,7 @@ class test_rom_wrong_image extends tb_env;
     session_cfg  session;
     word_t       image [];
     sig_t        bad;
+    logic [31:0] data;
     int unsigned gidx;
     int unsigned addr;
     string       error;
@@ -268,6 +269,9 @@ class test_rom_wrong_image extends tb_env;
     tb_check(sb.fail_total(track.ctrl) == 1, $sformatf("wrong image: %0d records",
                                                         sb.fail_total(track.ctrl)));
     rom_check_sig(track.ctrl, track.local_index, 1'b1, track.rom_good, bad, "wrong image");
+    apb_regs.read(hub(HUB_INT_STATUS), data);
+    tb_check(data == 0, $sformatf("wrong image: INT_STATUS %h after a ROM FAIL in a session that is not transparent",
+                                  data));
 
     // Good image
     tb_check(track.mem.load_image(error), error);
