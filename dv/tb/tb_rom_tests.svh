@@ -270,8 +270,9 @@ class test_rom_wrong_image extends tb_env;
                                                         sb.fail_total(track.ctrl)));
     rom_check_sig(track.ctrl, track.local_index, 1'b1, track.rom_good, bad, "wrong image");
     apb_regs.read(hub(HUB_INT_STATUS), data);
-    tb_check(data == 0, $sformatf("wrong image: INT_STATUS %h after a ROM FAIL in a session that is not transparent",
-                                  data));
+    tb_check(!data[INT_TRANSP_FAIL] && vif.error === 1'b0,
+             $sformatf("wrong image: INT_STATUS %h, error_o %b after a ROM FAIL in a session that is not transparent",
+                       data, vif.error));
 
     // Good image
     tb_check(track.mem.load_image(error), error);
