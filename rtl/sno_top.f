@@ -35,6 +35,7 @@ rtl/sno_seq_transp.sv
 rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
+rtl/sno_cmp_sig.sv
 rtl/sno_cmp.sv
 rtl/sno_bira_search.sv
 rtl/sno_bira_collect.sv
@@ -42,6 +43,7 @@ rtl/sno_bira_control.sv
 rtl/sno_bira.sv
 rtl/sno_ctrl_regs.sv
 rtl/sno_ctrl_result.sv
+rtl/sno_ctrl_sig.sv
 rtl/sno_ctrl_run.sv
 rtl/sno_ctrl.sv
 rtl/sno_collar_repair.sv
