@@ -123,6 +123,11 @@ class tb_env;
   virtual task body();
   endtask
 
+  // A test of the models alone leaves the design in reset
+  virtual function bit uses_design();
+    return 1'b1;
+  endfunction
+
   // Starts the monitors at time zero, resets the design, runs the test and
   // ends the simulation
   task run(string name, virtual tb_top_if top_vif, virtual tb_jtag_if jtag_vif,
@@ -149,7 +154,14 @@ class tb_env;
     sb = new(CFG);
     foreach (sb.collars[i]) begin
       sb.collars[i].mem = new(sb.collars[i].geo);
-      sb.collars[i].mem.randomize_contents();
+      if (sb.collars[i].mem.read_only()) begin
+        string error;
+        if (!sb.collars[i].mem.load_image(error) || !sb.collars[i].load_rom_image(error)) begin
+          tb_fail($sformatf("collar %0d ROM image: %s", i, error));
+        end
+      end else begin
+        sb.collars[i].mem.randomize_contents();
+      end
     end
     jtag_port = new(jtag);
     apb_port  = new(apb);
@@ -162,7 +174,8 @@ class tb_env;
     join_none
 
     #0.5;
-    reset_all();
+    if (uses_design()) reset_all();
+    else vif.rst_n = 1'b0;
     $display("INFO: test %s starts at cycle %0d", test_name, vif.cycle);
 `ifdef SNO_TB_PORTS_ONLY
     // Every other test reads or forces nets inside the design, or relies on

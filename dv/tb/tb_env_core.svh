@@ -122,6 +122,10 @@ task check_results(reg_layer regs, session_cfg session);
     if (!session.mask[k]) continue;
     gidx  = sb.gidx_of(session.ctrl, k);
     track = sb.collars[gidx];
+    if (track.rom) begin
+      check_rom_result(regs, track);
+      continue;
+    end
     regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
     if (!track.result_seen) begin
       tb_fail($sformatf("collar %0d.%0d: no RESULT on the sideband", session.ctrl, k));
@@ -278,7 +282,10 @@ task check_fifo(reg_layer regs, int unsigned ctrl);
   regs.read(ctrl_reg(ctrl, CTRL_FIFO_HIGH), high);
   tb_check(low == 0 && high == 0, $sformatf("controller %0d pop of an empty FIFO gave %h %h", ctrl,
                                             high, low));
-  if (sb.sessions[ctrl] != null && sb.sessions[ctrl].transparent) check_signatures(regs, ctrl);
+  if (sb.sessions[ctrl] != null && (sb.sessions[ctrl].transparent || sb.sig_tracked[ctrl])) begin
+    check_signatures(regs, ctrl);
+  end
+  if (sb.sig_tracked[ctrl]) check_sig_last(regs, ctrl);
   regs.read(ctrl_reg(ctrl, CTRL_FIFO_COUNT), count);
   regs.read(ctrl_reg(ctrl, CTRL_POP_COUNT), pops);
   regs.read(ctrl_reg(ctrl, CTRL_FAIL_COUNT), fails);
@@ -341,6 +348,10 @@ task check_transparent_results(reg_layer regs, session_cfg session);
     gidx  = sb.gidx_of(session.ctrl, k);
     track = sb.collars[gidx];
     name  = $sformatf("collar %0d.%0d", session.ctrl, k);
+    if (track.rom) begin
+      check_rom_result(regs, track);
+      continue;
+    end
     regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
     verdict = sno_verdict_e'(data[2:0]);
     tb_check(data[13], $sformatf("%s: RESULT %h of a transparent session without transparent", name,
@@ -422,6 +433,175 @@ task check_signatures(reg_layer regs, int unsigned ctrl);
                     seen[32*w+:32],
                     $sformatf("controller %0d SIG_SEEN[%0d]", ctrl, w));
   end
+endtask
+
+// ============================================================================
+// ROM collars
+// ============================================================================
+
+// RESULT, ALLOC, repair table entry and held bit of a ROM collar. The tests
+// start from a clean power-up load, which sets every held bit.
+task check_rom_result(reg_layer regs, collar_track track);
+  logic [31:0]  data;
+  logic [31:0]  word;
+  logic [31:0]  expected;
+  sno_verdict_e verdict;
+  string        name;
+  name = $sformatf("collar %0d.%0d", track.ctrl, track.local_index);
+  regs.read(ctrl_reg(track.ctrl, CTRL_RESULT_BASE + 12'(4 * track.local_index)), data);
+  verdict = sno_verdict_e'(data[2:0]);
+  if (track.denied) begin
+    tb_check(verdict == VERDICT_DENIED && data[8:5] == track.deny_reason,
+             $sformatf("%s: ROM RESULT %h after a DENY with %s", name, data, track.deny_reason.name()));
+    return;
+  end
+  if (!track.result_seen) begin
+    tb_fail($sformatf("%s: no RESULT of the ROM on the sideband", name));
+    return;
+  end
+  $display("INFO: %s ROM verdict %s error %s, %0d of %0d reads, signature %h, image gives %h, grant to result %0d cycles",
+           name, track.result.verdict.name(), track.result.error.name(), track.rom_reads,
+           2 * track.geo.depth, track.rom_seen, track.rom_good,
+           result_cycle[track.gidx] - grant_cycle[track.gidx]);
+  expected        = '0;
+  expected[2:0]   = track.result.verdict;
+  expected[4:3]   = BIRA_NONE;
+  expected[8:5]   = track.result.error;
+  expected[13]    = track.session.transparent;
+  tb_check(data[14:0] == expected[14:0],
+           $sformatf("%s: ROM RESULT register %h, expected %h", name, data, expected));
+  if (verdict != VERDICT_ABORTED) begin
+    tb_check(verdict == sb.rom_verdict_expected(track) && track.rom_compared,
+             $sformatf("%s: ROM verdict %s, the model gives %s", name, verdict.name(),
+                       sb.rom_verdict_expected(track).name()));
+  end
+  for (int w = 0; w < 4; w++) begin
+    regs.read(ctrl_reg(track.ctrl, CTRL_ALLOC_BASE + 12'(16 * track.local_index + 4 * w)), word);
+    tb_check(word == repair_word(track.granted_entry, 2'(w)),
+             $sformatf("%s: ALLOC word %0d is %h, the granted entry gives %h", name, w, word,
+                       repair_word(track.granted_entry, 2'(w))));
+  end
+  check_table_entry(regs, track);
+  for (int w = 0; w < 4; w++) begin
+    regs.read(hub(HUB_REPAIR_BASE + 12'(16 * track.gidx + 4 * w)), word);
+    if (w < 3) tb_check(word == 0, $sformatf("%s: ROM repair entry word %0d is %h, spares not FREE",
+                                             name, w, word));
+    else tb_check(word[2:1] == BIRA_NONE, $sformatf("%s: ROM repair entry status %0d", name, word[2:1]));
+  end
+  regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (track.gidx / 32))), word);
+  tb_check(word[track.gidx%32], $sformatf("%s: REPAIR_HELD bit of the ROM clear after its RESULT", name));
+  if (track.session.transparent && verdict == VERDICT_FAIL) begin
+    regs.read(hub(HUB_INT_STATUS), word);
+    tb_check(word[INT_TRANSP_FAIL], $sformatf("%s: transparent ROM FAIL without INT_STATUS TRANSP_FAIL", name));
+  end
+endtask
+
+// SIG_LAST_INFO and SIG_LAST describe the last compared signature pass
+task check_sig_last(reg_layer regs, int unsigned ctrl);
+  logic [31:0]             expected;
+  logic [32*SIG_WORDS-1:0] seen;
+  sig_last_t               last;
+  last     = sb.sig_last[ctrl];
+  expected = '0;
+  seen     = '0;
+  if (last.valid) begin
+    expected[0]    = 1'b1;
+    expected[1]    = last.mismatch;
+    expected[7:4]  = 4'(last.collar);
+    expected[11:8] = 4'(last.pair);
+    seen           = last.seen;
+  end
+  regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_INFO), expected,
+                  $sformatf("controller %0d SIG_LAST_INFO", ctrl));
+  for (int w = 0; w < int'(SIG_WORDS); w++) begin
+    regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_BASE + 12'(4 * w)), seen[32*w+:32],
+                    $sformatf("controller %0d SIG_LAST[%0d]", ctrl, w));
+  end
+endtask
+
+// Global index of the ROM collar of the given rank, or the first collar
+function int unsigned rom_collar(int unsigned rank);
+  for (int g = 0; g < N; g++) begin
+    if (CFG.collar[g].port_type != PORT_ROM) continue;
+    if (rank == 0) return g;
+    rank--;
+  end
+  tb_fail("the build has too few ROM collars for the test");
+  return 0;
+endfunction
+
+function int unsigned rom_ctrl_mask();
+  int unsigned mask;
+  mask = 0;
+  for (int g = 0; g < N; g++) if (CFG.collar[g].port_type == PORT_ROM) mask |= 1 << (g / PER_CTRL);
+  return mask;
+endfunction
+
+task rom_read_sig(int unsigned ctrl, logic [11:0] base, output sig_t value);
+  logic [31:0]             word;
+  logic [32*SIG_WORDS-1:0] words;
+  for (int w = 0; w < int'(SIG_WORDS); w++) begin
+    apb_regs.read(ctrl_reg(ctrl, base + 12'(4 * w)), word);
+    words[32*w+:32] = word;
+  end
+  value = sig_t'(words);
+endtask
+
+// SIG_LAST of a ROM pass, and SIG_INFO, SIG_PRED and SIG_SEEN after a mismatch
+task rom_check_sig(int unsigned ctrl, int unsigned local_index, bit mismatch, sig_t predicted,
+                   sig_t seen, string what);
+  logic [31:0] data;
+  sig_t        value;
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_INFO),
+                      32'h1 | (32'(mismatch) << 1) | (32'(local_index) << 4),
+                      {what, ": SIG_LAST_INFO"});
+  rom_read_sig(ctrl, CTRL_SIG_LAST_BASE, value);
+  tb_check(value == seen, $sformatf("%s: SIG_LAST %h, the model gives %h", what, value, seen));
+  apb_regs.read(ctrl_reg(ctrl, CTRL_SIG_INFO), data);
+  if (!mismatch) begin
+    tb_check(data[15:0] == 0, $sformatf("%s: SIG_INFO %h without a mismatch", what, data));
+    return;
+  end
+  tb_check(data[15:0] == (16'h1 | 16'(local_index << 4)),
+           $sformatf("%s: SIG_INFO %h, expected valid, collar %0d, pair 0, background 0", what, data,
+                     local_index));
+  rom_read_sig(ctrl, CTRL_SIG_PRED_BASE, value);
+  tb_check(value == predicted, $sformatf("%s: SIG_PRED %h, the model's signature of the image is %h",
+                                         what, value, predicted));
+  rom_read_sig(ctrl, CTRL_SIG_SEEN_BASE, value);
+  tb_check(value == seen, $sformatf("%s: SIG_SEEN %h, the model gives %h", what, value, seen));
+endtask
+
+task rom_check_last_clear(int unsigned ctrl, string what);
+  sig_t value;
+  apb_regs.read_check(ctrl_reg(ctrl, CTRL_SIG_LAST_INFO), 32'h0, {what, ": SIG_LAST_INFO"});
+  rom_read_sig(ctrl, CTRL_SIG_LAST_BASE, value);
+  tb_check(value == '0, $sformatf("%s: SIG_LAST %h with no pass compared", what, value));
+endtask
+
+task rom_wait_reads(int unsigned gidx, int unsigned count, string what);
+  longint limit;
+  limit = vif.cycle + 100000;
+  while (!(sb.collars[gidx].granted && sb.collars[gidx].rom_reads >= count) && vif.cycle < limit) begin
+    @(posedge vif.clk);
+  end
+  tb_check(sb.collars[gidx].granted && sb.collars[gidx].rom_reads >= count,
+           $sformatf("%s: collar %0d made %0d of %0d reads", what, gidx, sb.collars[gidx].rom_reads,
+                     count));
+endtask
+
+task rom_wait_granted(int unsigned gidx, string what);
+  longint limit;
+  limit = vif.cycle + 100000;
+  while (!sb.collars[gidx].granted && vif.cycle < limit) @(posedge vif.clk);
+  tb_check(sb.collars[gidx].granted, $sformatf("%s: collar %0d not granted", what, gidx));
+endtask
+
+task rom_wait_result(int unsigned gidx, string what);
+  longint limit;
+  limit = vif.cycle + 100000;
+  while (!sb.collars[gidx].result_seen && vif.cycle < limit) @(posedge vif.clk);
+  tb_check(sb.collars[gidx].result_seen, $sformatf("%s: no RESULT of collar %0d", what, gidx));
 endtask
 
 function fault_desc_t fault_at(fault_kind_e kind, int unsigned row, int unsigned column);
@@ -613,6 +793,8 @@ task port_results(reg_layer regs, logic [7:0] mask);
       result.interact_na = data[10];
       result.diagnostic  = data[11];
       result.held        = data[12];
+      result.transparent = data[13];
+      result.readback    = data[14];
       result.repair      = port_words_entry(words);
       sb.on_result(c, k, result);
     end

@@ -21,7 +21,8 @@ class test_gate_session extends tb_env;
     // MATS+ over JTAG
     for (int k = 0; k < PER_CTRL; k++) begin
       rows = sb.collars[k].geo.rows;
-      sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA1 : FAULT_SA0, rows / 3 + k, 5 + 7 * k));
+      if (sb.collars[k].rom) sb.collars[k].mem.flip_cell(rows / 3 + k, 5 + 7 * k);
+      else sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA1 : FAULT_SA0, rows / 3 + k, 5 + 7 * k));
     end
     jtag_regs.lock(8'h01);
     session       = new(0);
@@ -37,8 +38,9 @@ class test_gate_session extends tb_env;
     // March C- over APB
     for (int k = 0; k < PER_CTRL; k++) begin
       rows = sb.collars[k].geo.rows;
-      sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA0 : FAULT_SA1, 2 * rows / 3 + k,
-                                           40 + 3 * k));
+      if (sb.collars[k].rom) sb.collars[k].mem.flip_cell(2 * rows / 3 + k, 40 + 3 * k);
+      else sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA0 : FAULT_SA1, 2 * rows / 3 + k,
+                                                40 + 3 * k));
     end
     jtag_regs.lock(8'h00, 8'h01);
     apb_regs.lock(8'h01);

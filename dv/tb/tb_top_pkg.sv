@@ -26,6 +26,7 @@ package tb_top_pkg;
   `include "tb_infield_tests.svh"
   `include "tb_gate_tests.svh"
   `include "tb_signature_tests.svh"
+  `include "tb_rom_tests.svh"
 
   // ==========================================================================
   // Ports-only builds
@@ -37,7 +38,7 @@ package tb_top_pkg;
     collar_track track;
     sno_repair_t seen;
     track = sb.collars[gidx];
-    if (!track.granted || track.repair_writes != 0) return;
+    if (!track.granted || track.repair_writes != 0 || track.rom) return;
     seen         = track.granted_entry;
     seen.applied = 1'b1;
     for (int s = 0; s < int'(CFG.spare_rows); s++) begin
@@ -67,6 +68,16 @@ package tb_top_pkg;
 
   function automatic tb_env create_test(string name);
     case (name)
+      `TB_TEST(rom_model)
+      `TB_TEST(rom_mixed)
+      `TB_TEST(rom_por)
+      `TB_TEST(rom_transparent)
+      `TB_TEST(rom_wrong_image)
+      `TB_TEST(rom_pause_abort)
+      `TB_TEST(rom_diag_stop)
+      `TB_TEST(rom_client)
+      `TB_TEST(rom_cycles_16k)
+      `TB_TEST(rom_fuse)
       `TB_TEST(jtag_mats)
       `TB_TEST(apb_mats)
       `TB_TEST(faults_mats)
