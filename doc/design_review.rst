@@ -253,29 +253,33 @@ Id    Severity Failing case                                           Fix       
 ===== ======== ====================================================== ====================================================== ==============================
 SR-01 high     With one expected-signature register per controller, a SIG_EXPECT holds one entry per collar with a valid     top_sig_tables,
                transparent session runs SIGNATURE on two collars that bit. A SIGNATURE pair on a collar whose entry is not   top_sig_not_valid,
-               hold different tables. The intact second collar fails, valid is not applicable (pair_na). SIG_LAST keeps the  top_sig_last
+               hold different tables. The intact second collar fails, valid is not applicable (pair_na). SIG_LAST keeps the  top_sig_last, ctrl_sig_regs
                raises TRANSP_FAIL and error_o, and every later period last compared signature with its collar and pair.
                is skipped, which also stops transparent March on that
                mask.
 SR-02 high     SIGNATURE in a session that is not transparent. After  SIGNATURE runs in transparent sessions only, which run top_sig_normal_refused,
-               March C- allocates a spare, the verify pass reruns     no verify pass and never replace the table. Any other  top_rom_result, top_rom_fuse
-               SIGNATURE over the content March C- left and fails, so session naming it ends with ILLEGAL_PROGRAM before a
+               March C- allocates a spare, the verify pass reruns     no verify pass and never replace the table. Any other  top_rom_mixed, top_rom_fuse,
+               SIGNATURE over the content March C- left and fails, so session naming it ends with ILLEGAL_PROGRAM before a   ctrl_rom_sessions
                the collar ends UNREPAIRABLE with an entry that can be collar is admitted. A ROM collar's result has BIRA
                programmed. With SIGNATURE alone over a stuck-at cell, status NONE and never changes its entry.
                BIRA sees no input and calls the collar REPAIRABLE, so
                a recorded fail has no repair.
-SR-03 medium   A SIGNATURE pair with intra-word pattern 4 on an 8-bit A SIGNATURE pair word with a nonzero background,       top_sig_pair_word
-               register file is not applicable under the transparent  intra-word or order field is ILLEGAL. The transparent
+SR-03 medium   A SIGNATURE pair with intra-word pattern 4 on an 8-bit A SIGNATURE pair word with a nonzero background,       top_sig_pair_word,
+               register file is not applicable under the transparent  intra-word or order field is ILLEGAL. The transparent  seq_sig_words
                zero-mask rule but runs under the signature rule. A    background and zero-mask rules do not apply to
                checkerboard field refuses the session under one rule  SIGNATURE.
                and not the other, so model and RTL can differ.
 SR-04 low      The script that computes the ROM constants was placed  The script stands outside tools/.                      None, a repository rule
                in tools/, which is kept for the files that name the
                flow's tools.
-SR-05 low      A ROM collar was placed in the default build, which    The default build keeps its 64 SRAM collars. ROM       make lint, make elab and make
-               the requirements define as 64 SRAM collars, with a     collars are placed in the sweep build SNO_CFG_ROM,     synth on SNO_CFG_ROM, make pnr
-               constant computed from a test image.                   which make synth also runs, and in the reduced layout  and make gate on the reduced
-                                                                      build.                                                 build, top_rom_sweep
+SR-05 low      A ROM collar was placed in the default build, which    The default build keeps its 64 SRAM collars. ROM       The top-level tests of the
+               the requirements define as 64 SRAM collars, with a     collars are placed in the sweep build SNO_CFG_ROM,     default build, unchanged.
+               constant computed from a test image.                   which make synth also runs, and in the reduced layout  make lint and make elab on
+                                                                      build.                                                 SNO_CFG_ROM, the top_rom tests,
+                                                                                                                             top_rom_small_model and
+                                                                                                                             top_rom_small_client. make
+                                                                                                                             synth, make pnr and make gate
+                                                                                                                             have not run on the ROM builds
 ===== ======== ====================================================== ====================================================== ==============================
 
 The 2n + 32 cycle bound from grant to result was recomputed from the
