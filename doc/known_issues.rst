@@ -211,14 +211,13 @@ top_transparent_fault_overflow      in one word. Two stuck cells in different wo
                                     in the MISR, and the test checks that every pair
                                     mismatches exactly when a stuck IO falls inside its flip
                                     mask, which aliasing would break.
-Reset of the ROM fault bench        tb_rom_fault lowers the core reset after the first clock
-                                    edge. From a random start state at seeds 2 to 9, five runs
-                                    saw the range assertions of the RAM wrapper fire in that
-                                    first cycle on tables of a depth that is not a power of
-                                    two (SIG_EXPECT, the hub repair table, the fuse shadow).
-                                    The list runs seed 1, which is clean. The design is in
-                                    reset at the first edge when the reset pin is low from
-                                    time zero, as the other benches hold it.
+Reset of the ROM fault bench        From a random start state at seeds 2 to 9, five runs of
+                                    tb_rom_fault saw the range assertions of the RAM wrapper
+                                    fire at the first clock edge (1.5 ns), on tables of a
+                                    depth that is not a power of two (SIG_EXPECT, the hub
+                                    repair table, the fuse shadow). The bench holds the reset
+                                    pin high at time zero and lowers it at 0.5 ns. The cause
+                                    was not traced. The list runs seed 1, which is clean.
 Signature tests left out            Not tested at the top level: the exact cycle at which a
                                     SIG_EXPECT write meets START (ctrl_sig_regs checks it at
                                     the register interface), a watchdog or a quiesce timeout
