@@ -241,8 +241,9 @@ cmp_transp_rinit           6    sno_cmp        cmp_transp from random state
 rom_sig_unit               1    X              tb_rom_sig on its own file list: every ROM image of the manifests
                                                ``rtl/builds/*.roms`` through sno_misr at the M of its build (144
                                                and 128), up and then down, equal to the constant of the generated
-                                               ``rtl/builds/*_sig.svh``, another signature with one bit of the image
-                                               changed, and each M equal to sno_pkg::misr_width of its build
+                                               ``rtl/sno_rom_pkg.sv`` and to the rom_signature of its collar in
+                                               ``SNO_CFG_ROM`` and ``SNO_CFG_SMALL``, and another signature with one
+                                               bit of the image changed
 ========================== ==== ============== ======================================================================
 
 tb_model_check
@@ -475,6 +476,74 @@ top_pause_start_abort               2    X       The same ended by a quiesce tim
 top_pause_start_transp_resume       3    X       top_pause_start_resume in a transparent MATS+ session
 top_pause_start_transp_abort        4    X       top_pause_start_abort in a transparent MATS+ session, content
                                                  kept
+=================================== ==== ======= =============================================================
+
+Signature test
+--------------
+
+The signature tests run on the sweep build ``SNO_CFG_ROM`` (ROM collars of
+64 × 8 at RL 1, 1,536 × 9 at RL 3 and 16,384 × 144 at RL 2 beside a
+single-port, a dual-port and a two-port collar), on the reduced build with
+its ROM collar and on the default build. The macro model loads each ROM
+from ``dv/tests/cases/rom_d<depth>_w<width>.hex``. The reference model
+computes every signature from the image or the loaded table, so a wrong
+generated constant fails the ROM tests, and it checks the 2n reads of each
+pass, their order, the cycles between them, the record, the RESULT and
+SIG_LAST. Unit tests of the sequencer, comparator, controller registers and
+fuse unit run on the same builds.
+
+=================================== ==== ======= =============================================================
+Test                                Seed Start   Checks
+=================================== ==== ======= =============================================================
+seq_sig_words                       1    X       SIGNATURE pair words with zero and nonzero background, order
+                                                 and intra-word fields, sig_named_o and the refusal input
+seq_sig_rom                         1    X       ROM passes whatever the pair list holds: read order, element
+                                                 numbers, first and last marks, no check or BIRA input
+seq_sig_pairs                       1    X       SIGNATURE pairs beside transparent March pairs with and
+                                                 without a valid entry, holds and aborts inside a pass
+cmp_sig                             1    X       MISR compaction and compare against an independent model on
+                                                 the ROM and reduced builds, record fields and cycle, SIG_LAST,
+                                                 first-mismatch registers, cut-off passes, FIFO overflow
+cmp_sig_rinit                       2    sno_cmp cmp_sig from random state
+ctrl_sig_regs                       1    X       SIG_EXPECT decode, DECODE, ILLEGAL and BUSY with the cycle of
+                                                 START, register reads during a pending compare, SIG_LAST
+ctrl_rom_sessions                   1    X       Controller 0 of the ROM build over APB: ROM sessions that pass
+                                                 and fail, a stop reached by the signature record, the
+                                                 refusals, SIGNATURE pairs against SIG_EXPECT, pauses, a quiesce
+                                                 timeout, aborts and the restore sweep of a following pair
+fuse_rom_1, fuse_rom_2              1, 2 X, fuse Chain of (N − R) × CHAIN_W stages, record copies naming a
+fuse_small_1                        1    X       ROM, chain faults, readback, reload, programming, ROM held bits
+top_rom_model                       1    X       Model signatures of the images against the build constants (a
+top_rom_small_model                              self-check) and the change of each ROM fault class
+top_rom_mixed                       1    X       Every ROM collar of both controllers with March C- on the RAM
+                                                 collars, scramble on
+top_rom_por                         1    X       Power-on run with ROM collars
+top_rom_transparent                 1    X       Transparent session with a failing ROM, then an in-field run
+top_rom_wrong_image                 1    X       One word changed: FAIL, one record, SIG_PRED and SIG_SEEN, then
+                                                 the good image passing with SIG_LAST
+top_rom_pause_abort                 1    X       PAUSE and RESUME, RUN_ABORT and a quiesce timeout inside a pass
+top_rom_diag_stop                   1    X       DIAG_STOP of 1 reached by a failing ROM, resumed with restart
+top_rom_client                      1    X       Functional reads of ROMs through runs, writes and port b refused
+top_rom_small_client
+top_rom_cycles_16k                  1    X       Grant to result of the 16,384-word ROM at RL 2 within 2n + 32,
+                                                 2n reads in 2n cycles
+top_rom_fuse                        1    X       Record copies naming a ROM, readbacks, a broken chain link
+top_sig_tables                      1    X       Two tables on two collars of one controller in one in-field
+                                                 run, and a collar whose entry is not valid
+top_sig_transparent                 2    X       March C- and SIGNATURE pairs, port b on a dual-port collar
+top_sig_normal_refused              1    X       ILLEGAL_PROGRAM and refusal 4 with no admit and no macro
+                                                 operation, in-field refusal, SIGNATURE past PAIR_COUNT
+top_sig_pair_word                   1    X       Pair words with nonzero fields ILLEGAL over APB and JTAG
+top_sig_expect_regs                 1    X       Register rules of SIG_EXPECT, BUSY while running and stopped
+top_sig_regfile                     3    X       A table written through the functional port, checked,
+                                                 corrupted and checked again, and an abort inside its pass
+top_sig_pause                       1    X       Three pauses inside one pass give the same signature
+top_sig_not_valid                   1    X       Entries cleared and never written, main_b on a two-port collar
+top_sig_last                        2    X       SIG_LAST over matching and failing passes, START clearing it
+top_sig_abort_edge                  1    X       RUN_ABORT moved read by read across the last read of a pass
+rom_fault_model                     1    X       The fault model of tb_rom_fault against the images and layouts
+rom_fault_detection                 1    sno_top 1,000 ROM faults drawn before the run (section 17.5 classes)
+rom_content_check                   1    sno_top 1,000 corruptions of one word of a loaded table
 =================================== ==== ======= =============================================================
 
 tb_fault
@@ -875,6 +944,15 @@ words                          and 38n + 32                     (top_transparent
                                                                 and its _ss variant)         rule
 Release after a transparent    RESULT within (RL + 2)n + 16 of  make test                    (RL + 2)n + 6
 abort                          the sweep's first read           (top_transparent_abort_*)
+Signature pass on 16,384 words Grant to result within 2n + 32,  make test                    2n + 18 (32,786 cycles), 2n reads
+at RL 2                        no idle cycle at the direction   (top_rom_cycles_16k)         in 2n cycles
+                               change
+ROM fault detection            At least 99 % of 1,000 faults    make test                    1,000 of 1,000 (100.00 %), none
+                               drawn before the run, aliasing   (rom_fault_detection)        aliased
+                               counted as a miss
+Content check                  FAIL for each of 1,000           make test                    1,000 of 1,000 FAIL, PASS with
+                               corruptions of one word, PASS    (rom_content_check)          none
+                               with none
 Line and branch coverage       90 % of rtl/ each                make coverage                93.8 % of lines, 95.2 % of
                                                                                              branches over 64 of the 126
                                                                                              tests
