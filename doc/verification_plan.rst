@@ -512,9 +512,11 @@ ctrl_rom_sessions                   1    X       Controller 0 of the ROM build o
                                                  refusals, SIGNATURE pairs against SIG_EXPECT, pauses, a quiesce
                                                  timeout, aborts and the restore sweep of a following pair
 fuse_rom_1, fuse_rom_2              1, 2 X, fuse Chain of (N − R) × CHAIN_W stages, record copies naming a
-fuse_small_1                        1    X       ROM, chain faults, readback, reload, programming, ROM held bits
+                                                 ROM, chain faults, readback, reload, programming, ROM held bits
+fuse_small_1                        1    X       The same on the reduced build
 top_rom_model                       1    X       Model signatures of the images against the build constants (a
-top_rom_small_model                              self-check) and the change of each ROM fault class
+                                                 self-check) and the change of each ROM fault class
+top_rom_small_model                 1    X       The same on the reduced build
 top_rom_mixed                       1    X       Every ROM collar of both controllers with March C- on the RAM
                                                  collars, scramble on
 top_rom_por                         1    X       Power-on run with ROM collars
@@ -524,7 +526,7 @@ top_rom_wrong_image                 1    X       One word changed: FAIL, one rec
 top_rom_pause_abort                 1    X       PAUSE and RESUME, RUN_ABORT and a quiesce timeout inside a pass
 top_rom_diag_stop                   1    X       DIAG_STOP of 1 reached by a failing ROM, resumed with restart
 top_rom_client                      1    X       Functional reads of ROMs through runs, writes and port b refused
-top_rom_small_client
+top_rom_small_client                1    X       The same on the reduced build
 top_rom_cycles_16k                  1    X       Grant to result of the 16,384-word ROM at RL 2 within 2n + 32,
                                                  2n reads in 2n cycles
 top_rom_fuse                        1    X       Record copies naming a ROM, readbacks, a broken chain link
