@@ -36,8 +36,13 @@ fail capture into a FIFO.
 Release 1.1 contains every feature of the interface specification
 (doc/interface.rst), which gives every port, register and rule. It adds
 transparent March and in-field runs with a period timer (section 16) to the
-features of release 1.0. The known weaknesses and the tests that make
-coverage leaves out are listed in doc/known_issues.rst.
+features of release 1.0. The ROM and register-file signature test of
+section 17 (ROM collars, SIGNATURE pairs and the SIG_EXPECT table) is built
+and tested at the top level on the sweep build ``SNO_CFG_ROM``, the reduced
+build and the default build. Its synthesis, layout, proofs and planted
+faults have not yet been run, and the figures of those rows below were
+measured on the RTL of release 1.1. The known weaknesses and the tests
+that make coverage leaves out are listed in doc/known_issues.rst.
 
 | Feature | Where |
 |---|---|
@@ -53,6 +58,7 @@ coverage leaves out are listed in doc/known_issues.rst.
 | Scheduler: power budget, oldest-first admission, quiesce handshake with timeout, pause and resume, abort, watchdog, power-on run | sno_sched |
 | Transparent March: prediction and test passes of MATS+, March C-, March SS and user programs that meet rules T1 to T6, flips relative to the content found, read-latency spacing, MISR signatures, restore sweep after an abort | sno_seq, sno_collar, sno_cmp, sno_ctrl |
 | In-field runs: RUN_START in-field bit, period timer with start and skip rules, interrupts for transparent fails and skipped periods | sno_sched, sno_hub, sno_ctrl |
+| Signature test: ROM collars with a build constant computed by rtl/builds/rom_sig.py, one signature pass ⇑(r); ⇓(r) per ROM in every session, SIGNATURE pairs against the per-collar SIG_EXPECT table in transparent and in-field runs, SIG_LAST, a repair chain that passes ROM collars by | sno_collar, sno_seq, sno_cmp, sno_ctrl, sno_fuse |
 
 ## Measured results
 
@@ -64,6 +70,9 @@ targets are the customer's.
 | March C-, 16,384 words, RL 2, grant to result | 10n + 32 | 10n + 24, no idle cycle | make test (top_cycles_16k) |
 | March SS, 16,384 words, RL 2, grant to result | 22n + 32 | 22n + 24, no idle cycle | make test (top_cycles_16k) |
 | Transparent MATS+, March C- and March SS, 16,384 words, RL 2, grant to result | 12n + 32, 22n + 32, 38n + 32 | 12n + 19, 22n + 19, 38n + 19, no idle cycle beyond the spacing rule | make test (top_transparent_cycles_16k, top_transparent_cycles_16k_ss) |
+| Signature pass, 16,384-word ROM, RL 2, grant to result | 2n + 32, no idle cycle at the direction change | 2n + 18 (32,786 cycles), 2n reads in 2n cycles | make test (top_rom_cycles_16k) |
+| ROM fault detection, 1,000 faults drawn before the run over the ROM classes, aliasing counted as a miss | at least 99% | 100.00% (1,000 of 1,000), none aliased | make test (rom_fault_detection) |
+| Content check, 1,000 corruptions of one word of a loaded table | every one FAIL, PASS with none | 1,000 of 1,000 FAIL, PASS with none | make test (rom_content_check) |
 | Release after an abort in a transparent test pass | RESULT within (RL + 2)n + 16 of the restore sweep's first read | (RL + 2)n + 6 in every aborted run | make test (top_transparent_abort_run, _watchdog, _quiesce, _sweep, _pairs) |
 | Content after transparent runs, completed or aborted | every word as at the grant | unchanged in every run of every port type, RL 1 to 3, widths 8 to 144 | make test (top_transparent_*, top_transp_*) |
 | Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs (not transparent) | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
