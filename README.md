@@ -38,7 +38,7 @@ Release 1.1 contains every feature of the interface specification
 transparent March and in-field runs with a period timer (section 16) to the
 features of release 1.0. The ROM and register-file signature test of
 section 17 (ROM collars, SIGNATURE pairs and the SIG_EXPECT table) is built
-and tested at the top level on the sweep build ``SNO_CFG_ROM``, the reduced
+and tested at the top level on the sweep build `SNO_CFG_ROM`, the reduced
 build and the default build. Its synthesis, layout, proofs and planted
 faults have not yet been run, and the figures of those rows below were
 measured on the RTL of release 1.1. The known weaknesses and the tests
