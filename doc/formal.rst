@@ -88,12 +88,14 @@ collar       sno_collar     8-bit collars, one task each: SP at RL 1, SP at
                             because it reaches none of the write and repair
                             covers.
 seq          sno_seq        One controller of three 8-bit collars of 4 words
-                            (SP at RL 1, 2P at RL 2, DP at RL 3), one task per
-                            collar. Up to two pairs of MATS+ with a solid or
+                            (SP at RL 1, 2P at RL 2, DP at RL 3) and a ROM of
+                            4 words at RL 2, one task per read latency. Up to
+                            two pairs of MATS+ or SIGNATURE with a solid or
                             intra-word background, written while the
                             sequencer is idle. Session type, collar start,
-                            hold and abort are free. No user program, no
-                            scrambling, no restart, one read per group.
+                            the SIG_EXPECT valid bit, hold and abort are
+                            free. No user program, no scrambling, no
+                            restart, one read per group.
 access_arb   sno_access_arb Two controllers. Each source holds its request
                             until ready and then waits for its response. The
                             core takes a request within 2 cycles and answers
@@ -168,6 +170,8 @@ rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-   
 rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        7
 origin_write_spaced          sno_seq        3 x 4 words bmc3        pass   34        115
 pair_never_origin            sno_seq        3 x 4 words bmc3        pass   34        115
+signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        \-
+rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        \-
 single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        11
 one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        11
 response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        11
