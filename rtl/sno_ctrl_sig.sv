@@ -45,11 +45,18 @@ module sno_ctrl_sig
   // after the loan. The controller lends it only while no signature compare
   // is pending.
   logic [ENTRY_W-1:0] read_entry;
+  logic [ENTRY_W-1:0] read_index;
   logic [ENTRY_W-1:0] write_entry;
+  logic               write_in_table;
   logic [ MISR_W-1:0] read_word;
 
-  assign read_entry  = re_i ? ENTRY_W'(entry_i) : ENTRY_W'(collar_i);
-  assign write_entry = ENTRY_W'(entry_i);
+  // Out-of-table indexes, as a collar register holds before the first reset,
+  // read entry 0 and write nothing, so the table is never addressed past its
+  // depth.
+  assign read_entry     = re_i ? ENTRY_W'(entry_i) : ENTRY_W'(collar_i);
+  assign read_index     = 32'(read_entry) < COLLARS ? read_entry : '0;
+  assign write_entry    = ENTRY_W'(entry_i);
+  assign write_in_table = 32'(entry_i) < COLLARS;
 
   for (genvar word = 0; word < WORDS; word++) begin : g_word
     localparam int unsigned WIDTH = word_width(word);
@@ -61,11 +68,11 @@ module sno_ctrl_sig
         .WIDTH(WIDTH)
     ) u_ram (
         .clk_i  (clk_i),
-        .we_i   (we_i && word_i == 3'(word)),
+        .we_i   (we_i && write_in_table && word_i == 3'(word)),
         .waddr_i(write_entry),
         .wdata_i(wdata_i[WIDTH-1:0]),
         .re_i   (1'b1),
-        .raddr_i(read_entry),
+        .raddr_i(read_index),
         .rdata_o(rdata)
     );
 
