@@ -316,7 +316,8 @@ class reg_layer;
 
   // Signature words in order, then the valid word. Every write expects the
   // same status.
-  task write_sig_expect(int unsigned ctrl, int unsigned entry, sig_t signature, bit valid,
+  task write_sig_expect(int unsigned ctrl, int unsigned entry,
+                        logic [MISR_MAX_W-1:0] signature, bit valid,
                         sno_status_e expected = ST_OK);
     logic [32*SIG_WORDS-1:0] words;
     words = (32 * SIG_WORDS)'(signature);
@@ -326,12 +327,13 @@ class reg_layer;
     write(sig_expect_addr(ctrl, entry, SIG_EXPECT_VALID_WORD), {31'h0, valid}, expected);
   endtask
 
-  task read_sig_expect(int unsigned ctrl, int unsigned entry, output sig_t signature,
+  task read_sig_expect(int unsigned ctrl, int unsigned entry,
+                       output logic [MISR_MAX_W-1:0] signature,
                        output logic [31:0] valid_word);
     logic [32*SIG_WORDS-1:0] words;
     for (int w = 0; w < SIG_WORDS; w++) read(sig_expect_addr(ctrl, entry, w), words[32*w+:32]);
     read(sig_expect_addr(ctrl, entry, SIG_EXPECT_VALID_WORD), valid_word);
-    signature = sig_t'(words);
+    signature = MISR_MAX_W'(words);
     if (words[32*SIG_WORDS-1:MISR_MAX_W] !== '0) begin
       tb_fail($sformatf("SIG_EXPECT[%0d] of controller %0d has bits set above bit %0d: %h", entry,
                         ctrl, MISR_MAX_W - 1, words));
@@ -339,11 +341,12 @@ class reg_layer;
   endtask
 
   // SIG_LAST_INFO and the five SIG_LAST words
-  task read_sig_last(int unsigned ctrl, output logic [31:0] info, output sig_t signature);
+  task read_sig_last(int unsigned ctrl, output logic [31:0] info,
+                     output logic [MISR_MAX_W-1:0] signature);
     logic [32*SIG_WORDS-1:0] words;
     read(ctrl_addr(ctrl, CTRL_SIG_LAST_INFO), info);
     for (int w = 0; w < SIG_WORDS; w++) read(ctrl_addr(ctrl, CTRL_SIG_LAST_BASE + 12'(4 * w)), words[32*w+:32]);
-    signature = sig_t'(words);
+    signature = MISR_MAX_W'(words);
     if (words[32*SIG_WORDS-1:MISR_MAX_W] !== '0) begin
       tb_fail($sformatf("SIG_LAST of controller %0d has bits set above bit %0d: %h", ctrl,
                         MISR_MAX_W - 1, words));
