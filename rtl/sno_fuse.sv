@@ -79,14 +79,7 @@ module sno_fuse #(
   } fuse_state_e;
 
   // ROM collars have no spares and no chain stage
-  function automatic logic [(1 << TABLE_AW)-1:0] rom_mask();
-    logic [(1 << TABLE_AW)-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
-    return mask;
-  endfunction
-
-  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = rom_mask();
+  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = (1 << TABLE_AW)'(rom_collars(CFG));
   localparam logic [NUM_COLLARS-1:0] ROM_COLLARS = ROM_MASK[NUM_COLLARS-1:0];
 
   function automatic logic allocated(sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows,

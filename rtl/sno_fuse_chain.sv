@@ -46,15 +46,6 @@ module sno_fuse_chain #(
   // no search at run time.
   typedef logic [(1 << TABLE_AW)-1:0][TABLE_AW-1:0] collar_table_t;
 
-  function automatic int unsigned staged_collars();
-    int unsigned count;
-    count = 0;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) begin
-      if (CFG.collar[i].port_type != PORT_ROM) count++;
-    end
-    return count;
-  endfunction
-
   function automatic int unsigned top_staged();
     int unsigned top;
     top = 0;
@@ -75,7 +66,7 @@ module sno_fuse_chain #(
     return next_down;
   endfunction
 
-  localparam int unsigned STAGED = staged_collars();
+  localparam int unsigned STAGED = NUM_COLLARS - rom_count(CFG);
   localparam int unsigned CHAIN_LEN = STAGED * CHAIN_W;
   localparam logic [TABLE_AW-1:0] TOP_STAGED = TABLE_AW'(top_staged());
   localparam collar_table_t NEXT_DOWN = next_down_table();
@@ -499,24 +490,8 @@ module sno_fuse_chain #(
   // The chain of the build is (N - R) x CHAIN_W stages long, R being the
   // number of ROM collars. A load shifts it twice and a readback once, each
   // with a 16-bit field per pass.
-  function automatic int unsigned rom_collars();
-    int unsigned count;
-    count = 0;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) begin
-      if (CFG.collar[i].port_type == PORT_ROM) count++;
-    end
-    return count;
-  endfunction
-
-  function automatic logic [(1 << TABLE_AW)-1:0] rom_mask();
-    logic [(1 << TABLE_AW)-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
-    return mask;
-  endfunction
-
-  localparam int unsigned BUILD_CHAIN_LEN = (NUM_COLLARS - rom_collars()) * CHAIN_W;
-  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = rom_mask();
+  localparam int unsigned BUILD_CHAIN_LEN = (NUM_COLLARS - rom_count(CFG)) * CHAIN_W;
+  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = (1 << TABLE_AW)'(rom_collars(CFG));
 
   int unsigned shifts_q;
 

@@ -172,6 +172,25 @@ package sno_pkg;
     return ctrl * int'(cfg.collars_per_ctrl) + local_index;
   endfunction
 
+  // ROM collars of a build, bit i for collar i
+  function automatic logic [MAX_COLLARS-1:0] rom_collars(sno_cfg_t cfg);
+    logic [MAX_COLLARS-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      mask[i] = cfg.collar[i].port_type == PORT_ROM;
+    end
+    return mask;
+  endfunction
+
+  function automatic int unsigned rom_count(sno_cfg_t cfg);
+    logic [MAX_COLLARS-1:0] mask;
+    int unsigned count;
+    mask  = rom_collars(cfg);
+    count = 0;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) count += int'(mask[i]);
+    return count;
+  endfunction
+
   // ==========================================================================
   // Default build: 4 controllers of 16 collars
   // ==========================================================================
@@ -357,10 +376,9 @@ package sno_pkg;
 
   // ROM collars at the ends of the ranges beside each RAM port type. The ROM
   // constants are generated from the test images (rtl/builds/rom_sig.py).
-  function automatic sno_collar_cfg_t rom_entry(int unsigned depth, int unsigned width,
-                                                int unsigned latency, int unsigned mux,
-                                                sno_row_perm_t row_perm, bit mirror,
-                                                logic [MISR_MAX_W-1:0] signature);
+  function automatic sno_collar_cfg_t rom_entry(
+      int unsigned depth, int unsigned width, int unsigned latency, int unsigned mux,
+      sno_row_perm_t row_perm, bit mirror, logic [MISR_MAX_W-1:0] signature);
     sno_collar_cfg_t entry;
     entry               = collar_entry(PORT_ROM, depth, width, latency, mux, row_perm, mirror, 1);
     entry.rom_signature = signature;
@@ -370,17 +388,17 @@ package sno_pkg;
   function automatic sno_cfg_t rom_cfg();
     sno_cfg_t cfg;
     for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
-    cfg.num_ctrl         = 4'd2;
+    cfg.num_ctrl = 4'd2;
     cfg.collars_per_ctrl = 5'd3;
-    cfg.ring_stages      = 2'd1;
-    cfg.spare_rows       = 3'd2;
-    cfg.spare_cols       = 2'd1;
-    cfg.fail_list        = 5'd4;
-    cfg.collar[0] = rom_entry(64, 8, 1, 4, perm_swap(0, 1), 1'b1,
-                              sno_rom_pkg::SNO_TOP_ROM_SIG_D64_W8);
+    cfg.ring_stages = 2'd1;
+    cfg.spare_rows = 3'd2;
+    cfg.spare_cols = 2'd1;
+    cfg.fail_list = 5'd4;
+    cfg.collar[0] =
+        rom_entry(64, 8, 1, 4, perm_swap(0, 1), 1'b1, sno_rom_pkg::SNO_TOP_ROM_SIG_D64_W8);
     cfg.collar[1] = collar_entry(PORT_SP, 1536, 72, 2, 4, perm_reverse(7), 1'b0, 4);
-    cfg.collar[2] = rom_entry(1536, 9, 3, 8, perm_swap(0, 5), 1'b0,
-                              sno_rom_pkg::SNO_TOP_ROM_SIG_D1536_W9);
+    cfg.collar[2] =
+        rom_entry(1536, 9, 3, 8, perm_swap(0, 5), 1'b0, sno_rom_pkg::SNO_TOP_ROM_SIG_D1536_W9);
     cfg.collar[3] = rom_entry(16384, 144, 2, 16, perm_reverse(10), 1'b1,
                               sno_rom_pkg::SNO_TOP_ROM_SIG_D16384_W144);
     cfg.collar[4] = collar_entry(PORT_DP, 1024, 32, 3, 8, perm_swap(0, 1), 1'b1, 3);
@@ -398,8 +416,8 @@ package sno_pkg;
     for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
     cfg.collar[0] = default_collar(1, 0);
     cfg.collar[1] = default_collar(1, 1);
-    cfg.collar[2] = rom_entry(1024, 32, 2, 8, perm_swap(0, 2), 1'b1,
-                              sno_rom_pkg::SNO_TOP_SMALL_SIG_D1024_W32);
+    cfg.collar[2] =
+        rom_entry(1024, 32, 2, 8, perm_swap(0, 2), 1'b1, sno_rom_pkg::SNO_TOP_SMALL_SIG_D1024_W32);
     return cfg;
   endfunction
 
@@ -776,13 +794,13 @@ package sno_pkg;
 
   // First rule of the transparent form a committed program breaks
   typedef enum logic [2:0] {
-    TRULE_NONE        = 3'd0,
-    TRULE_FIRST       = 3'd1,
-    TRULE_READ_FIRST  = 3'd2,
-    TRULE_INTERACT    = 3'd3,
-    TRULE_RESTORE     = 3'd4,
-    TRULE_READ_AFTER  = 3'd5,
-    TRULE_LAST_READS  = 3'd6
+    TRULE_NONE       = 3'd0,
+    TRULE_FIRST      = 3'd1,
+    TRULE_READ_FIRST = 3'd2,
+    TRULE_INTERACT   = 3'd3,
+    TRULE_RESTORE    = 3'd4,
+    TRULE_READ_AFTER = 3'd5,
+    TRULE_LAST_READS = 3'd6
   } sno_trule_e;
 
   // Why a session did not start

@@ -53,14 +53,7 @@ module sno_repair_table #(
   // A ROM collar has no spares, so its entry keeps every spare FREE and
   // status NONE. A result write to it is dropped here, and only the applied
   // flag can change.
-  function automatic logic [(1 << TABLE_AW)-1:0] rom_mask();
-    logic [(1 << TABLE_AW)-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
-    return mask;
-  endfunction
-
-  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = rom_mask();
+  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = (1 << TABLE_AW)'(rom_collars(CFG));
 
   // The RAM holds no reset, so an entry reads as all spares FREE until its
   // first write after reset. The applied flags live in flops beside it, so
