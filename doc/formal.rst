@@ -126,10 +126,12 @@ several properties, so the run time is that of the whole task. The collar
 properties run in five tasks, one per collar type, and the seq properties
 in three, one per read latency. Their time is the longest of those tasks.
 For a bounded proof the depth is the number of cycles checked from reset.
-The collar and seq times were measured with three to eight tasks running at
-once on the shared 8 cores. The other rows give the times of the run before
-the collar's write-mask and repair properties were added. The ROM rows were
-measured with one task running at a time.
+The collar times were measured with three to eight tasks running at once on
+the shared 8 cores, and the seq times and the seq and cmp cover times in a
+make ci run on 8 cores, after the signature reads were added. The other rows
+give the times of the run before the collar's write-mask and repair
+properties were added. The collar ROM rows were measured with one task
+running at a time.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
@@ -168,10 +170,10 @@ origin_register              sno_collar     5 collars   k-induction pass   \-   
 rom_macro_read_only          sno_collar     ROM, RL 2   k-induction pass   \-        7
 rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-        7
 rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        7
-origin_write_spaced          sno_seq        3 x 4 words bmc3        pass   34        115
-pair_never_origin            sno_seq        3 x 4 words bmc3        pass   34        115
-signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        \-
-rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        \-
+origin_write_spaced          sno_seq        4 x 4 words bmc3        pass   34        106
+pair_never_origin            sno_seq        4 x 4 words bmc3        pass   34        106
+signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        106
+rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        106
 single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        11
 one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        11
 response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        11
@@ -211,13 +213,13 @@ Proof      Task         Result Time (s)
 ========== ============ ====== ========
 access_arb cover        pass   7
 bira       cover        pass   14
-cmp        cover        pass   55
+cmp        cover        pass   48
 cmp_fifo   cover        pass   4
 collar     dp_rl3_cover pass   24
 collar     sp_rl1_cover pass   23
 collar     sp_rl3_cover pass   21
 collar     tp_rl2_cover pass   24
-seq        cover        pass   183
+seq        cover        pass   134
 net_node   cover        pass   10
 sched      cover        pass   13
 ========== ============ ====== ========
