@@ -397,13 +397,7 @@ module sno_hub #(
 
   // A ROM collar has no update stage, so its RESULT moves neither its held
   // bit nor its applied flag, whatever it carries.
-  function automatic logic [NUM_COLLARS-1:0] rom_collars();
-    logic [NUM_COLLARS-1:0] mask;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type == PORT_ROM);
-    return mask;
-  endfunction
-
-  localparam logic [NUM_COLLARS-1:0] ROM_COLLARS = rom_collars();
+  localparam logic [NUM_COLLARS-1:0] ROM_COLLARS = NUM_COLLARS'(rom_collars(CFG));
 
   // Only a RESULT with readback set, whose controller compared the update
   // stage with its entry, sets or clears the REPAIR_HELD bit of its collar. A
