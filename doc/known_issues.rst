@@ -39,7 +39,8 @@ not met are listed below, each with its reason.
 Item                                Reason
 =================================== ==========================================================
 Tests left out of coverage          make coverage runs 58 of the 194 tests of the list under
-                                    Verilator. The 136 marked nocov in dv/tests.list run once
+                                    Verilator, which count 91.8 % of lines and 94.7 % of
+                                    branches. The 136 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 

@@ -85,10 +85,10 @@ targets are the customer's.
 | Core clock, slow corner, full build | 3.0 ns | +530 ps slack | make synth |
 | Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +912 ps, worst hold +19.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 49 tests not marked nocov | 90% each | 93.7% lines, 95.2% branches | make coverage |
+| Line and branch coverage, the 58 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
 | Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
 | make ci on a clean clone, two cores and six cores | 30 minutes on two cores | 101 minutes on two cores, 44 minutes on six | .ci/run |
-| Formal proofs, 26 tasks | every task proved | 26 of 26 | make formal |
+| Formal proofs, 27 tasks | every task proved | 27 of 27 | make formal |
 | Planted faults, 40 rows | each killed, proved equivalent or waived, at most two waived | 33 killed, 5 equivalent, 2 waived | make mutants |
 
 ## Use
