@@ -116,8 +116,10 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     cache of the fault testbench), so each of the 18 such
                                     tests of make test-rest compiles its testbench again. The
                                     38 tests of the signature test, five more covered
-                                    testbench builds among them, add to both stages, and
-                                    .ci/run has not been timed on two cores since.
+                                    testbench builds among them, add to both stages. With
+                                    them .ci/run took 2,558 s on eight cores (coverage
+                                    1,256 s, test-rest 884 s), and it has not been timed on
+                                    two cores since.
 =================================== ==========================================================
 
 Weaknesses

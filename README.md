@@ -87,9 +87,9 @@ targets are the customer's.
 | Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 58 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
 | Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
-| make ci on a clean clone, two cores and six cores | 30 minutes on two cores | 101 minutes on two cores, 44 minutes on six | .ci/run |
+| make ci on a clean clone | 30 minutes on two cores | 101 minutes on two cores and 44 on six before the signature test, 43 minutes on eight with it (two cores not measured) | .ci/run |
 | Formal proofs, 27 tasks | every task proved | 27 of 27 | make formal |
-| Planted faults, 40 rows | each killed, proved equivalent or waived, at most two waived | 33 killed, 5 equivalent, 2 waived | make mutants |
+| Planted faults, 39 rows (one removed when its line was replaced) | each killed, proved equivalent or waived, at most two waived | 32 killed, 5 equivalent, 2 waived | make mutants |
 
 ## Use
 
