@@ -49,11 +49,12 @@ MUTANT_ROWS   = $(shell awk -F'\t' 'NR > 1 && !/^#/ && NF' $(MUTANT_TABLE) 2>/de
 CI_TARGETS    = lint elab formal access-openocd coverage test-rest $(if $(filter-out 0,$(MUTANT_ROWS)),mutants)
 
 ci: $(BUILD)/tests.mk
-	@status=0; \
+	@status=0; tick=$$(getconf CLK_TCK); \
+	cpu() { awk -v tick=$$tick '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat; }; \
 	for target in $(CI_TARGETS); do \
-	  echo "==== make $$target"; start=$$(date +%s); \
+	  echo "==== make $$target"; start=$$(date +%s); used=$$(cpu); \
 	  $(MAKE) -k --no-print-directory BASELINE="$(COV_BUILD)/test $(BUILD)/test" $$target || status=1; \
-	  echo "==== make $$target: $$(( $$(date +%s) - start )) s"; \
+	  echo "==== make $$target: $$(( $$(date +%s) - start )) s, $$(( $$(cpu) - used )) CPU-s"; \
 	done; \
 	$(call TEST_SUMMARY,ci,$(foreach test,$(TESTS),$(if $(filter $(test),$(COV_TESTS)),$(COV_BUILD),$(BUILD))/test/$(test).result)) \
 	  || status=1; \
