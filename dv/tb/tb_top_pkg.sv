@@ -26,6 +26,7 @@ package tb_top_pkg;
   `include "tb_infield_tests.svh"
   `include "tb_gate_tests.svh"
   `include "tb_signature_tests.svh"
+  `include "tb_signature_edge_tests.svh"
   `include "tb_rom_tests.svh"
 
   // ==========================================================================
@@ -185,6 +186,12 @@ package tb_top_pkg;
       `TB_TEST(sig_not_valid)
       `TB_TEST(sig_last)
       `TB_TEST(sig_abort_edge)
+      `TB_TEST(sig_cut_watchdog)
+      `TB_TEST(sig_cut_quiesce)
+      `TB_TEST(sig_fifo_fill)
+      `TB_TEST(sig_expect_start)
+      `TB_TEST(sig_expect_done)
+      `TB_TEST(rom_result_hub)
       default: return null;
     endcase
   endfunction
