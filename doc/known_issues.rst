@@ -32,22 +32,32 @@ the feature.
 Failing tests and missed targets
 ================================
 
-No test of the test list is marked as a known failure. The checks that are
-not met are listed below, each with its reason.
+One test of the test list is marked as a known failure. top_sig_expect_start
+writes word 0 of a SIG_EXPECT entry from APB at every cycle across a START of
+the period timer. The write whose request reaches node 2 one cycle before the
+hub sends START is executed and used by the session, as section 17.4 gives
+for a write handed to the registers before the controller takes START, but
+the assertion table_kept_while_running of the controller fails in that run,
+so the simulator ends it with an error. From the top level it cannot be told
+whether the assertion is one cycle early or the write is taken one cycle
+late. The writes around DONE (top_sig_expect_done) show the registers
+taking a write one cycle after the eop of its request. With that lag both
+boundaries match section 17.4, which points to the assertion. The checks
+that are not met are listed below, each with its reason.
 
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 58 of the 194 tests of the list under
+Tests left out of coverage          make coverage runs 58 of the 200 tests of the list under
                                     Verilator, which count 91.8 % of lines and 94.7 % of
-                                    branches. The 136 marked nocov in dv/tests.list run once
+                                    branches. The 142 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
-                                    Of the 38 tests of the signature test, the unit tests of
+                                    Of the 44 tests of the signature test, the unit tests of
                                     the sequencer, comparator, controller registers and fuse
-                                    unit on the ROM builds are covered. The 29 others are
-                                    nocov: the 22 top-level tests on the default, ROM and
+                                    unit on the ROM builds are covered. The 35 others are
+                                    nocov: the 28 top-level tests on the default, ROM and
                                     reduced builds and ctrl_rom_sessions, because each
                                     top-level build costs a Verilator build and its tests run
                                     several times slower there, the three ROM measurements of
