@@ -467,7 +467,8 @@ class test_sig_expect_start extends sig_boundary_env;
                executed ? "executed" : "BUSY");
       note(int'(write_eop - start_cycle[2]), executed);
 
-      // Taken at START + 1 or later is BUSY, taken by START is executed
+      // The registers take the write no earlier than its eop and before its
+      // response. Taken at START + 1 or later is BUSY, by START executed.
       if (write_eop >= start_cycle[2] + 1) begin
         tb_check(!executed, $sformatf("%s: reached node 2 after START was taken and executed", what));
       end
@@ -526,7 +527,7 @@ class test_sig_expect_done extends sig_boundary_env;
                write_eop - done_cycle[2], reply_sop - done_cycle[2], executed ? "executed" : "BUSY");
       note(int'(write_eop - done_cycle[2]), !executed);
 
-      // Taken in the cycle before DONE or later is executed
+      // Taken in the cycle before DONE or later is executed, earlier BUSY
       if (write_eop >= done_cycle[2] - 1) begin
         tb_check(executed, $sformatf("%s: reached node 2 with DONE due and refused BUSY", what));
       end
