@@ -72,6 +72,8 @@ module sno_repair_table #(
   logic                              regs_rvalid_q;
   logic                              fuse_rvalid_q;
   sno_repair_t                       rdata;
+  logic        [       TABLE_AW-1:0] read_index;
+  logic                              write_request;
   logic                              we;
   logic        [       TABLE_AW-1:0] waddr;
   sno_repair_t                       wdata;
@@ -83,9 +85,16 @@ module sno_repair_table #(
     else if (regs_req_i) raddr = regs_raddr_i;
   end
 
-  assign we    = (we_i && !ROM_MASK[waddr_i]) || fuse_we_i;
-  assign waddr = fuse_we_i ? fuse_waddr_i : waddr_i;
-  assign wdata = fuse_we_i ? fuse_wdata_i : wdata_i;
+  // Indexes past the last collar write nothing and read entry 0, which the
+  // written flag then hides, so the RAM is never addressed past its depth.
+  // The index registers can hold any value up to the first clock edge of
+  // reset.
+  assign read_index    = (32'(raddr) < NUM_COLLARS) ? raddr : '0;
+
+  assign waddr         = fuse_we_i ? fuse_waddr_i : waddr_i;
+  assign wdata         = fuse_we_i ? fuse_wdata_i : wdata_i;
+  assign write_request = (we_i && !ROM_MASK[waddr_i]) || fuse_we_i;
+  assign we            = write_request && (32'(waddr) < NUM_COLLARS);
 
   sno_ram_1r1w #(
       .DEPTH(NUM_COLLARS),
@@ -96,7 +105,7 @@ module sno_repair_table #(
       .waddr_i(waddr),
       .wdata_i(wdata),
       .re_i   (re),
-      .raddr_i(raddr),
+      .raddr_i(read_index),
       .rdata_o(ram_rdata)
   );
 
@@ -171,7 +180,8 @@ module sno_repair_table #(
   else $error("repair table read of entry %0d", raddr);
 
   a_waddr_range :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) we |-> (int'(waddr) < NUM_COLLARS))
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      write_request |-> (int'(waddr) < NUM_COLLARS))
   else $error("repair table write of entry %0d", waddr);
 
   a_applied_falls_by_write :
