@@ -143,8 +143,10 @@ module sno_fuse #(
   logic                              shadow_we;
   logic        [       TABLE_AW-1:0] shadow_waddr;
   logic        [       SPARES_W-1:0] shadow_wdata;
+  logic                              shadow_write;
   logic                              shadow_re;
   logic        [       TABLE_AW-1:0] shadow_raddr;
+  logic        [       TABLE_AW-1:0] shadow_read_index;
   logic        [       SPARES_W-1:0] shadow_rdata;
   logic        [(1 << TABLE_AW)-1:0] fused_q;
   logic                              fused_read_q;
@@ -495,9 +497,14 @@ module sno_fuse #(
     endcase
   end
 
-  assign shadow_we    = record_valid || (prog_done && prog_verified);
-  assign shadow_waddr = record_valid ? record_collar : index_q;
-  assign shadow_wdata = record_valid ? record_spares : spares_q;
+  // Indexes past the last collar write nothing and read entry 0, which
+  // fused_q then hides, so the RAM is never addressed past its depth. The
+  // index registers can hold any value up to the first clock edge of reset.
+  assign shadow_write      = record_valid || (prog_done && prog_verified);
+  assign shadow_waddr      = record_valid ? record_collar : index_q;
+  assign shadow_wdata      = record_valid ? record_spares : spares_q;
+  assign shadow_we         = shadow_write && (32'(shadow_waddr) < NUM_COLLARS);
+  assign shadow_read_index = (32'(shadow_raddr) < NUM_COLLARS) ? shadow_raddr : '0;
 
   sno_ram_1r1w #(
       .DEPTH(NUM_COLLARS),
@@ -508,7 +515,7 @@ module sno_fuse #(
       .waddr_i(shadow_waddr),
       .wdata_i(shadow_wdata),
       .re_i   (shadow_re),
-      .raddr_i(shadow_raddr),
+      .raddr_i(shadow_read_index),
       .rdata_o(shadow_rdata)
   );
 
@@ -573,6 +580,16 @@ module sno_fuse #(
       {program_i, readback_i, reload_i}
   ))
   else $error("more than one fuse command in a cycle");
+
+  a_shadow_write_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      shadow_write |-> int'(shadow_waddr) < NUM_COLLARS)
+  else $error("fuse shadow write of entry %0d", shadow_waddr);
+
+  a_shadow_read_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      shadow_re |-> int'(shadow_raddr) < NUM_COLLARS)
+  else $error("fuse shadow read of entry %0d", shadow_raddr);
 
   a_table_written_before_ready :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !loaded_q)
