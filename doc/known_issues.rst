@@ -214,13 +214,18 @@ top_transparent_fault_overflow      in one word. Two stuck cells in different wo
                                     in the MISR, and the test checks that every pair
                                     mismatches exactly when a stuck IO falls inside its flip
                                     mask, which aliasing would break.
-Reset of the ROM fault bench        From a random start state at seeds 2 to 9, five runs of
-                                    tb_rom_fault saw the range assertions of the RAM wrapper
-                                    fire at the first clock edge (1.5 ns), on tables of a
-                                    depth that is not a power of two (SIG_EXPECT, the hub
-                                    repair table, the fuse shadow). The bench holds the reset
-                                    pin high at time zero and lowers it at 0.5 ns. The cause
-                                    was not traced. The list runs seed 1, which is clean.
+Reset of the ROM fault bench        In a random start state the reset synchronizer of the clk
+                                    domain can start asserted. Its output then never falls, so
+                                    in simulation the asynchronous resets below it act only at
+                                    the first clock edge (1.5 ns), where the registers still
+                                    hold their start state. The range assertions of the RAM
+                                    wrapper saw these values as indexes past the depth of
+                                    SIG_EXPECT, and then of the hub repair table and the fuse
+                                    shadow (seeds 2, 3 and 6 of tb_rom_fault). The three
+                                    tables now drop a write and read entry 0 at such an index,
+                                    and seeds 2 to 9 run clean. Any other assertion without a
+                                    reset qualifier can still see the start state at that
+                                    edge.
 Signature tests left out            Not tested at the top level: the exact cycle at which a
                                     SIG_EXPECT write meets START (ctrl_sig_regs checks it at
                                     the register interface), a watchdog or a quiesce timeout
