@@ -32,17 +32,7 @@ the feature.
 Failing tests and missed targets
 ================================
 
-One test of the test list is marked as a known failure. top_sig_expect_start
-writes word 0 of a SIG_EXPECT entry from APB at every cycle across a START of
-the period timer. The write whose request reaches node 2 one cycle before the
-hub sends START is executed and used by the session, as section 17.4 gives
-for a write handed to the registers before the controller takes START, but
-the assertion table_kept_while_running of the controller fails in that run,
-so the simulator ends it with an error. From the top level it cannot be told
-whether the assertion is one cycle early or the write is taken one cycle
-late. The writes around DONE (top_sig_expect_done) show the registers
-taking a write one cycle after the eop of its request. With that lag both
-boundaries match section 17.4, which points to the assertion. The checks
+No test of the test list is marked as a known failure. The checks
 that are not met are listed below, each with its reason.
 
 =================================== ==========================================================

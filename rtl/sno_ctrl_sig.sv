@@ -107,9 +107,11 @@ module sno_ctrl_sig
     else $fatal(1, "sno_ctrl_sig: %0d signature words or %0d entries do not fit", WORDS, COLLARS);
   end
 
-  // The table is configuration and holds for the whole session
+  // The table is configuration and holds for the whole session. A write
+  // decoded in the cycle in which START is taken lands in the first running
+  // cycle, before any pass can read the entry.
   table_kept_while_running :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) !(we_i && running_i));
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) we_i && running_i |-> !$past(running_i));
 
   entry_in_table :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
