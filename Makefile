@@ -222,10 +222,11 @@ endif
 
 # A test passes when it builds, exits 0 within TEST_TIMEOUT and its log has a
 # line starting with PASS and none starting with FAIL. The result file holds
-# the verdict and the seconds taken.
+# the verdict, the seconds taken and the CPU seconds of the build and run.
 $(BUILD)/test/%.result: FORCE | $(BUILD)/tests.mk
 	@mkdir -p $(@D) $(SIM_CACHE)
 	@log=$(@D)/$*.log; start=$$(date +%s); verdict=pass; rc=0; : > $$log; \
+	cpu() { awk -v tick=$$(getconf CLK_TCK) '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat; }; \
 	if [ -z "$($*.top)" ]; then verdict="not in $(TEST_LIST)"; \
 	elif [ -n "$($*.init)" ] && ! grep -rqE '^\s*module\s+$($*.init)\b' rtl dv; then \
 	  verdict="random-init module $($*.init) not found"; \
@@ -237,26 +238,26 @@ $(BUILD)/test/%.result: FORCE | $(BUILD)/tests.mk
 	  elif grep -q '^FAIL' $$log; then verdict="FAIL line"; \
 	  elif ! grep -q '^PASS' $$log; then verdict="no PASS line"; fi; \
 	fi; \
-	echo "$$verdict|$$(( $$(date +%s) - start ))" > $@
+	echo "$$verdict|$$(( $$(date +%s) - start ))|$$(cpu)" > $@
 
 # $(call TEST_SUMMARY,label,result files): a line per test and the count.
 # A missing result file is a failure.
 define TEST_SUMMARY
 passed=0; failed=0; known=0; \
 for file in $(2); do \
-  name=$$(basename $$file .result); verdict="no result"; seconds=-; \
-  [ -f $$file ] && IFS='|' read -r verdict seconds < $$file; \
+  name=$$(basename $$file .result); verdict="no result"; seconds=-; cpu=-; \
+  [ -f $$file ] && IFS='|' read -r verdict seconds cpu < $$file; \
   case " $(XFAIL) " in *" $$name "*) xfail=1 ;; *) xfail=0 ;; esac; \
   if [ "$$verdict" = pass ]; then \
     passed=$$((passed + 1)); \
     if [ $$xfail = 1 ]; then note="  listed as xfail, drop the mark"; else note=""; fi; \
-    printf '  PASS   %-36s %5s s%s\n' $$name $$seconds "$$note"; \
+    printf '  PASS   %-36s %5s s %5s CPU-s%s\n' $$name $$seconds "$${cpu:--}" "$$note"; \
   elif [ $$xfail = 1 ]; then \
     known=$$((known + 1)); \
-    printf '  XFAIL  %-36s %5s s  %s\n' $$name $$seconds "$$verdict"; \
+    printf '  XFAIL  %-36s %5s s %5s CPU-s  %s\n' $$name $$seconds "$${cpu:--}" "$$verdict"; \
   else \
     failed=$$((failed + 1)); \
-    printf '  FAIL   %-36s %5s s  %s, see %s\n' $$name $$seconds "$$verdict" $${file%.result}.log; \
+    printf '  FAIL   %-36s %5s s %5s CPU-s  %s, see %s\n' $$name $$seconds "$${cpu:--}" "$$verdict" $${file%.result}.log; \
   fi; \
 done; \
 if [ $$known -ne 0 ]; then echo "$(1): $$known known failures (xfail) not counted below"; fi; \

@@ -63,7 +63,7 @@ for test in $tests; do
   seconds=0
   result=$(found "$test")
   result=${result:-$build/test/$test.result}
-  [ -f "$result" ] && IFS='|' read -r verdict seconds < "$result"
+  [ -f "$result" ] && IFS='|' read -r verdict seconds _ < "$result"
   if [ "$verdict" != pass ]; then
     echo "mutants: $test fails on the unchanged RTL ($verdict), its rows are not run"
     echo "$test -" >> "$out/limits.tmp"
