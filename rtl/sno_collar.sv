@@ -393,8 +393,8 @@ module sno_collar #(
 
     // No spares and no repair register, so the chain passes straight through
     // and is not counted in its length.
-    assign chain_o    = chain_i;
-    assign update     = '0;
+    assign chain_o = chain_i;
+    assign update = '0;
     assign unused_rom = ^{test_port_b, fn_port_b, read_port.wdata, read_port.bwe, chain_shift_i,
                           chain_update_i, chain_capture_i, repair_load, tbus_req_i.repair};
   end else begin : g_ram
@@ -535,6 +535,12 @@ module sno_collar #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     own_gnt_q |-> (mem_req_o.a.we || mem_req_o.a.bwe == '0) &&
                   (mem_req_o.b.we || mem_req_o.b.bwe == '0));
+
+  // Reads alone, as in a signature pass, never write the macro.
+  no_write_without_bus_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q && $past(
+      !(capture && ((tbus_req_i.op.en && tbus_req_i.op.we) || tbus_req_i.pair.en))
+  ) |-> !mem_req_o.a.we && !mem_req_o.b.we && mem_req_o.a.bwe == '0 && mem_req_o.b.bwe == '0);
 
   repair_write_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

@@ -164,6 +164,8 @@ module sno_fv_collar #(
   logic [LATENCY+1:0] read_line_q;
   logic [LATENCY+1:0] read_b_line_q;
   logic [ DATA_W-1:0] return_data_q;
+  // No test write or paired operation accepted in the previous cycle
+  logic               bus_quiet_q;
   // Previous-cycle repair write and chain update
   logic               repair_write_q;
   logic               repair_update_q;
@@ -304,6 +306,7 @@ module sno_fv_collar #(
       read_line_q   <= '0;
       read_b_line_q <= '0;
       return_data_q <= '0;
+      bus_quiet_q      <= 1'b1;
       repair_write_q   <= 1'b0;
       repair_update_q  <= 1'b0;
       repair_written_q <= '0;
@@ -320,6 +323,8 @@ module sno_fv_collar #(
       read_line_q   <= {read_line_q[LATENCY:0], accepted_read};
       read_b_line_q <= {read_b_line_q[LATENCY:0], IS_DP && tbus_req_i.main_b};
       return_data_q <= (read_b_line_q[LATENCY] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a) & MASK;
+      bus_quiet_q      <= !(named && own_gnt && ((tbus_req_i.op.en && tbus_req_i.op.we) ||
+                                                     tbus_req_i.pair.en));
       repair_write_q   <= named && own_gnt && tbus_req_i.repair_we && !IS_ROM;
       repair_update_q  <= chain_update_i;
       repair_written_q <= tbus_req_i.repair[CHAIN_W-1:0];
@@ -411,6 +416,11 @@ module sno_fv_collar #(
   assert property (@(posedge clk_i) !rst_n_i || !own_gnt ||
     ((mem_req.a.we || mem_req.a.bwe == '0) && (mem_req.b.we || mem_req.b.bwe == '0)));
 
+  // A run of reads, as in a signature pass, never writes the macro
+  no_write_without_bus_write :
+  assert property (@(posedge clk_i) !rst_n_i || !own_gnt || !bus_quiet_q ||
+    (!mem_req.a.we && !mem_req.b.we && mem_req.a.bwe == '0 && mem_req.b.bwe == '0));
+
   // Port use by type
   port_use_by_type :
   assert property (@(posedge clk_i) !rst_n_i ||
@@ -455,6 +465,8 @@ module sno_fv_collar #(
       cover_read_back : cover (tbus_rsp.rvalid && tbus_rsp.rdata != '0);
       cover_repair_write : cover (repair_write_q && named && own_gnt && tbus_rsp.repair != '0);
       cover_functional : cover ((fn_rsp.gnt_a || fn_rsp.gnt_b) && !own_gnt && past_valid_q);
+      cover_read_run : cover (own_gnt && bus_quiet_q && test_read_q && tbus_req_i.op.en &&
+                              !tbus_req_i.op.we && fn_req_i.a.req && fn_req_i.a.we);
       cover_origin_write : cover (test_write_q && test_write_origin_q && past_valid_q &&
                                   origin_known_q && origin_model_q != '0);
       cover_sweep_step : cover (accepted_origin_write && tbus_req_i.op.desc.transp &&
