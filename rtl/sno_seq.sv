@@ -758,11 +758,19 @@ module sno_seq #(
 
   // Signature passes
   logic sig_open_q;
+  logic sig_cut_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) sig_open_q <= 1'b0;
     else if (collar_start_i) sig_open_q <= 1'b0;
     else if (op_o.valid && op_o.signature) sig_open_q <= !op_o.pass_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) sig_cut_q <= 1'b0;
+    else if (collar_start_i) sig_cut_q <= 1'b0;
+    else if (abort_i && (sig_open_q || (op_o.valid && op_o.signature && !op_o.pass_last)))
+      sig_cut_q <= 1'b1;
   end
 
   a_signature_read_only :
@@ -778,6 +786,11 @@ module sno_seq #(
   a_signature_one_last :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.signature |-> sig_open_q || op_o.pass_first);
+  a_signature_pass_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      sig_open_q && op_o.valid |-> op_o.signature && !op_o.we && !op_o.pair_en);
+  a_signature_cut_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) sig_cut_q |-> !op_o.valid);
   a_signature_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.signature && !op_o.pass_last && !hold_i && !abort_i && !collar_start_i

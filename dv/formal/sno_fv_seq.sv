@@ -27,7 +27,7 @@ module sno_fv_seq #(
   // ==========================================================================
 
   // One controller with three 8-bit collars of 4 words, at RL 1, 2 and 3,
-  // and a ROM of the same size. The depth is below MIN_DEPTH to keep the
+  // and a ROM of the same size at RL 2. The depth is below MIN_DEPTH to keep the
   // passes short, and is still longer than the one-cycle lag of the element
   // and pair lookahead.
   localparam int unsigned COLLARS = 4;
@@ -56,6 +56,7 @@ module sno_fv_seq #(
 
   sno_seq_op_t              op;
   logic        [ADDR_W-1:0] op_sweep;
+  logic                     check;
   logic                     busy;
   logic                     done;
   logic                     restore;
@@ -105,7 +106,7 @@ module sno_fv_seq #(
       .restart_sweep_i  ('0),
       .op_o             (op),
       .op_sweep_o       (op_sweep),
-      .op_check_o       (),
+      .op_check_o       (check),
       .op_bira_o        (),
       .op_first_o       (),
       .op_last_o        (),
@@ -149,7 +150,7 @@ module sno_fv_seq #(
   always_comb begin
     if (!started) assume (!rst_n_i);
     assume (collar_i < COLLAR_W'(COLLARS));
-    if (RL != 0) assume (collar_i == COLLAR_W'(RL - 1));
+    if (RL != 0) assume (CFG.collar[collar_i].latency == LAT_W'(RL));
     assume (pair_count_i >= 5'd1 && pair_count_i <= 5'd2);
     assume (!scramble_en_i);
     assume (pair_index_i < 4'd2);
@@ -213,6 +214,27 @@ module sno_fv_seq #(
     end
   end
 
+  // Signature pass at the output, open from its first read to its last, and
+  // cut once an abort comes while it is open
+  logic sig_opens;
+  logic sig_open_q;
+  logic sig_cut_q;
+
+  assign sig_opens = op.valid && op.signature && !op.pass_last;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sig_open_q <= 1'b0;
+      sig_cut_q  <= 1'b0;
+    end else if (collar_start_i) begin
+      sig_open_q <= 1'b0;
+      sig_cut_q  <= 1'b0;
+    end else begin
+      if (op.valid && op.signature) sig_open_q <= !op.pass_last;
+      if (abort_i && (sig_open_q || sig_opens)) sig_cut_q <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -229,11 +251,20 @@ module sno_fv_seq #(
   // A signature read never writes, and a ROM sees signature reads only.
   signature_read_only :
   assert property (@(posedge clk_i) !rst_n_i || !(op.valid && op.signature) ||
-    (!op.we && !op.pair_en && op.desc == '0 && op.pass == PASS_NORMAL));
+    (!op.we && !op.pair_en && op.desc == '0 && op.pass == PASS_NORMAL && !check));
 
   rom_never_written :
   assert property (@(posedge clk_i) !rst_n_i || !(op.valid && rom_q) ||
     (op.signature && !op.we && !op.pair_en));
+
+  // Only signature reads while a pass is open, and nothing once an abort has
+  // cut it, so a cut pass never issues its last read.
+  signature_pass_read_only :
+  assert property (@(posedge clk_i) !rst_n_i || !(sig_open_q && op.valid) ||
+    (op.signature && !op.we && !op.pair_en));
+
+  cut_pass_issues_nothing :
+  assert property (@(posedge clk_i) !rst_n_i || !(sig_cut_q && op.valid));
 
   // ==========================================================================
   // Reachability
@@ -248,6 +279,9 @@ module sno_fv_seq #(
       cover_sweep_write : cover (origin_write && op.pass == PASS_RESTORE && latency_q == 2'd3);
       cover_rom_last : cover (op.valid && op.signature && op.pass_last && rom_q);
       cover_pair_signature : cover (op.valid && op.signature && op.pair != '0 && op.element == 1);
+      cover_paused_signature : cover (sig_open_q && hold_i && op.valid && op.signature);
+      cover_cut_signature : cover (sig_open_q && abort_i && op.valid && op.signature &&
+                                   !op.pass_last);
     end
   end
 
