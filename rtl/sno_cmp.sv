@@ -585,6 +585,35 @@ module sno_cmp #(
   signature_fail_alone :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !(read_fail && part_sig_fail_q));
 
+  // A record belongs to the read issued RL + 5 cycles before it. A signature
+  // read records only the compare of its pass, at the last read.
+  logic issue_pass_end;
+
+  assign issue_pass_end = issue_info.valid && issue_info.pass_last &&
+      (issue_info.signature || issue_info.pass == PASS_TEST);
+
+  for (genvar latency = 1; latency <= MAX_LATENCY; latency++) begin : g_record_stage
+    record_at_read_stage :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      latency_q == LAT_W'(latency) && fail |-> $past(
+        issue_info.valid, latency + 5
+    ));
+
+    compare_record_at_pass_end :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      latency_q == LAT_W'(latency) && fail && fail_rec_o.signature |-> $past(
+        issue_pass_end, latency + 5
+    ));
+
+    signature_read_records_once :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      latency_q == LAT_W'(latency) && fail && $past(
+        issue_info.valid && issue_info.signature, latency + 5
+    ) |-> fail_rec_o.signature && $past(
+        issue_pass_end, latency + 5
+    ));
+  end
+
 `endif
 
 endmodule

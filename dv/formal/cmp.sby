@@ -1,23 +1,32 @@
 # ============================================================================
-# cmp.sby : comparator fail accounting
+# cmp.sby : comparator fail accounting and signature records
 # ============================================================================
 
 [tasks]
-prove
-cover
+prove accounting
+cover accounting
+sig sig_prove signature
+sig_cover sig_reach signature
 
 [options]
 prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 48
+sig_prove: mode prove
+sig_prove: depth 10
+sig_reach: mode cover
+sig_reach: depth 24
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
+sig_prove: smtbmc yices
+sig_reach: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_ram_1r1w.sv sno_cmp_fifo.sv sno_misr.sv sno_cmp_sig.sv sno_cmp.sv sno_fv_cmp.sv --top sno_fv_cmp
+accounting: read_slang -D SYNTHESIS sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_ram_1r1w.sv sno_cmp_fifo.sv sno_misr.sv sno_cmp_sig.sv sno_cmp.sv sno_fv_cmp.sv --top sno_fv_cmp
+signature: read_slang -D SYNTHESIS -G SIG=1 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_ram_1r1w.sv sno_cmp_fifo.sv sno_misr.sv sno_cmp_sig.sv sno_cmp.sv sno_fv_cmp.sv --top sno_fv_cmp
 prep -top sno_fv_cmp
 
 [files]

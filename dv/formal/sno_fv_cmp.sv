@@ -2,13 +2,18 @@
 // sno_fv_cmp.sv : comparator fail accounting proof
 // ============================================================================
 
-module sno_fv_cmp (
+module sno_fv_cmp #(
+    parameter bit SIG = 1'b0
+) (
     input logic                                             clk_i,
     input logic                                             rst_n_i,
     input logic                                             clear_i,
     input logic                                             collar_start_i,
     input logic                   [  sno_pkg::COLLAR_W-1:0] collar_i,
     input sno_pkg::sno_seq_op_t                             issue_i,
+    input logic                                             issue_check_i,
+    input logic                                             issue_first_i,
+    input logic                                             issue_last_i,
     input sno_pkg::sno_tbus_rsp_t                           tbus_rsp_i,
     input logic                                             pop_i,
     input logic                   [sno_pkg::MISR_MAX_W-1:0] sig_expect_i
@@ -67,6 +72,9 @@ module sno_fv_cmp (
       .collar_start_i  (collar_start_i),
       .collar_i        (collar_i),
       .issue_i         (issue_i),
+      .issue_check_i   (issue_check_i),
+      .issue_first_i   (issue_first_i),
+      .issue_last_i    (issue_last_i),
       .tbus_rsp_i      (tbus_rsp_i),
       .pop_i           (pop_i),
       .pop_valid_o     (pop_valid),
@@ -95,6 +103,24 @@ module sno_fv_cmp (
   always_comb begin
     if (!started) assume (!rst_n_i);
     assume (collar_i < COLLARS);
+  end
+
+  // The signature task holds the collar while reads are in flight, as the
+  // controller does for a whole grant, and sends signature reads as the
+  // sequencer makes them: unchecked, one read per group, never in a
+  // transparent pass.
+  logic [COLLAR_W-1:0] collar_q;
+
+  always_ff @(posedge clk_i) collar_q <= collar_i;
+
+  if (SIG) begin : g_sig_env
+    always_comb begin
+      if (started && rst_n_i && busy) assume (collar_i == collar_q);
+      if (issue_i.valid && issue_i.signature) begin
+        assume (!issue_i.we && !issue_check_i && issue_first_i && issue_last_i);
+        assume (issue_i.pass == PASS_NORMAL);
+      end
+    end
   end
 
   // ==========================================================================
@@ -141,43 +167,128 @@ module sno_fv_cmp (
   end
 
   // ==========================================================================
+  // Record stage
+  // ==========================================================================
+
+  // Entry k holds the read issued k + 1 cycles ago, so a read of a collar at
+  // RL reaches the record stage (S7+RL) at entry RL + 4.
+  localparam int unsigned STAGES = 8;
+
+  logic              issued;
+  logic              issued_signature;
+  logic              issued_end;
+  logic [STAGES-1:0] read_line_q;
+  logic [STAGES-1:0] signature_line_q;
+  logic [STAGES-1:0] end_line_q;
+  logic [ LAT_W-1:0] latency;
+  logic              stage_read;
+  logic              stage_signature;
+  logic              stage_end;
+
+  // The last read of a signature pass or of a transparent test pass ends a
+  // compared pass.
+  assign issued = issue_i.valid && !issue_i.we;
+  assign issued_signature = issued && issue_i.signature;
+  assign issued_end = issued && issue_i.pass_last &&
+      (issue_i.signature || issue_i.pass == PASS_TEST);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      read_line_q      <= '0;
+      signature_line_q <= '0;
+      end_line_q       <= '0;
+    end else begin
+      read_line_q      <= {read_line_q[STAGES-2:0], issued};
+      signature_line_q <= {signature_line_q[STAGES-2:0], issued_signature};
+      end_line_q       <= {end_line_q[STAGES-2:0], issued_end};
+    end
+  end
+
+  // A signature pass is cut when the next one starts before its last read.
+  logic open_q;
+  logic cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      open_q <= 1'b0;
+      cut_q  <= 1'b0;
+    end else if (issued_signature) begin
+      open_q <= !issue_i.pass_last;
+      if (issue_i.pass_first && open_q) cut_q <= 1'b1;
+    end
+  end
+
+  assign latency         = CFG.collar[collar_i].latency;
+  assign stage_read      = read_line_q[latency+3'd4];
+  assign stage_signature = signature_line_q[latency+3'd4];
+  assign stage_end       = end_line_q[latency+3'd4];
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
-  counts_balance :
-  assert property (@(posedge clk_i)
-    !rst_n_i || COUNT_W'(fifo_count) + pop_count + overflow_count == fail_count);
+  // A record belongs to the read in its record stage. A signature read
+  // records nothing unless it ends its pass, and then only the compare, so a
+  // completed pass makes at most one record and a pass cut before its last
+  // read makes none.
+  if (SIG) begin : g_sig
+    record_at_read_stage :
+    assert property (@(posedge clk_i) !rst_n_i || !fail_valid || stage_read);
 
-  fifo_count_in_range :
-  assert property (@(posedge clk_i) !rst_n_i || fifo_count <= 6'(FULL));
+    compare_record_at_pass_end :
+    assert property (@(posedge clk_i) !rst_n_i || !(fail_valid && fail_rec.signature) ||
+      stage_end);
 
-  fail_count_exact :
-  assert property (@(posedge clk_i) !rst_n_i || fail_count == model_fail_q);
+    signature_read_records_once :
+    assert property (@(posedge clk_i) !rst_n_i || !(fail_valid && stage_signature) ||
+      (stage_end && fail_rec.signature));
 
-  fifo_count_exact :
-  assert property (@(posedge clk_i) !rst_n_i || fifo_count == model_count_q);
+    always @(posedge clk_i) begin
+      if (rst_n_i) begin
+        cover_signature_record : cover (fail_valid && stage_signature);
+        cover_record_after_cut : cover (fail_valid && stage_signature && cut_q);
+      end
+    end
+  end
 
-  overflow_count_exact :
-  assert property (@(posedge clk_i) !rst_n_i || overflow_count == model_overflow_q);
+  if (!SIG) begin : g_accounting
+    counts_balance :
+    assert property (@(posedge clk_i)
+      !rst_n_i || COUNT_W'(fifo_count) + pop_count + overflow_count == fail_count);
 
-  pop_count_exact :
-  assert property (@(posedge clk_i) !rst_n_i || pop_count == model_pop_q);
+    fifo_count_in_range :
+    assert property (@(posedge clk_i) !rst_n_i || fifo_count <= 6'(FULL));
 
-  empty_pop_removes_nothing :
-  assert property (@(posedge clk_i)
-    !rst_n_i || !past_valid_q || !pop_empty_q || (pop_valid && !pop_hit && pop_rec == '0));
+    fail_count_exact :
+    assert property (@(posedge clk_i) !rst_n_i || fail_count == model_fail_q);
+
+    fifo_count_exact :
+    assert property (@(posedge clk_i) !rst_n_i || fifo_count == model_count_q);
+
+    overflow_count_exact :
+    assert property (@(posedge clk_i) !rst_n_i || overflow_count == model_overflow_q);
+
+    pop_count_exact :
+    assert property (@(posedge clk_i) !rst_n_i || pop_count == model_pop_q);
+
+    empty_pop_removes_nothing :
+    assert property (@(posedge clk_i)
+      !rst_n_i || !past_valid_q || !pop_empty_q || (pop_valid && !pop_hit && pop_rec == '0));
+  end
 
   // ==========================================================================
   // Reachability
   // ==========================================================================
 
-  always @(posedge clk_i) begin
-    if (rst_n_i) begin
-      cover_fail : cover (fail_valid && !clear_i);
-      cover_full_pop_fail : cover (fail_valid && pop_i && fifo_count == 6'(FULL));
-      cover_overflow : cover (fail_valid && !pop_i && fifo_count == 6'(FULL));
-      cover_empty_pop : cover (past_valid_q && pop_empty_q);
-      cover_signature_fail : cover (fail_valid && fail_rec.signature && !clear_i);
+  if (!SIG) begin : g_accounting_cover
+    always @(posedge clk_i) begin
+      if (rst_n_i) begin
+        cover_fail : cover (fail_valid && !clear_i);
+        cover_full_pop_fail : cover (fail_valid && pop_i && fifo_count == 6'(FULL));
+        cover_overflow : cover (fail_valid && !pop_i && fifo_count == 6'(FULL));
+        cover_empty_pop : cover (past_valid_q && pop_empty_q);
+        cover_signature_fail : cover (fail_valid && fail_rec.signature && !clear_i);
+      end
     end
   end
 
