@@ -660,6 +660,21 @@ module sno_ctrl
                                                               issue_q.signature)
   else $error("sno_ctrl: ROM collar sent an operation other than a signature read");
 
+  // Reads only on the test bus while a signature pass is open
+  logic bus_sig_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) bus_sig_open_q <= 1'b0;
+    else if (collar_start) bus_sig_open_q <= 1'b0;
+    else if (issue_q.valid && issue_q.signature) bus_sig_open_q <= !issue_q.pass_last;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   bus_sig_open_q && tbus_req_o.op.en |-> issue_q.signature &&
+                                                          !tbus_req_o.op.we &&
+                                                          !tbus_req_o.pair.en)
+  else $error("sno_ctrl: write or paired operation inside a signature pass");
+
   // The expected signature is the running entry when it is compared
   assert property (@(posedge clk_i) disable iff (!rst_n_i) expect_re |=> !expect_hold)
   else $error("sno_ctrl: SIG_EXPECT port lent while a signature compare was pending");
