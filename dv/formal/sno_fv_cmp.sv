@@ -106,9 +106,8 @@ module sno_fv_cmp #(
   end
 
   // The signature task holds the collar while reads are in flight, as the
-  // controller does for a whole grant, and sends signature reads as the
-  // sequencer makes them: unchecked, one read per group, never in a
-  // transparent pass.
+  // controller does for a whole grant, and leaves signature reads unchecked,
+  // as the sequencer does.
   logic [COLLAR_W-1:0] collar_q;
 
   always_ff @(posedge clk_i) collar_q <= collar_i;
@@ -116,10 +115,7 @@ module sno_fv_cmp #(
   if (SIG) begin : g_sig_env
     always_comb begin
       if (started && rst_n_i && busy) assume (collar_i == collar_q);
-      if (issue_i.valid && issue_i.signature) begin
-        assume (!issue_i.we && !issue_check_i && issue_first_i && issue_last_i);
-        assume (issue_i.pass == PASS_NORMAL);
-      end
+      if (issue_i.valid && issue_i.signature) assume (!issue_check_i);
     end
   end
 
