@@ -41,12 +41,10 @@ under build/formal, with one directory and one log per task, and prints one
 line per task. A task passes only when SymbiYosys reports PASS. A timeout
 (FORMAL_TIMEOUT, 900 s), a tool error or an undecided proof fails it. A task
 named in dv/formal/xfail.list is a known failure, which is printed but not
-counted. There are 27 tasks. On the RTL in which the paired write has no
-origin path, the collar and seq tasks passed in the times listed in section
-4. The other tasks were last run on the RTL with transparent March and the
-period timer, where all 22 tasks then present passed in 31 s on 8 cores.
-The comparator proof reads the MISR unit as well, and the scheduler proof
-leaves the period timer's inputs free.
+counted. There are 29 tasks. In the last run, ``make formal JOBS=2`` passed
+all of them in 775 s while other jobs loaded the shared 8 cores. The
+comparator proof reads the MISR unit as well, and the scheduler proof leaves
+the period timer's inputs free.
 
 The engines are used as listed below.
 
@@ -72,7 +70,10 @@ Proof        Unit           Configuration and environment
 ============ ============== ====================================================
 cmp          sno_cmp        One controller of three SP collars, 8 bits wide, at
                             RL 1, 2 and 3. Operations, read data, collar
-                            changes, pops and clears are free.
+                            changes, pops and clears are free. The sig task
+                            holds the collar while the comparator is busy and
+                            leaves signature reads unchecked, as the
+                            controller and the sequencer do.
 cmp_fifo     sno_cmp_fifo   4 entries of 8 bits. Pushes, pops and clears are
                             free. One pushed record, picked freely, is
                             followed through the FIFO.
@@ -89,7 +90,8 @@ collar       sno_collar     8-bit collars, one task each: SP at RL 1, SP at
                             covers.
 seq          sno_seq        One controller of three 8-bit collars of 4 words
                             (SP at RL 1, 2P at RL 2, DP at RL 3) and a ROM of
-                            4 words at RL 2, one task per read latency. Up to
+                            4 words at RL 2, one task per read latency, so the
+                            RL 2 task takes the 2P collar and the ROM. Up to
                             two pairs of MATS+ or SIGNATURE with a solid or
                             intra-word background, written while the
                             sequencer is idle. Session type, collar start,
@@ -124,85 +126,89 @@ Results
 The result of every property in the last run is listed below. A task holds
 several properties, so the run time is that of the whole task. The collar
 properties run in five tasks, one per collar type, and the seq properties
-in three, one per read latency. Their time is the longest of those tasks.
-For a bounded proof the depth is the number of cycles checked from reset.
-The collar times were measured with three to eight tasks running at once on
-the shared 8 cores, and the seq times and the seq and cmp cover times in a
-make ci run on 8 cores, after the signature reads were added. The other rows
-give the times of the run before the collar's write-mask and repair
-properties were added. The collar ROM rows were measured with one task
-running at a time.
+in three, one per read latency. Their time is the longest of those tasks,
+and the collar ROM rows give the time of the ROM task alone. The cmp
+signature properties run in the sig task. For a bounded proof the depth is
+the number of cycles checked from reset. The times are those of the make
+formal run of section 2, with two tasks at a time on a machine loaded well
+beyond its 8 cores, so they are longer than on an idle machine.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
 ============================ ============== =========== =========== ====== ========= ========
-counts_balance               sno_cmp        3 x 8 bit   k-induction pass   \-        27
-fifo_count_in_range          sno_cmp        3 x 8 bit   k-induction pass   \-        27
-fail_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        27
-fifo_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        27
-overflow_count_exact         sno_cmp        3 x 8 bit   k-induction pass   \-        27
-pop_count_exact              sno_cmp        3 x 8 bit   k-induction pass   \-        27
-empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-        27
-count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
-tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
-pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        13
-test_op_needs_grant          sno_collar     5 collars   k-induction pass   \-        25
-owned_op_was_accepted        sno_collar     5 collars   k-induction pass   \-        25
-no_functional_while_owned    sno_collar     5 collars   k-induction pass   \-        25
-functional_passes_through    sno_collar     5 collars   k-induction pass   \-        25
-functional_granted_when_free sno_collar     5 collars   k-induction pass   \-        25
-grant_after_drain            sno_collar     5 collars   k-induction pass   \-        25
-grant_only_when_named        sno_collar     5 collars   k-induction pass   \-        25
-grant_within_latency         sno_collar     5 collars   k-induction pass   \-        25
-test_read_at_macro           sno_collar     5 collars   k-induction pass   \-        25
-read_returns_on_time         sno_collar     5 collars   k-induction pass   \-        25
-read_data_returned           sno_collar     5 collars   k-induction pass   \-        25
-port_use_by_type             sno_collar     5 collars   k-induction pass   \-        25
-test_write_enables           sno_collar     5 collars   k-induction pass   \-        25
-pair_write_enables           sno_collar     5 collars   k-induction pass   \-        25
-test_enables_only_on_writes  sno_collar     5 collars   k-induction pass   \-        25
-repair_pins_need_grant       sno_collar     5 collars   k-induction pass   \-        25
-repair_quiet_unless_owned    sno_collar     5 collars   k-induction pass   \-        25
-repair_read_back             sno_collar     5 collars   k-induction pass   \-        25
-test_write_data              sno_collar     5 collars   k-induction pass   \-        25
-pair_write_data              sno_collar     5 collars   k-induction pass   \-        25
-origin_register              sno_collar     5 collars   k-induction pass   \-        25
-rom_macro_read_only          sno_collar     ROM, RL 2   k-induction pass   \-        7
-rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-        7
-rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        7
-origin_write_spaced          sno_seq        4 x 4 words bmc3        pass   34        106
-pair_never_origin            sno_seq        4 x 4 words bmc3        pass   34        106
-signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        106
-rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        106
-single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        11
-one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        11
-response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        11
-owner_only_forwarded         sno_access_arb 2 ctrl      pdr         pass   \-        11
-run_only_owned               sno_access_arb 2 ctrl      pdr         pass   \-        11
-lock_taken_only_by_force     sno_access_arb 2 ctrl      pdr         pass   \-        11
-absent_locks_free            sno_access_arb 2 ctrl      pdr         pass   \-        11
-access_answered_in_time      sno_access_arb 2 ctrl      pdr         pass   \-        11
-jtag_served_in_time          sno_access_arb 2 ctrl      pdr         pass   \-        11
-apb_served_in_time           sno_access_arb 2 ctrl      pdr         pass   \-        11
-idle_grants_at_once          sno_access_arb 2 ctrl      pdr         pass   \-        11
-answer_passed_on             sno_access_arb 2 ctrl      pdr         pass   \-        11
-no_replay_executed           sno_net_node   node 0 of 2 pdr         pass   \-        23
-no_uncached_resend_executed  sno_net_node   node 0 of 2 pdr         pass   \-        23
-one_execution_per_packet     sno_net_node   node 0 of 2 pdr         pass   \-        23
-executed_well_formed         sno_net_node   node 0 of 2 pdr         pass   \-        23
-executed_as_sent             sno_net_node   node 0 of 2 pdr         pass   \-        23
-weight_sum_matches_grants    sno_sched      2 x 2       pdr         pass   \-        61
-weight_within_budget         sno_sched      2 x 2       pdr         pass   \-        61
-granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        61
-result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        61
-answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        61
+counts_balance               sno_cmp        3 x 8 bit   k-induction pass   \-        15
+fifo_count_in_range          sno_cmp        3 x 8 bit   k-induction pass   \-        15
+fail_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        15
+fifo_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        15
+overflow_count_exact         sno_cmp        3 x 8 bit   k-induction pass   \-        15
+pop_count_exact              sno_cmp        3 x 8 bit   k-induction pass   \-        15
+empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-        15
+record_at_read_stage         sno_cmp        3 x 8 bit   k-induction pass   \-        15
+compare_record_at_pass_end   sno_cmp        3 x 8 bit   k-induction pass   \-        15
+signature_read_records_once  sno_cmp        3 x 8 bit   k-induction pass   \-        15
+count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        6
+tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        6
+pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        6
+test_op_needs_grant          sno_collar     5 collars   k-induction pass   \-        16
+owned_op_was_accepted        sno_collar     5 collars   k-induction pass   \-        16
+no_functional_while_owned    sno_collar     5 collars   k-induction pass   \-        16
+functional_passes_through    sno_collar     5 collars   k-induction pass   \-        16
+functional_granted_when_free sno_collar     5 collars   k-induction pass   \-        16
+grant_after_drain            sno_collar     5 collars   k-induction pass   \-        16
+grant_only_when_named        sno_collar     5 collars   k-induction pass   \-        16
+grant_within_latency         sno_collar     5 collars   k-induction pass   \-        16
+test_read_at_macro           sno_collar     5 collars   k-induction pass   \-        16
+read_returns_on_time         sno_collar     5 collars   k-induction pass   \-        16
+read_data_returned           sno_collar     5 collars   k-induction pass   \-        16
+port_use_by_type             sno_collar     5 collars   k-induction pass   \-        16
+test_write_enables           sno_collar     5 collars   k-induction pass   \-        16
+pair_write_enables           sno_collar     5 collars   k-induction pass   \-        16
+test_enables_only_on_writes  sno_collar     5 collars   k-induction pass   \-        16
+no_write_without_bus_write   sno_collar     5 collars   k-induction pass   \-        16
+repair_pins_need_grant       sno_collar     5 collars   k-induction pass   \-        16
+repair_quiet_unless_owned    sno_collar     5 collars   k-induction pass   \-        16
+repair_read_back             sno_collar     5 collars   k-induction pass   \-        16
+test_write_data              sno_collar     5 collars   k-induction pass   \-        16
+pair_write_data              sno_collar     5 collars   k-induction pass   \-        16
+origin_register              sno_collar     5 collars   k-induction pass   \-        16
+rom_macro_read_only          sno_collar     ROM, RL 2   k-induction pass   \-        12
+rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-        12
+rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        12
+origin_write_spaced          sno_seq        4 x 4 words bmc3        pass   34        286
+pair_never_origin            sno_seq        4 x 4 words bmc3        pass   34        286
+signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        286
+rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        286
+signature_pass_read_only     sno_seq        4 x 4 words bmc3        pass   34        286
+cut_pass_issues_nothing      sno_seq        4 x 4 words bmc3        pass   34        286
+single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        5
+one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        5
+response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        5
+owner_only_forwarded         sno_access_arb 2 ctrl      pdr         pass   \-        5
+run_only_owned               sno_access_arb 2 ctrl      pdr         pass   \-        5
+lock_taken_only_by_force     sno_access_arb 2 ctrl      pdr         pass   \-        5
+absent_locks_free            sno_access_arb 2 ctrl      pdr         pass   \-        5
+access_answered_in_time      sno_access_arb 2 ctrl      pdr         pass   \-        5
+jtag_served_in_time          sno_access_arb 2 ctrl      pdr         pass   \-        5
+apb_served_in_time           sno_access_arb 2 ctrl      pdr         pass   \-        5
+idle_grants_at_once          sno_access_arb 2 ctrl      pdr         pass   \-        5
+answer_passed_on             sno_access_arb 2 ctrl      pdr         pass   \-        5
+no_replay_executed           sno_net_node   node 0 of 2 pdr         pass   \-        14
+no_uncached_resend_executed  sno_net_node   node 0 of 2 pdr         pass   \-        14
+one_execution_per_packet     sno_net_node   node 0 of 2 pdr         pass   \-        14
+executed_well_formed         sno_net_node   node 0 of 2 pdr         pass   \-        14
+executed_as_sent             sno_net_node   node 0 of 2 pdr         pass   \-        14
+weight_sum_matches_grants    sno_sched      2 x 2       pdr         pass   \-        101
+weight_within_budget         sno_sched      2 x 2       pdr         pass   \-        101
+granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        101
+result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        101
+answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        101
 no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        pass   20        14
-grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        37
-repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        86
-spares_within_build          sno_bira       2/1, F = 4  bmc         pass   18        86
-old_spares_kept              sno_bira       2/1, F = 4  bmc         pass   18        86
-failed_entry_unchanged       sno_bira       2/1, F = 4  bmc         pass   18        86
-status_in_entry              sno_bira       2/1, F = 4  bmc         pass   18        86
+grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        52
+repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        100
+spares_within_build          sno_bira       2/1, F = 4  bmc         pass   18        100
+old_spares_kept              sno_bira       2/1, F = 4  bmc         pass   18        100
+failed_entry_unchanged       sno_bira       2/1, F = 4  bmc         pass   18        100
+status_in_entry              sno_bira       2/1, F = 4  bmc         pass   18        100
 ============================ ============== =========== =========== ====== ========= ========
 
 The cover tasks are listed below with the time of their last run. Every
@@ -211,17 +217,18 @@ cover statement was reached.
 ========== ============ ====== ========
 Proof      Task         Result Time (s)
 ========== ============ ====== ========
-access_arb cover        pass   7
-bira       cover        pass   14
-cmp        cover        pass   48
-cmp_fifo   cover        pass   4
-collar     dp_rl3_cover pass   24
-collar     sp_rl1_cover pass   23
-collar     sp_rl3_cover pass   21
-collar     tp_rl2_cover pass   24
-seq        cover        pass   134
-net_node   cover        pass   10
-sched      cover        pass   13
+access_arb cover        pass   4
+bira       cover        pass   7
+cmp        cover        pass   61
+cmp        sig_cover    pass   12
+cmp_fifo   cover        pass   2
+collar     dp_rl3_cover pass   16
+collar     sp_rl1_cover pass   12
+collar     sp_rl3_cover pass   16
+collar     tp_rl2_cover pass   15
+seq        cover        pass   202
+net_node   cover        pass   6
+sched      cover        pass   16
 ========== ============ ====== ========
 
 Simulation counterparts
@@ -235,7 +242,7 @@ that contains the unit.
 File              Bound to       Properties
 ================= ============== ===========================================================
 sva_cmp_fifo.sv   sno_cmp_fifo   Counts, empty pop and pop order against a reference queue
-sva_collar.sv     sno_collar     Every collar property
+sva_collar.sv     sno_collar     Every collar property but no_write_without_bus_write
 sva_seq.sv        sno_seq        origin_write_spaced and pair_never_origin
 sva_access_arb.sv sno_access_arb Order, lock and step-by-step service properties
 sva_net_node.sv   sno_net_node   Every node property
@@ -246,18 +253,32 @@ sva_bira.sv       sno_bira       Every BIRA property, over all failing bits of a
 The properties listed below are not repeated in a bind module, because the
 RTL assertion named already checks them in simulation.
 
-======================= ============== =====================
-Property                Unit           RTL assertion
-======================= ============== =====================
-counts_balance          sno_cmp_fifo   counts_balance
-fifo_count_in_range     sno_cmp_fifo   count_in_range
-absent_locks_free       sno_access_arb absent_free_a
-jtag_served_in_time     sno_access_arb no_double_pass_jtag_a
-apb_served_in_time      sno_access_arb no_double_pass_apb_a
-weight_within_budget    sno_sched      a_weight_budget
-granted_collar_quiesced sno_sched      a_granted_quiesced
-grant_closed_in_time    sno_sched      a_result_granted
-======================= ============== =====================
+=========================== ============== ===========================
+Property                    Unit           RTL assertion
+=========================== ============== ===========================
+counts_balance              sno_cmp_fifo   counts_balance
+fifo_count_in_range         sno_cmp_fifo   count_in_range
+absent_locks_free           sno_access_arb absent_free_a
+jtag_served_in_time         sno_access_arb no_double_pass_jtag_a
+apb_served_in_time          sno_access_arb no_double_pass_apb_a
+weight_within_budget        sno_sched      a_weight_budget
+granted_collar_quiesced     sno_sched      a_granted_quiesced
+grant_closed_in_time        sno_sched      a_result_granted
+no_write_without_bus_write  sno_collar     no_write_without_bus_write
+signature_read_only         sno_seq        a_signature_read_only
+rom_never_written           sno_seq        a_rom_never_written
+signature_pass_read_only    sno_seq        a_signature_pass_read_only
+cut_pass_issues_nothing     sno_seq        a_signature_cut_quiet
+record_at_read_stage        sno_cmp        record_at_read_stage
+compare_record_at_pass_end  sno_cmp        compare_record_at_pass_end
+signature_read_records_once sno_cmp        signature_read_records_once
+=========================== ============== ===========================
+
+The sno_cmp assertions are written once per read latency, in the generate
+block g_record_stage, because they look back RL + 5 cycles. The RTL
+assertions run in every unit and top-level test that holds the unit, so
+the signature properties are also checked across the controller in the
+top-level ROM and signature tests.
 
 The service bounds of access_arb and sno_sched hold only under the latency
 of the environment in section 3. In simulation the arbiter is checked step
@@ -269,7 +290,7 @@ Transparent March
 
 The rule that an origin-relative write never reaches the macro before the
 origin read of its address has landed is proved in two parts. The seq proof
-checks at the sequencer's output, to the bound given in section 8, that
+checks at the sequencer's output, to the bound given in section 9, that
 every origin-relative write, of a test pass or of the restore sweep, comes
 RL + 1 cycles or more after the last origin read, and that this read was of
 the same address. Holds and aborts
@@ -323,6 +344,62 @@ cover_held_write                A test pass write more than RL + 1 cycles after
 cover_sweep_write               A restore sweep write at RL 3
 =============================== ================================================
 
+Signature pass
+==============
+
+A signature pass must not write the memory it reads, and it makes at most
+one fail record, at its compare. Both rules are proved in parts, as the
+transparent rules are.
+
+The seq proof shows that while a signature pass is open, from its first read
+to its last, the sequencer issues signature reads only
+(signature_pass_read_only), and that each is a read with no paired
+operation, no descriptor and no check (signature_read_only). The controller
+puts the sequencer's operation on the test bus through one register, and an
+assertion of sno_ctrl checks in simulation that the bus carries no write and
+no paired operation while a pass is open there. The collar proof shows, with
+the test bus free, that a granted collar writes its macro only in the cycle
+after it accepted a test write or a paired operation
+(no_write_without_bus_write). no_functional_while_owned already keeps
+functional requests off the macro while the collar is owned, so no write
+reaches a macro port during a pass. A ROM collar never drives a write,
+whatever the test bus and the functional client send (rom_macro_read_only),
+and the sequencer sends it signature reads only (rom_never_written), which
+the RL 2 task of the seq proof checks on the ROM of its configuration.
+
+The seq proof also shows that once an abort comes while a pass is open, the
+sequencer issues nothing until the next collar starts
+(cut_pass_issues_nothing), so a cut pass never issues its last read. The sig
+task of the cmp proof then shows three properties. Every record belongs to
+the read in its record stage, which a read on the test bus in cycle t
+reaches in cycle t + 5 + RL (record_at_read_stage). A compare record belongs
+to the last read of a signature pass or of a transparent test pass
+(compare_record_at_pass_end). A signature read makes no record unless it is
+the last of its pass, and there it makes the compare record only
+(signature_read_records_once). The reads of one pass reach the record stage
+in different cycles and only the last may record, so a completed pass makes
+at most one record and a cut pass makes none.
+
+The sig task assumes that the collar does not change while the comparator
+is busy and that signature reads are not checked. The controller keeps the
+collar from its grant until the comparator has drained, and
+signature_read_only shows the second. The cover points listed below show
+that the cases of these properties are reached.
+
+========================= ======================================================
+Cover                     Reached
+========================= ======================================================
+cover_read_run            A granted test read after a read, with a functional
+                          write request refused (collar, RAM tasks)
+cover_rom_last            The last read of a ROM pass
+cover_paused_signature    A signature read with hold high inside its pass
+cover_cut_signature       An abort in the cycle of a signature read inside its
+                          pass
+cover_signature_record    A record in the record stage of a signature read
+cover_record_after_cut    A record of a signature read after a pass was cut by
+                          the start of the next
+========================= ======================================================
+
 Counterexample
 ==============
 
@@ -370,10 +447,15 @@ below MIN_DEPTH. The first origin read of a test pass can come at cycle 18,
 so the bound covers the prediction pass, the first element of a MATS+ test
 pass and the first address of the second at RL 1, the first three addresses
 at RL 3, and the first writes of a restore sweep after an abort early in
-the test pass, but not a whole sweep. March C-, March SS,
-user programs, scrambling, restarts, more than two pairs and longer collars
-are left to simulation, where sva_seq.sv checks both properties in every
-sequencer unit test. An unbounded proof by PDR did not close within 8
+the test pass, but not a whole sweep. March C-, March SS, user programs,
+scrambling, restarts, more than two pairs and longer collars are left to
+simulation, where sva_seq.sv checks both properties in every sequencer unit
+test. The same bound holds a whole ROM pass of 8 reads, whose last read can
+come at cycle 12, and signature reads of the second pair. Signature passes
+on collars of MIN_DEPTH words or more are checked by the sequencer's
+assertions in simulation. An unbounded proof by PDR did not close within 8
 minutes. Whether the controller keeps own high through the restore sweep and
 a PAUSE, and the spacing at the test bus itself, are checked by the
-top-level transparent tests only.
+top-level transparent tests only. In the same way the controller's test bus
+stage, which joins the seq proof to the collar and cmp proofs of a signature
+pass, is checked in simulation and not proved.
