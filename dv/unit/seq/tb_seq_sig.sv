@@ -442,6 +442,11 @@ module tb_seq_sig;
         if (op_sweep !== ADDR_W'(item.sweep)) text = {text, " sweep"};
         if (op_check !== item.check || op_bira !== item.check) text = {text, " check/bira"};
         if (op_first !== 1'b1 || op_last !== 1'b1) text = {text, " first/last"};
+        // The pair fields are compared only with pair_en set, and a signature
+        // read must carry them as zero as well.
+        if (item.op.signature &&
+            (op.pair_addr !== item.op.pair_addr || op.pair_desc !== item.op.pair_desc))
+          text = {text, " pair fields"};
         if (text != "") begin
           fail($sformatf(
                "%s item %0d pair %0d element %0d sweep %0d: mismatch in%s (seen valid %0b we %0b addr %0d row %0d col %0d desc %h pass %s marks %0b%0b sig %0b, expected addr %0d row %0d col %0d marks %0b%0b sig %0b)",
