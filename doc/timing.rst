@@ -47,27 +47,35 @@ Synthesis of the Full Build
 ===========================
 
 ``make synth`` synthesizes the default build (``sno_top``, 4 controllers of
-16 collars) against the slow-corner libraries. The run fails on negative
-setup slack, on a figure it cannot read, on a latch or combinational loop,
-and on a constraint that was not applied. The tools and their settings are
+16 collars) against the slow-corner libraries. It also synthesizes the ROM
+sweep build (``sno_top_rom``, ``SNO_CFG_ROM``, 2 controllers of 3 collars,
+two of them ROM collars), so that the ROM collar and the signature logic at
+a MISR width of 144 bits are timed. The run fails on negative setup slack,
+on a figure it cannot read, on a latch or combinational loop, and on a
+constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
 
-The figures of the last ``make synth`` run are given below. The run took
-about 2 minutes on three threads.
+The figures of the last ``make synth`` run, on the RTL with the signature
+test, are given below. The run took 280 s with ``SYNTH_THREADS=2`` on a
+shared machine, 222 s for the default build and 57 s for the ROM build.
 
-================================  ==========
-Figure                            Value
-================================  ==========
-Cells                             319,738
-Registers                         57,298
-Cell area, macros included        46,716 um2
-Register file macros              4 (917 um2)
-Worst setup slack, clk            +530 ps
-Worst setup slack, tck            +3,902 ps
-Layout estimate, clk              +16 ps
-Latch, loop or undriven warnings  none
-Unconstrained ports or flops      none
-================================  ==========
+================================  ==============  ==============
+Figure                            ``sno_top``     ``sno_top_rom``
+================================  ==============  ==============
+Cells                             360,130         85,141
+Registers                         67,946          19,749
+Cell area, macros included        52,565 um2      13,129 um2
+Register file macros              4 (917 um2)     0
+Worst setup slack, clk            +339 ps         +648 ps
+Worst setup slack, tck            +3,901 ps       +3,903 ps
+Layout estimate, clk              +207 ps         +443 ps
+Latch, loop or undriven warnings  none            none
+Unconstrained ports or flops      none            none
+================================  ==============  ==============
+
+In release 1.1 the default build had 319,738 cells, 57,298 registers and
+46,716 um2, with +530 ps of setup slack on ``clk`` and a layout estimate of
++16 ps.
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The worst such path runs from the next pair entry of a sequencer
@@ -77,57 +85,63 @@ layout estimate also counts a clock tree, port buffers and wire loads by
 area. Its worst path runs from the operation register of a collar
 (``g_collar[61].u_collar.op_q``) through the background expander and the
 origin-relative write data to a macro request port (``mem_req_o``), which has
-an output delay of 900 ps. Over the last four runs this estimate lay between
+an output delay of 900 ps. Over the last five runs this estimate lay between
 13 ps and 262 ps, and it fell below 20 ps with the smaller program store,
 which is far from this path. This path is therefore the first one to watch
-in layout.
+in layout. In the ROM build the same paths lead by ideal clocks, and the
+layout estimate names a path from the data mask of a comparator
+(``u_cmp.mask_q``) into its MISR (``u_sig.u_misr.state_q``), at +443 ps.
 
 Cells per Unit
 --------------
 
-The netlist is flat, so the cells of each unit are counted in it. Every
-register counts in its own unit, and every other cell counts in the units
-whose registers or output ports it drives, in equal shares where it drives
-more than one. The figures are rounded, so a column can differ from the
-total by two cells. In release 1.0 the result register was part of run
-control.
+The cells of each unit are counted in a run of ``make synth`` with
+``SYNTH_HIERARCHY=units``, which keeps every module as a group of cells.
+Every module counts in its own unit, and helper modules such as ``sno_bg``,
+``sno_addr`` and the RAM wrapper count in the unit that instantiates them.
+The run keeps buffers at every module boundary and loses the constant
+folding across modules, so its total is 17 % above the flat netlist of the
+same RTL, and more than half of the cells of ``sno_top`` itself are such
+buffers. Release 1.1 (``bf0f405``) was counted in the same way, because the
+figures given for it before were taken from its flat netlist.
 
-The cells of each unit in the ``make synth`` netlists of release 1.0 and of
-the current RTL are listed below.
+The cells of each unit in the ``SYNTH_HIERARCHY=units`` runs of release 1.1
+and of the current RTL are listed below. The flat ``make synth`` netlists
+have 319,738 and 360,130 cells.
 
 =============================  ===================  ===================  ========
-Unit                           1.0, ``make synth``  Now, ``make synth``  Change
+Unit                           1.1                  Now                  Change
 =============================  ===================  ===================  ========
-Collars (64)                   95,828               135,247              +39,419
-Collar repair registers        30,696               30,040               -656
-Comparator                     17,239               22,680               +5,441
-MISR                           0                    5,784                +5,784
-Fail FIFO                      30,022               30,486               +464
-Sequencer                      7,921                9,466                +1,545
-Transparent sequencer          0                    4,375                +4,375
-Program store                  12,941               10,222               -2,719
-Controller registers           27,890               28,531               +641
-Run control                    10,735               7,294                -3,441
-Controller result              0                    4,717                +4,717
-BIRA                           7,713                7,788                +75
-Controller node and rest       5,963                6,040                +77
-Scheduler                      5,096                5,212                +116
-Period timer                   0                    431                  +431
-Hub registers                  833                  941                  +108
-Fuse and repair table          6,537                6,579                +42
-Access, network and rest       3,960                3,905                -55
-Total                          263,372              319,738              +56,366
+Collars (64)                   117,977              118,206              +229
+Collar repair registers        29,469               29,443               -26
+Comparator                     26,856               23,732               -3,124
+Signature compare              0                    7,746                +7,746
+MISR                           2,906                2,935                +29
+Fail FIFO                      30,056               28,493               -1,563
+Sequencer                      11,250               11,849               +599
+Transparent sequencer          2,439                3,844                +1,405
+Program store                  9,715                9,003                -712
+Controller registers           26,763               26,037               -726
+SIG_EXPECT table               0                    34,011               +34,011
+Run control                    8,101                8,367                +266
+Controller result              2,481                2,556                +75
+BIRA                           7,621                7,650                +29
+Controller node and rest       9,224                10,110               +886
+Scheduler                      5,197                5,057                -140
+Period timer                   410                  411                  +1
+Hub registers                  799                  806                  +7
+Fuse and repair table          6,344                6,269                -75
+Access, network and rest       84,100               83,780               -320
+Total                          381,708              420,305              +38,597
 =============================  ===================  ===================  ========
 
-Most of the growth is in the collars. Each collar has an origin register as
-wide as its macro (3,966 bits over the build) and a pipe that carries the
-origin mark and flip code of each read to its data (550 bits). Every bit of
-the width also needs the flip pattern XORed into the loaded word and the
-origin XORed into the write data. The comparator holds the predicted
-signature and the SIG_PRED and SIG_SEEN words (576 bits each over the four
-controllers) beside the MISR. The program store keeps only the fields of a
-pair word, because a word with a reserved bit set is refused, and this
-removed 1,280 registers.
+Most of the growth is in the SIG_EXPECT table, which holds 16 entries of
+144 bits per controller in flops (9,216 registers over the build), with its
+read multiplexer. Part of the comparator moved into the signature compare
+(``sno_cmp_sig``), which also holds the predicted signature and the SIG_PRED
+and SIG_SEEN words. The default build has no ROM collar, so the ROM logic of
+the collar and the comparator's constant table are removed in synthesis,
+and the collars grew by 229 cells only.
 
 Memory Arrays
 -------------
@@ -149,7 +163,8 @@ Array                              Words x bits   Bits   Mapping
 =================================  =============  =====  ====================
 Repair table (``u_hub.u_table``)   64 x 79        5,056  2 macros side by side
 Fuse shadow (``u_hub.u_fuse``)     64 x 76        4,864  2 macros side by side
-Fail FIFO, each controller         32 x 60        1,920  flops
+Fail FIFO, each controller         32 x 61        1,952  flops
+SIG_EXPECT table, each controller  16 x 144       2,304  flops, 5 words
 =================================  =============  =====  ====================
 
 The macro model for simulation is ``rtl/models/fakeregfile_64x64.sv``, listed
@@ -163,33 +178,35 @@ depth, against a reference array.
 Worst Core Clock Paths
 ----------------------
 
-The ten endpoints with the least setup slack on ``clk`` are listed below.
-They are the registered first element of the next pass in the transparent
-sequencer (``u_seq.u_transp.first_map_q`` and ``first_word_q``). The path
-starts at the next pair entry (``u_seq.next_entry_q``) and runs through the
-built-in element table, the read map of a prediction pass and the pause
-skip (``rtl/sno_seq_transp.sv``). It meets the clock.
+The ten endpoints with the least setup slack on ``clk`` in the last
+``make synth`` run of the default build are listed below. They are the
+registered first element of the next pass in the transparent sequencer
+(``u_seq.u_transp.first_map_q`` and ``first_word_q``). The path starts at the
+next pair entry (``u_seq.next_entry_q``) and runs through the built-in
+element table, the read map of a prediction pass and the pause skip
+(``rtl/sno_seq_transp.sv``). It meets the clock.
 
 =====  ==============================================  ===========
 Rank   Endpoint                                        Slack (ps)
 =====  ==============================================  ===========
-1      ``g_ctrl[2]`` ``u_transp.first_map_q[10]``      +323.5
-2      ``g_ctrl[0]`` ``u_transp.first_word_q[22]``     +328.6
-3      ``g_ctrl[2]`` ``u_transp.first_map_q[11]``      +331.9
-4      ``g_ctrl[0]`` ``u_transp.first_word_q[21]``     +337.8
-5      ``g_ctrl[2]`` ``u_transp.first_map_q[9]``       +384.0
-6      ``g_ctrl[0]`` ``u_transp.first_map_q[6]``       +389.7
-7      ``g_ctrl[0]`` ``u_transp.first_map_q[8]``       +389.7
-8      ``g_ctrl[0]`` ``u_transp.first_map_q[0]``       +390.7
-9      ``g_ctrl[0]`` ``u_transp.first_map_q[1]``       +390.7
-10     ``g_ctrl[0]`` ``u_transp.first_map_q[2]``       +390.7
+1      ``g_ctrl[1]`` ``u_transp.first_map_q[1]``       +338.8
+2      ``g_ctrl[1]`` ``u_transp.first_map_q[2]``       +350.0
+3      ``g_ctrl[1]`` ``u_transp.first_map_q[5]``       +376.8
+4      ``g_ctrl[1]`` ``u_transp.first_word_q[22]``     +378.2
+5      ``g_ctrl[1]`` ``u_transp.first_map_q[4]``       +384.2
+6      ``g_ctrl[1]`` ``u_transp.first_word_q[21]``     +385.3
+7      ``g_ctrl[3]`` ``u_transp.first_map_q[0]``       +388.5
+8      ``g_ctrl[1]`` ``u_transp.first_map_q[0]``       +392.8
+9      ``g_ctrl[1]`` ``u_transp.first_map_q[8]``       +402.7
+10     ``g_ctrl[1]`` ``u_transp.first_map_q[6]``       +402.7
 =====  ==============================================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 1,739 nets are over the slew limit and 17 over the capacitance
-limit of the libraries. The largest is the synchronized core reset, which is
+Before layout, 2,079 nets of the default build are over the slew limit and
+18 over the capacitance limit of the libraries (586 and 3 in the ROM
+build). The largest is the synchronized core reset, which is
 left unbuffered before placement. The layout flow buffers these nets.
 
 Layout
@@ -210,16 +227,19 @@ Hub of the default build  ``pnr-sno_hub``         repair table and fuse shadow
 ========================  ======================  ==============================
 
 ``syn/sno_top_small.sv`` instantiates ``sno_top`` with the configuration
-below. Its two collars are the deepest single-port and the widest dual-port
-memory of controller 1 of the default build.
+below. Its first two collars are the deepest single-port and the widest
+dual-port memory of controller 1 of the default build, and the third is a
+ROM collar with its expected signature, so the ROM collar and the MISR at
+144 bits are laid out too.
 
 ======================  ==============================================
 Parameter               Value
 ======================  ==============================================
 ``num_ctrl``            1
-``collars_per_ctrl``    2
+``collars_per_ctrl``    3
 ``collar[0]``           ``default_collar(1, 0)``: SP, 16,384 x 64, RL 2
 ``collar[1]``           ``default_collar(1, 1)``: DP, 4,096 x 128, RL 2
+``collar[2]``           ROM, 1,024 x 32, RL 2
 Other fields            as ``SNO_CFG_DEFAULT``
 ======================  ==============================================
 
@@ -235,29 +255,35 @@ the RTL. A run fails on an unrouted net, a router DRC violation, negative
 setup or hold slack at either corner, or a failed proof.
 
 The results of the last ``make pnr`` run are given below. It was made on
-the present RTL, with transparent March, the period timer and the fixes of
-their review. The layout estimate of ``make synth`` named the collar's
-origin-relative write data to the macro port as its worst path, and the
-reduced build holds that path in both of its collars. It meets the clock
-with the margin listed.
+the RTL with the signature test, with ``NUM_CORES=2`` and
+``SYNTH_THREADS=2``. The layout estimate of ``make synth`` named the
+collar's origin-relative write data to the macro port as its worst path, and
+the reduced build holds that path in both of its RAM collars. It meets the
+clock with the margin listed.
 
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +912 ps             +1,124 ps
-Worst hold slack, WC            +54.7 ps            +22.7 ps
-Worst setup slack, BC           +1,051 ps           +1,645 ps
-Worst hold slack, BC            +23.0 ps            +19.1 ps
-Cells after synthesis           43,991              17,379
-Standard cells after layout     52,525              22,496
+Worst setup slack, WC           +900.8 ps           +1,150.5 ps
+Worst hold slack, WC            +58.3 ps            +27.2 ps
+Worst setup slack, BC           +1,046.8 ps         +1,659.2 ps
+Worst hold slack, BC            +21.0 ps            +15.6 ps
+Cells after synthesis           49,191              17,456
+Standard cells after layout     58,195              22,406
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  7,486 um2           4,113 um2
-Core utilization                43%                 44%
+Area after layout, with macros  8,266 um2           4,099 um2
+Core utilization                43%                 43%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
 Antenna violations              0                   0
 Equivalence                     proved              proved, 4 boxes
+Wall time                       465 s               165 s
 ==============================  ==================  ==================
+
+The wall time covers synthesis, layout and the proof of each part, which
+took 24 s, 379 s and 60 s for the reduced build and 10 s, 134 s and 20 s for
+the hub, on a shared machine. In release 1.1 the reduced build had two
+collars and 43,991 cells after synthesis, and the hub 17,379.
 
 Equivalence
 -----------
@@ -283,20 +309,24 @@ with the ASAP7 cell models and without timing, and every register starts at
 X. The testbench holds both resets for 20 core cycles and, eight core cycles
 after their release, fails on any unknown bit of an output port. The
 session then reads IDCODE, ``HUB_ID`` and ``CONFIG``, starts MATS+ over JTAG
-and March C- over APB on both collars, each with an injected stuck-at cell,
-and checks the results, BIRA allocations, table entries, REPAIR_HELD, fail
-records and counters against the reference model. The same test runs in
+and March C- over APB on all three collars, and checks the results, BIRA
+allocations, table entries, REPAIR_HELD, fail records, counters and the
+signature of the ROM collar against the reference model. Before each session
+a stuck-at cell is injected in each RAM collar and a cell of the ROM image
+is flipped, because a stuck-at fault could match the value the ROM holds. The same test runs in
 ``make test`` on the RTL as ``top_gate_session_ports``.
 
-The results of the last ``make gate`` run, on the present RTL, are given
-below. The wall times were taken on a shared machine.
+The results of the last ``make gate`` run, on the RTL with the signature
+test, are given below. The wall times were taken on a shared machine, and
+the whole target took 167 s with the synthesis of the netlist.
 
 ====================================  ============  ============
 Check                                 RTL           Netlist
 ====================================  ============  ============
 Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
-Wall time of the run                  86 s          174 s
+ROM collar fails its signature        pass          pass
+Wall time of the run                  21 s          116 s
 ====================================  ============  ============
 
 Open Items
