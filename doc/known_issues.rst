@@ -17,17 +17,15 @@ do not reach is listed below.
 The signature test of section 17 is built and tested at the top level:
 ROM collars in the sweep build ``SNO_CFG_ROM`` and the reduced build,
 SIGNATURE pairs and the SIG_EXPECT table in transparent and in-field runs,
-and the repair chain and fuse records of builds with ROM collars. Its
-closure steps have not been run on this RTL. Coverage has no cover points
-of signature passes yet, and the tests that reach the new lines in the
-controller, sequencer and hub at the top level are all marked nocov, so
-make coverage does not count them. No formal task covers the signature
-pass beyond the sequencer and comparator tasks, no mutant rows were drawn
-over the new lines, and make synth, make pnr, the equivalence proofs and
-the netlist step of make gate have not run on the ROM builds. The
-gate-level testbench runs the reduced build with its ROM collar on the RTL
-only (top_gate_session), and doc/timing.rst gives figures of the RTL before
-the feature.
+and the repair chain and fuse records of builds with ROM collars. Coverage
+has no cover points of signature passes yet, and the tests that reach the
+new lines in the controller, sequencer and hub at the top level are all
+marked nocov, so make coverage does not count them. No formal task covers
+the signature pass beyond the sequencer and comparator tasks. Ten mutant
+rows (M43 to M52) were drawn over the new lines, and make synth (the
+default and the ROM build), make pnr (the reduced build with its ROM
+collar, and the hub) and make gate were run on this RTL. Their figures are
+in doc/verification_plan.rst and doc/timing.rst.
 
 Failing tests and missed targets
 ================================
@@ -131,7 +129,7 @@ tools. None of them gives a wrong verdict, corrupts data or hangs.
 =================================== ==========================================================
 Weakness                            Detail
 =================================== ==========================================================
-Layout of the full build            make pnr lays out a reduced build (1 controller of 2
+Layout of the full build            make pnr lays out a reduced build (1 controller of 3
                                     collars) and the hub alone, because the full build is far
                                     past 40,000 cells. No layout has more than one ring node.
 BIRA after a restart at the top     top_diag_restart_bira checks ALLOC after a restart against
@@ -167,6 +165,8 @@ Mutant proofs                       M26 is proved equivalent on the default and 
                                     waived, because the first read of every pass loads the
                                     MISR without its old state. No proof with the sequencer
                                     was attempted, and the table has no waiver left.
+                                    M46 is proved on the ROM build only, and M50 on the
+                                    SIG_EXPECT table alone, without the register layer.
 Power-on run time                   A power-on run tests every collar with MATS+, one collar
                                     at a time per controller, so it lasts about 5 times the
                                     largest controller's total depth in clk cycles.
@@ -196,7 +196,7 @@ Layout estimate                     The layout estimate of make synth moves betw
                                     +262 ps from run to run. Its worst path runs through the
                                     origin-relative write data of a collar to its macro port.
                                     The layout of the reduced build, which holds that path,
-                                    meets the clock with +912 ps.
+                                    meets the clock with +900.8 ps.
 Period counters                     Saturation of PERIOD_STARTED and PERIOD_SKIPPED is tested
                                     in the scheduler unit test with forced counters, not at
                                     the top level.

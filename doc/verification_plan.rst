@@ -1097,25 +1097,30 @@ make test-rest       yes The tests marked nocov in the simulator
 make test            no  Every test of the list in the simulator
 ==================== === ==========================================================================================
 
-The mutant table holds 40 rows over the units of dv/mutants/units.list,
+The mutant table holds 49 rows over the units of dv/mutants/units.list,
 each naming the test that must kill it. The first 30 were drawn over the
-whole RTL of release 1.0. Two of them left the table when their lines were
-rewritten, and two rows were drawn in their place. The other ten were drawn
+whole RTL of release 1.0. Three of them left the table when their lines were
+rewritten, the last (M18) with the ROM chain table, and two rows were drawn
+in place of the first two. The next ten were drawn
 with ``draw.py --since 9dc5e35`` over the lines added or changed since that
 release, five from the 290 control lines and five from the 123 datapath
-lines of that pool. A file shared by several units, such as sno_misr.sv, is
-given to the smallest enabled unit whose file list holds it.
+lines of that pool. The last ten were drawn with ``draw.py 10 --since
+bf0f405`` over the lines of the signature test added since release 1.1,
+five from the 76 control lines and five from the 69 datapath lines. A file
+shared by several units, such as sno_misr.sv, is given to the smallest
+enabled unit whose file list holds it.
 
 The outcome of the table is summarized below.
 
 =========== ===== ====== ========== ======
 Range       Rows  Killed Equivalent Waived
 =========== ===== ====== ========== ======
-M01 to M32  30    24     5          1
+M01 to M32  29    23     5          1
 M33 to M42  10    9      0          1
+M43 to M52  10    8      2          0
 =========== ===== ====== ========== ======
 
-Of the ten later rows, eight were killed by the test named when they were
+Of the rows M33 to M42, eight were killed by the test named when they were
 drawn. M42, a write to SIG_PRED or SIG_SEEN taken as OK, survived top_locks
 and is killed by top_ctrl_read_only, which was added for it. M35 sets the
 MISR to all ones at reset and is waived, because the first read of every
@@ -1124,12 +1129,30 @@ output. A proof on sno_cmp alone cannot show this, since its inputs are
 free to end a pass that never began. The table has now used both of its
 waivers.
 
+Each of the rows M43 to M52 names a unit test, and seven of them were
+killed by the test named when they were drawn. M45 sets the pair descriptor of a signature read to all
+ones. It survived seq_sig_words, which runs no signature read, and is
+killed by seq_sig_rom, both by the pair assertions of sno_seq and by a
+check of the pair fields of every signature read that was added to the
+sequencer signature bench for it. Two rows are proved equivalent. M46 sets
+the ROM flag of the comparator at reset. The flag is loaded from the ROM
+table in the first cycle after reset, and its only read waits for the end
+of a signature pass, which cannot come sooner (M46.eqy, unbounded, on the
+ROM build). M50 widens the write bound of the SIG_EXPECT table by one
+entry. The RAM wrapper drops a write past a depth that is not a power of
+two, and a table of 16 entries has no index past its depth, so the bound
+changes nothing in any of the seven builds (M50.eqy, on the tables of all
+seven). In a build of two collars per controller it would write entry 0,
+but the register layer decodes only entries below the table depth.
+
 ``make mutants`` runs every row of an enabled unit, and ``ROWS`` (for
-example ``ROWS=M33-M42``) keeps it to the rows named. The ten later rows
+example ``ROWS=M43-M52``) keeps it to the rows named. The rows M33 to M42
 took 421 s with ``JOBS=4`` on a shared host, the baseline runs of their
-eight tests included. The status of each row is that of the last
-make mutants run, recorded in the table. A row that survives fails the run
-unless it is waived (at most two) or shown equivalent.
+eight tests included. The rows M43 to M52 took 13 s with ``JOBS=2``, the
+baseline runs of their six unit tests included, and the proofs of M46 and
+M50 took 398 s and 243 s on two threads. The status of each row is that of
+the last make mutants run, recorded in the table. A row that survives fails
+the run unless it is waived (at most two) or shown equivalent.
 
 Not checked
 ===========
