@@ -49,8 +49,8 @@ Synthesis of the Full Build
 ``make synth`` synthesizes the default build (``sno_top``, 4 controllers of
 16 collars) against the slow-corner libraries. It also synthesizes the ROM
 sweep build (``sno_top_rom``, ``SNO_CFG_ROM``, 2 controllers of 3 collars,
-two of them ROM collars), so that the ROM collar and the signature logic at
-a MISR width of 144 bits are timed. The run fails on negative setup slack,
+three of them ROM collars), so that the ROM collar and the signature logic
+at a MISR width of 144 bits are timed. The run fails on negative setup slack,
 on a figure it cannot read, on a latch or combinational loop, and on a
 constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
@@ -229,8 +229,8 @@ Hub of the default build  ``pnr-sno_hub``         repair table and fuse shadow
 ``syn/sno_top_small.sv`` instantiates ``sno_top`` with the configuration
 below. Its first two collars are the deepest single-port and the widest
 dual-port memory of controller 1 of the default build, and the third is a
-ROM collar with its expected signature, so the ROM collar and the MISR at
-144 bits are laid out too.
+ROM collar with its expected signature, so the ROM collar and the
+signature logic (a MISR of 128 bits) are laid out too.
 
 ======================  ==============================================
 Parameter               Value
