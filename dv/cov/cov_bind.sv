@@ -150,3 +150,46 @@ bind sno_sched_period cov_transp_period u_cov_transp_period (
     .unlocked_i  ((mask_i & ~lock_apb_i) != '0),
     .hold_i      (hold_i)
 );
+
+bind sno_seq cov_sig_seq u_cov_sig_seq (
+    .clk_i         (clk_i),
+    .rst_n_i       (rst_n_i),
+    .collar_start_i(collar_start_i),
+    .port_type_i   (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].port_type),
+    .latency_i     (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].latency),
+    .transparent_i (transparent_i),
+    .sig_valid_i   (sig_valid_i),
+    .sig_named_o   (sig_named_o),
+    .pair_we_i     (pair_we_i),
+    .pair_wdata_i  (pair_wdata_i),
+    .pair_word_ok_o(pair_word_ok_o),
+    .hold_i        (hold_i),
+    .abort_i       (abort_i),
+    .op_o          (op_o)
+);
+
+bind sno_cmp_sig cov_sig_cmp u_cov_sig_cmp (
+    .clk_i     (clk_i),
+    .rst_n_i   (rst_n_i),
+    .pass_end_o(pass_end_o),
+    .mismatch_o(mismatch_o)
+);
+
+bind sno_ctrl_run cov_sig_run u_cov_sig_run (
+    .clk_i        (clk_i),
+    .rst_n_i      (rst_n_i),
+    .refusal_o    (refusal_o),
+    .sb_up_o      (sb_up_o),
+    .sb_up_ready_i(sb_up_ready_i),
+    .rom_i        (rom_i),
+    .stop_hit_i   (stop_hit_i)
+);
+
+bind sno_ctrl_regs cov_sig_regs u_cov_sig_regs (
+    .clk_i          (clk_i),
+    .rst_n_i        (rst_n_i),
+    .reg_req_valid_i(reg_req_valid_i),
+    .reg_req_i      (reg_req_i),
+    .reg_rsp_valid_o(reg_rsp_valid_o),
+    .reg_rsp_o      (reg_rsp_o)
+);
