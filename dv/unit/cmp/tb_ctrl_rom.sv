@@ -178,6 +178,16 @@ module tb_ctrl_rom;
     return state;
   endfunction
 
+  // Each image is loaded through a copy of one row, because $readmemh into a
+  // row of a two-dimensional array does not build under Verilator.
+  word_t image[MAX_DEPTH];
+
+  task automatic load_image(string file, int unsigned collar);
+    image = memory[collar];
+    $readmemh(file, image);
+    memory[collar] = image;
+  endtask
+
   // ==========================================================================
   // APB
   // ==========================================================================
@@ -330,9 +340,9 @@ module tb_ctrl_rom;
 
     // Contents: the images of the ROMs and random words in the RAMs
     foreach (memory[collar, address]) memory[collar][address] = random_word();
-    $readmemh("dv/tests/cases/rom_d64_w8.hex", memory[0]);
-    $readmemh("dv/tests/cases/rom_d1536_w9.hex", memory[2]);
-    $readmemh("dv/tests/cases/rom_d16384_w144.hex", memory[3]);
+    load_image("dv/tests/cases/rom_d64_w8.hex", 0);
+    load_image("dv/tests/cases/rom_d1536_w9.hex", 2);
+    load_image("dv/tests/cases/rom_d16384_w144.hex", 3);
     rom_a = word_t'(CFG.collar[ROM_A].rom_signature);
     rom_b = word_t'(CFG.collar[ROM_B].rom_signature);
     check(signature_of(ROM_A) == rom_a && signature_of(ROM_B) == rom_b,
