@@ -1003,6 +1003,19 @@ cg_bira              sno_bira           Each result, outcome by start entry     
 cg_fuse_run          sno_fuse           The end of a load or program run               7
 cg_fuse_event        sno_fuse           Every cycle: bad copy, damaged record, chain   4
                                         error, OTP write
+cg_sig_pass          sno_seq            The first read of each signature pass, ROM or  9
+                                        pair, by port type and read latency
+cg_sig_break         sno_seq            A hold or an abort inside a signature pass,    8
+                                        ROM or pair
+cg_sig_skip          sno_seq            A collar start that skips a SIGNATURE pair     1
+                                        for want of a valid SIG_EXPECT entry
+cg_sig_word          sno_seq            Each SIGNATURE pair word refused, by its first 3
+                                        nonzero field
+cg_sig_compare       sno_cmp_sig        Each signature compare, matched or not         2
+cg_sig_session       sno_ctrl_run       Each DONE of a session refused for SIGNATURE,  2
+                                        normal or in-field
+cg_sig_stop          sno_ctrl_run       A stop on the nth fail while a ROM collar runs 1
+cg_sig_expect        sno_ctrl_regs      Each answer to a SIG_EXPECT write              3
 ==================== ================== ============================================== ====
 
 A crossing in cg_ctrl_down is a message that the controller receives after
@@ -1057,6 +1070,20 @@ taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
 mask kind of each pair, the transparent verdicts and pair_na, each refusal
 cause, periods started and skipped, and each skip cause.
+
+The cover points of the signature test (dv/cov/cov_sig.sv) count ROM passes
+and SIGNATURE pairs by port type and RL, a hold (PAUSE) and an abort inside
+a pass of either kind, compares that match and that mismatch, a SIGNATURE
+pair skipped because its SIG_EXPECT entry is not valid, and the refusals
+of section 17: a SIGNATURE pair word with a nonzero background, intra-word
+or order field, a session that is not transparent naming SIGNATURE (normal
+and in-field START), and a SIG_EXPECT write answered BUSY or ILLEGAL. A
+refused pair word is counted at the write port of the sequencer, where the
+word is checked. The register block hands the sequencer accepted words
+only, so the sequencer unit tests reach that bin and the top-level tests
+do not. A stop on the nth fail while a ROM collar runs is counted as one
+reached by a signature record, because that record is the only fail a ROM
+collar makes.
 
 The top-level tests are classes of one package (dv/tb/tb_top_pkg.sv), each
 extending the environment class tb_env and selected by ``+test=NAME``, so
