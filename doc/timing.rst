@@ -56,19 +56,19 @@ constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
 
 The figures of the last ``make synth`` run, on the RTL with the signature
-test, are given below. The run took 280 s with ``SYNTH_THREADS=2`` on a
-shared machine, 222 s for the default build and 57 s for the ROM build.
+test, are given below. The run took 91 s with ``SYNTH_THREADS=3`` for both
+builds.
 
 ================================  ==============  ==============
 Figure                            ``sno_top``     ``sno_top_rom``
 ================================  ==============  ==============
-Cells                             360,130         85,141
-Registers                         67,946          19,749
-Cell area, macros included        52,565 um2      13,129 um2
+Cells                             360,130         85,375
+Registers                         67,946          19,745
+Cell area, macros included        52,565 um2      13,137 um2
 Register file macros              4 (917 um2)     0
-Worst setup slack, clk            +339 ps         +648 ps
+Worst setup slack, clk            +339 ps         +466 ps
 Worst setup slack, tck            +3,901 ps       +3,903 ps
-Layout estimate, clk              +207 ps         +443 ps
+Layout estimate, clk              +207 ps         +637 ps
 Latch, loop or undriven warnings  none            none
 Unconstrained ports or flops      none            none
 ================================  ==============  ==============
@@ -88,9 +88,8 @@ origin-relative write data to a macro request port (``mem_req_o``), which has
 an output delay of 900 ps. Over the last five runs this estimate lay between
 13 ps and 262 ps, and it fell below 20 ps with the smaller program store,
 which is far from this path. This path is therefore the first one to watch
-in layout. In the ROM build the same paths lead by ideal clocks, and the
-layout estimate names a path from the data mask of a comparator
-(``u_cmp.mask_q``) into its MISR (``u_sig.u_misr.state_q``), at +443 ps.
+in layout. In the ROM build the sequencer path above leads both by ideal clocks and
+in the layout estimate, at +637 ps.
 
 Cells per Unit
 --------------
@@ -255,8 +254,8 @@ the RTL. A run fails on an unrouted net, a router DRC violation, negative
 setup or hold slack at either corner, or a failed proof.
 
 The results of the last ``make pnr`` run are given below. It was made on
-the RTL with the signature test, with ``NUM_CORES=2`` and
-``SYNTH_THREADS=2``. The layout estimate of ``make synth`` named the
+the RTL with the signature test, with ``JOBS=3`` and ``SYNTH_THREADS=3``,
+and the whole target took 127 s for both parts, proofs included. The layout estimate of ``make synth`` named the
 collar's origin-relative write data to the macro port as its worst path, and
 the reduced build holds that path in both of its RAM collars. It meets the
 clock with the margin listed.
@@ -264,25 +263,22 @@ clock with the margin listed.
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +900.8 ps           +1,150.5 ps
-Worst hold slack, WC            +58.3 ps            +27.2 ps
-Worst setup slack, BC           +1,046.8 ps         +1,659.2 ps
-Worst hold slack, BC            +21.0 ps            +15.6 ps
-Cells after synthesis           49,191              17,456
-Standard cells after layout     58,195              22,406
+Worst setup slack, WC           +874.9 ps           +1,150.5 ps
+Worst hold slack, WC            +56.3 ps            +27.2 ps
+Worst setup slack, BC           +1,036.4 ps         +1,659.2 ps
+Worst hold slack, BC            +24.3 ps            +15.6 ps
+Cells after synthesis           49,130              17,456
+Standard cells after layout     58,447              22,406
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  8,266 um2           4,099 um2
+Area after layout, with macros  8,269 um2           4,099 um2
 Core utilization                43%                 43%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
 Antenna violations              0                   0
 Equivalence                     proved              proved, 4 boxes
-Wall time                       465 s               165 s
 ==============================  ==================  ==================
 
-The wall time covers synthesis, layout and the proof of each part, which
-took 24 s, 379 s and 60 s for the reduced build and 10 s, 134 s and 20 s for
-the hub, on a shared machine. In release 1.1 the reduced build had two
+In release 1.1 the reduced build had two
 collars and 43,991 cells after synthesis, and the hub 17,379.
 
 Equivalence
@@ -317,8 +313,8 @@ is flipped, because a stuck-at fault could match the value the ROM holds. The sa
 ``make test`` on the RTL as ``top_gate_session_ports``.
 
 The results of the last ``make gate`` run, on the RTL with the signature
-test, are given below. The wall times were taken on a shared machine, and
-the whole target took 167 s with the synthesis of the netlist.
+test, are given below. The whole target took 62 s with the synthesis of
+the netlist.
 
 ====================================  ============  ============
 Check                                 RTL           Netlist
@@ -326,7 +322,7 @@ Check                                 RTL           Netlist
 Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
 ROM collar fails its signature        pass          pass
-Wall time of the run                  21 s          116 s
+Wall time of the run                  7 s           46 s
 ====================================  ============  ============
 
 Open Items
