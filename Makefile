@@ -205,11 +205,20 @@ ifeq ($(TEST_SIM),verilator)
 VERILATOR_TEST_FLAGS ?=
 VERILATOR_TEST_SOURCES ?=
 
+# The Verilator runtime is compiled alike in every testbench, so with ccache
+# installed its objects are compiled once and then taken from a cache in the
+# build folder. The model code does not go through the cache, because it
+# differs between testbenches and reads a precompiled header.
+VERILATOR_CCACHE      := $(shell command -v ccache)
+VERILATOR_CACHE_ENV    = $(if $(VERILATOR_CCACHE),env CCACHE_DIR=$(abspath $(BUILD)/ccache))
+VERILATOR_CACHE_FLAGS  = $(if $(VERILATOR_CCACHE),-MAKEFLAGS --file=$(abspath dv/cov/runtime.mk))
+
 # Tests of one testbench share its build. The lock holds the later ones back
 # until the first has built, and they then find every file up to date.
 VTEST_DIR     = $(BUILD)/vtest/$(basename $(notdir $($(1).list)))_$($(1).top)
 TEST_BUILD    = mkdir -p $(call VTEST_DIR,$(1)) && flock $(call VTEST_DIR,$(1))/.lock \
-                verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) --top-module $($(1).top) \
+                $(VERILATOR_CACHE_ENV) verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) \
+                $(call COV_OPT,$(call VTEST_DIR,$(1))) $(VERILATOR_CACHE_FLAGS) --top-module $($(1).top) \
                 -f $($(1).list) $(VERILATOR_TEST_SOURCES) -Mdir $(call VTEST_DIR,$(1)) -o sim
 TEST_RUN      = $(call VTEST_DIR,$(1))/sim +verilator+seed+$($(1).seed) \
                 $(if $($(1).init),+verilator+rand+reset+2) \
@@ -292,14 +301,20 @@ COV_LENGTHS   := dv/cov/lengths.txt
 COV_SHORTFALL := dv/cov/shortfall.txt
 COV_TESTS      = $(filter-out $(NOCOV),$(TESTS))
 
-# The model code is compiled at -O1 and the constructors at -O0. At -O0 a
-# top-level test ran eight times slower for 60 % of the build time. Line and
-# branch counters are kept out of the testbenches (dv/cov/cov.vlt).
+# Line and branch counters are kept out of the testbenches (dv/cov/cov.vlt).
 # The generated C++ is cut into files of about 20,000 lines and compiled in
 # JOBS groups, so that the compile of one testbench uses every core.
 COV_SPLIT     := --output-split 20000 --output-split-cfuncs 2000 -j $(JOBS)
-COV_FLAGS     := --coverage-line --coverage-user $(COV_SPLIT) \
-                 $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+COV_FLAGS     := --coverage-line --coverage-user $(COV_SPLIT)
+
+# The constructors are compiled at -O0 and the Verilator runtime at -O1. The
+# model code is compiled at -O1 only in the testbenches whose tests run long
+# (COV_FAST_BENCHES, named by their build folder). Elsewhere -O0 costs less in
+# all: the access testbench built in 159 CPU seconds at -O0 against 602 at
+# -O1, and its test ran in 4.0 s against 1.0 s.
+COV_FAST_BENCHES ?= tb_top_tb_top seq_tb_seq fuse_tb_fuse
+COV_OPT        = $(addprefix -MAKEFLAGS , \
+                   OPT_FAST=$(if $(filter $(notdir $(1)),$(COV_FAST_BENCHES)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # The Verilator wrapper also reads VERILATOR_TEST_FLAGS from the environment,
 # where make places command-line variables, so they are kept out of it.
