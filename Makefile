@@ -34,7 +34,7 @@ SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test test-rest coverage cov-benches model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
+.PHONY: ci lint elab test test-rest coverage cov-benches cov-unique model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -332,6 +332,13 @@ coverage: $(BUILD)/tests.mk
 	  $(addprefix --shortfall ,$(wildcard $(COV_SHORTFALL))) --xfail "$(XFAIL)" $(COV_TESTS) || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	exit $$status
+
+# Points that only the tests named in UNIQUE reach, from the data of the last
+# make coverage. A covered test may be marked nocov only when it reaches none.
+UNIQUE        ?=
+cov-unique: $(BUILD)/tests.mk
+	@python3 dv/cov/unique.py --build $(COV_BUILD) --exclusions dv/cov/exclusions.txt \
+	  $(addprefix --check ,$(UNIQUE)) $(COV_TESTS)
 
 ifeq ($(TEST_SIM),verilator)
 # One build per testbench directory, made by the first test that uses it.

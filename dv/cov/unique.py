@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+# ============================================================================
+# unique.py : coverage that only one test reaches
+# ============================================================================
+
+import argparse
+import os
+import sys
+from collections import defaultdict
+
+from report import RTL_DIR, Excluder, read_exclusions, read_points, source_lines
+
+
+def hit_points(path, excluder):
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    bins = defaultdict(int)
+    for fields, count in read_points(path):
+        kind = fields.get("t")
+        if kind == "covergroup":
+            bins[fields["h"]] += count
+            continue
+        name = os.path.relpath(fields.get("f", ""))
+        if not name.startswith(RTL_DIR) or kind not in ("line", "branch"):
+            continue
+        if kind == "line":
+            for number in source_lines(fields):
+                lines[(name, number)] = max(lines[(name, number)], count)
+        if fields.get("o") != "block":
+            branches[(name, int(fields["l"]), fields.get("n"), fields.get("o"))] += count
+    hit = set()
+    for (name, number), count in lines.items():
+        if count and not excluder.match(name, number, False):
+            hit.add(("line", f"{name}:{number}"))
+    for (name, number, column, text), count in branches.items():
+        if count and not excluder.match(name, number, True):
+            hit.add(("branch", f"{name}:{number} {text} {column}"))
+    for name, count in bins.items():
+        if count:
+            hit.add(("bin", name))
+    return hit
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--check", action="append", default=[],
+                        help="test whose unique points are listed, may be repeated")
+    parser.add_argument("tests", nargs="+", help="every test of the merge")
+    args = parser.parse_args()
+
+    entries, bad = read_exclusions(args.exclusions)
+    if bad:
+        return 1
+    excluder = Excluder(entries)
+
+    # Points reached by each test
+    reached = {}
+    for name in args.tests:
+        data = os.path.join(args.build, "vtest", name + ".dat")
+        if not os.path.isfile(data):
+            print(f"unique: no coverage data for {name} ({data})")
+            return 1
+        reached[name] = hit_points(data, excluder)
+
+    # Points of each checked test that no other test reaches
+    status = 0
+    for name in args.check or args.tests:
+        if name not in reached:
+            print(f"unique: {name} is not among the merged tests")
+            status = 1
+            continue
+        others = set()
+        for other, points in reached.items():
+            if other != name:
+                others |= points
+        alone = sorted(reached[name] - others)
+        counts = defaultdict(int)
+        for kind, _ in alone:
+            counts[kind] += 1
+        print(f"{name}: {len(reached[name])} points reached, {len(alone)} by no other test"
+              f" ({counts['line']} lines, {counts['branch']} branches, {counts['bin']} bins)")
+        for kind, text in alone:
+            print(f"  {kind:6s} {text}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
