@@ -334,11 +334,13 @@ coverage: $(BUILD)/tests.mk
 	exit $$status
 
 # Points that only the tests named in UNIQUE reach, from the data of the last
-# make coverage. A covered test may be marked nocov only when it reaches none.
+# make coverage, each test alone or with UNIQUE_GROUP=1 all together. Covered
+# tests may be marked nocov only when together they reach none.
 UNIQUE        ?=
+UNIQUE_GROUP  ?=
 cov-unique: $(BUILD)/tests.mk
 	@python3 dv/cov/unique.py --build $(COV_BUILD) --exclusions dv/cov/exclusions.txt \
-	  $(addprefix --check ,$(UNIQUE)) $(COV_TESTS)
+	  $(if $(UNIQUE_GROUP),--group) $(addprefix --check ,$(UNIQUE)) $(COV_TESTS)
 
 ifeq ($(TEST_SIM),verilator)
 # One build per testbench directory, made by the first test that uses it.

@@ -47,6 +47,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--check", action="append", default=[],
                         help="test whose unique points are listed, may be repeated")
+    parser.add_argument("--group", action="store_true",
+                        help="take the checked tests as one group, as when all are left out")
     parser.add_argument("tests", nargs="+", help="every test of the merge")
     args = parser.parse_args()
 
@@ -64,26 +66,31 @@ def main():
             return 1
         reached[name] = hit_points(data, excluder)
 
-    # Points of each checked test that no other test reaches
-    status = 0
-    for name in args.check or args.tests:
-        if name not in reached:
-            print(f"unique: {name} is not among the merged tests")
-            status = 1
-            continue
+    checked = args.check or args.tests
+    missing = [name for name in checked if name not in reached]
+    if missing:
+        print(f"unique: not among the merged tests: {' '.join(missing)}")
+        return 1
+    groups = [checked] if args.group else [[name] for name in checked]
+
+    # Points of each checked test, or group, that no other test reaches
+    for group in groups:
+        own = set()
         others = set()
-        for other, points in reached.items():
-            if other != name:
+        for name, points in reached.items():
+            if name in group:
+                own |= points
+            else:
                 others |= points
-        alone = sorted(reached[name] - others)
+        alone = sorted(own - others)
         counts = defaultdict(int)
         for kind, _ in alone:
             counts[kind] += 1
-        print(f"{name}: {len(reached[name])} points reached, {len(alone)} by no other test"
+        print(f"{' '.join(group)}: {len(own)} points reached, {len(alone)} by no other test"
               f" ({counts['line']} lines, {counts['branch']} branches, {counts['bin']} bins)")
         for kind, text in alone:
             print(f"  {kind:6s} {text}")
-    return status
+    return 0
 
 
 if __name__ == "__main__":
