@@ -38,9 +38,9 @@ not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 58 of the 194 tests of the list under
-                                    Verilator, which count 91.8 % of lines and 94.7 % of
-                                    branches. The 136 marked nocov in dv/tests.list run once
+Tests left out of coverage          make coverage runs 52 of the 194 tests of the list under
+                                    Verilator, which count 92.6 % of lines and 94.8 % of
+                                    branches. The 142 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
@@ -77,6 +77,13 @@ Tests left out of coverage          make coverage runs 58 of the 194 tests of th
                                     top_readback_clean, top_overflow, top_abort_cross,
                                     top_quiesce_timeout_rerun, top_apb_mats and
                                     top_held_abort_before_grant.
+
+                                    Six unit tests ran under make coverage and together
+                                    reached no line, branch or bin that the other covered
+                                    tests miss (make cov-unique): fuse_unit_2, fuse_unit_3,
+                                    seq_all_rand, seq_user, seq_builtin and seq_transp_rand.
+                                    They took 138 s of CPU time there and take 36 s in the
+                                    simulator.
 
                                     The other 71 top-level tests of the default build run in
                                     the simulator only, because a top-level test runs 2 to 11

@@ -955,8 +955,8 @@ ROM fault detection            At least 99 % of 1,000 faults    make test       
 Content check                  FAIL for each of 1,000           make test                    1,000 of 1,000 FAIL, PASS with
                                corruptions of one word, PASS    (rom_content_check)          none
                                with none
-Line and branch coverage       90 % of rtl/ each                make coverage                91.8 % of lines, 94.7 % of
-                                                                                             branches over 58 of the 194
+Line and branch coverage       90 % of rtl/ each                make coverage                92.6 % of lines, 94.8 % of
+                                                                                             branches over 52 of the 194
                                                                                              tests
 Cover points                   Every bin hit or excluded        make coverage                212 of 215 hit, 3 excluded,
                                                                                              none missed

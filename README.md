@@ -85,7 +85,7 @@ targets are the customer's.
 | Core clock, slow corner, full build | 3.0 ns | +530 ps slack | make synth |
 | Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +912 ps, worst hold +19.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 58 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
+| Line and branch coverage, the 52 tests not marked nocov | 90% each | 92.6% lines, 94.8% branches | make coverage |
 | Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
 | make ci on a clean clone | 30 minutes on two cores | 101 minutes on two cores and 44 on six before the signature test, 43 minutes on eight with it (two cores not measured) | .ci/run |
 | Formal proofs, 27 tasks | every task proved | 27 of 27 | make formal |
