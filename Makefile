@@ -308,11 +308,13 @@ COV_SPLIT     := --output-split 20000 --output-split-cfuncs 2000 -j $(JOBS)
 COV_FLAGS     := --coverage-line --coverage-user $(COV_SPLIT)
 
 # The constructors are compiled at -O0 and the Verilator runtime at -O1. The
-# model code is compiled at -O1 only in the testbenches whose tests run long
-# (COV_FAST_BENCHES, named by their build folder). Elsewhere -O0 costs less in
-# all: the access testbench built in 159 CPU seconds at -O0 against 602 at
-# -O1, and its test ran in 4.0 s against 1.0 s.
-COV_FAST_BENCHES ?= tb_top_tb_top seq_tb_seq fuse_tb_fuse
+# model code is compiled at -O1 only in the testbenches named here by their
+# build folder, whose tests run long enough to repay it. Elsewhere -O0 costs
+# less CPU time for build and tests together. Testbench tasks with delays
+# are the costly part at -O1: the access and signature comparator builds took
+# about 310 CPU seconds each at -O1 without the cache and 100 and 70 at -O0
+# with it, while their tests took 12 s more in all.
+COV_FAST_BENCHES ?= tb_top_tb_top seq_tb_seq fuse_tb_fuse bira_tb_bira net_tb_net
 COV_OPT        = $(addprefix -MAKEFLAGS , \
                    OPT_FAST=$(if $(filter $(notdir $(1)),$(COV_FAST_BENCHES)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
