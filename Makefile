@@ -34,7 +34,7 @@ SWEEPS       ?= $(basename $(notdir $(wildcard rtl/builds/*.f)))
 RTL_INPUTS_SWEEP = $(wildcard rtl/builds/*.f)
 RTL_INPUTS   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/models/*) $(WAIVERS) Makefile tools/flow.mk
 
-.PHONY: ci lint elab test test-rest coverage cov-benches model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
+.PHONY: ci lint elab test test-rest coverage cov-benches cov-unique model mutants mutant-proofs format-check synth pnr gate versions clean FORCE
 
 # ============================================================================
 # Continuous integration
@@ -206,11 +206,20 @@ ifeq ($(TEST_SIM),verilator)
 VERILATOR_TEST_FLAGS ?=
 VERILATOR_TEST_SOURCES ?=
 
+# The Verilator runtime is compiled alike in every testbench, so with ccache
+# installed its objects are compiled once and then taken from a cache in the
+# build folder. The model code does not go through the cache, because it
+# differs between testbenches and reads a precompiled header.
+VERILATOR_CCACHE      := $(shell command -v ccache)
+VERILATOR_CACHE_ENV    = $(if $(VERILATOR_CCACHE),env CCACHE_DIR=$(abspath $(BUILD)/ccache))
+VERILATOR_CACHE_FLAGS  = $(if $(VERILATOR_CCACHE),-MAKEFLAGS --file=$(abspath dv/cov/runtime.mk))
+
 # Tests of one testbench share its build. The lock holds the later ones back
 # until the first has built, and they then find every file up to date.
 VTEST_DIR     = $(BUILD)/vtest/$(basename $(notdir $($(1).list)))_$($(1).top)
 TEST_BUILD    = mkdir -p $(call VTEST_DIR,$(1)) && flock $(call VTEST_DIR,$(1))/.lock \
-                verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) --top-module $($(1).top) \
+                $(VERILATOR_CACHE_ENV) verilator --binary --timing --assert -Wno-fatal $(VERILATOR_TEST_FLAGS) \
+                $(call COV_OPT,$(call VTEST_DIR,$(1))) $(VERILATOR_CACHE_FLAGS) --top-module $($(1).top) \
                 -f $($(1).list) $(VERILATOR_TEST_SOURCES) -Mdir $(call VTEST_DIR,$(1)) -o sim
 TEST_RUN      = $(call VTEST_DIR,$(1))/sim +verilator+seed+$($(1).seed) \
                 $(if $($(1).init),+verilator+rand+reset+2) \
@@ -294,14 +303,22 @@ COV_LENGTHS   := dv/cov/lengths.txt
 COV_SHORTFALL := dv/cov/shortfall.txt
 COV_TESTS      = $(filter-out $(NOCOV),$(TESTS))
 
-# The model code is compiled at -O1 and the constructors at -O0. At -O0 a
-# top-level test ran eight times slower for 60 % of the build time. Line and
-# branch counters are kept out of the testbenches (dv/cov/cov.vlt).
+# Line and branch counters are kept out of the testbenches (dv/cov/cov.vlt).
 # The generated C++ is cut into files of about 20,000 lines and compiled in
 # JOBS groups, so that the compile of one testbench uses every core.
 COV_SPLIT     := --output-split 20000 --output-split-cfuncs 2000 -j $(JOBS)
-COV_FLAGS     := --coverage-line --coverage-user $(COV_SPLIT) \
-                 $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+COV_FLAGS     := --coverage-line --coverage-user $(COV_SPLIT)
+
+# The constructors are compiled at -O0 and the Verilator runtime at -O1. The
+# model code is compiled at -O1 only in the testbenches named here by their
+# build folder, whose tests run long enough to repay it. Elsewhere -O0 costs
+# less CPU time for build and tests together. Testbench tasks with delays
+# are the costly part at -O1: the access and signature comparator builds took
+# about 310 CPU seconds each at -O1 without the cache and 100 and 70 at -O0
+# with it, while their tests took 12 s more in all.
+COV_FAST_BENCHES ?= tb_top_tb_top seq_tb_seq fuse_tb_fuse bira_tb_bira net_tb_net
+COV_OPT        = $(addprefix -MAKEFLAGS , \
+                   OPT_FAST=$(if $(filter $(notdir $(1)),$(COV_FAST_BENCHES)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # The Verilator wrapper also reads VERILATOR_TEST_FLAGS from the environment,
 # where make places command-line variables, so they are kept out of it.
@@ -319,6 +336,15 @@ coverage: $(BUILD)/tests.mk
 	  $(addprefix --shortfall ,$(wildcard $(COV_SHORTFALL))) --xfail "$(XFAIL)" $(COV_TESTS) || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	exit $$status
+
+# Points that only the tests named in UNIQUE reach, from the data of the last
+# make coverage, each test alone or with UNIQUE_GROUP=1 all together. Covered
+# tests may be marked nocov only when together they reach none.
+UNIQUE        ?=
+UNIQUE_GROUP  ?=
+cov-unique: $(BUILD)/tests.mk
+	@python3 dv/cov/unique.py --build $(COV_BUILD) --exclusions dv/cov/exclusions.txt \
+	  $(if $(UNIQUE_GROUP),--group) $(addprefix --check ,$(UNIQUE)) $(COV_TESTS)
 
 ifeq ($(TEST_SIM),verilator)
 # One build per testbench directory, made by the first test that uses it.
