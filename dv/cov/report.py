@@ -138,6 +138,28 @@ def source_lines(fields):
     return numbers
 
 
+def tally_points(path):
+    """Line, branch and bin counts of one data file, merged over instances."""
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    bins = defaultdict(int)
+    for fields, count in read_points(path):
+        kind = fields.get("t")
+        if kind == "covergroup":
+            bins[fields["h"]] += count
+            continue
+        name = os.path.relpath(fields.get("f", ""))
+        if not name.startswith(RTL_DIR) or kind not in ("line", "branch"):
+            continue
+        if kind == "line":
+            for number in source_lines(fields):
+                lines[(name, number)] = max(lines[(name, number)], count)
+        if fields.get("o") != "block":
+            key = (name, int(fields["l"]), fields.get("n"), fields.get("o"))
+            branches[key] += count
+    return lines, branches, bins
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -189,23 +211,7 @@ def main():
     excluder = Excluder(entries)
 
     # Lines and branches of the RTL, merged over instances
-    lines = defaultdict(int)
-    branches = defaultdict(int)
-    bins = defaultdict(int)
-    for fields, count in read_points(merged):
-        kind = fields.get("t")
-        if kind == "covergroup":
-            bins[fields["h"]] += count
-            continue
-        name = os.path.relpath(fields.get("f", ""))
-        if not name.startswith(RTL_DIR) or kind not in ("line", "branch"):
-            continue
-        if kind == "line":
-            for number in source_lines(fields):
-                lines[(name, number)] = max(lines[(name, number)], count)
-        if fields.get("o") != "block":
-            key = (name, int(fields["l"]), fields.get("n"), fields.get("o"))
-            branches[key] += count
+    lines, branches, bins = tally_points(merged)
 
     totals = defaultdict(lambda: [0, 0, 0, 0, 0])
     for (name, number), count in lines.items():

@@ -8,26 +8,11 @@ import os
 import sys
 from collections import defaultdict
 
-from report import RTL_DIR, Excluder, read_exclusions, read_points, source_lines
+from report import Excluder, read_exclusions, tally_points
 
 
 def hit_points(path, excluder):
-    lines = defaultdict(int)
-    branches = defaultdict(int)
-    bins = defaultdict(int)
-    for fields, count in read_points(path):
-        kind = fields.get("t")
-        if kind == "covergroup":
-            bins[fields["h"]] += count
-            continue
-        name = os.path.relpath(fields.get("f", ""))
-        if not name.startswith(RTL_DIR) or kind not in ("line", "branch"):
-            continue
-        if kind == "line":
-            for number in source_lines(fields):
-                lines[(name, number)] = max(lines[(name, number)], count)
-        if fields.get("o") != "block":
-            branches[(name, int(fields["l"]), fields.get("n"), fields.get("o"))] += count
+    lines, branches, bins = tally_points(path)
     hit = set()
     for (name, number), count in lines.items():
         if count and not excluder.match(name, number, False):
