@@ -34,22 +34,6 @@ module tb_top;
       .tck(tck)
   );
 
-  sno_fn_req_t  [N-1:0] fn_req;
-  sno_fn_rsp_t  [N-1:0] fn_rsp;
-  logic         [N-1:0] quiesce_req;
-  logic         [N-1:0] quiesce_ack;
-  sno_mem_req_t [N-1:0] mem_req;
-  sno_mem_rsp_t [N-1:0] mem_rsp;
-  logic         [N-1:0] owned;
-
-  assign top.fn_req      = fn_req;
-  assign top.fn_rsp      = fn_rsp;
-  assign top.quiesce_req = quiesce_req;
-  assign top.quiesce_ack = quiesce_ack;
-  assign top.mem_req     = mem_req;
-  assign top.mem_rsp     = mem_rsp;
-  assign top.owned       = owned;
-
   // ==========================================================================
   // Design
   // ==========================================================================
@@ -78,12 +62,12 @@ module tb_top;
       .busy_o        (top.busy),
       .error_o       (top.error),
       .repair_ready_o(top.repair_ready),
-      .fn_req_i      (fn_req),
-      .fn_rsp_o      (fn_rsp),
-      .quiesce_req_o (quiesce_req),
-      .quiesce_ack_i (quiesce_ack),
-      .mem_req_o     (mem_req),
-      .mem_rsp_i     (mem_rsp)
+      .fn_req_i      (top.fn_req),
+      .fn_rsp_o      (top.fn_rsp),
+      .quiesce_req_o (top.quiesce_req),
+      .quiesce_ack_i (top.quiesce_ack),
+      .mem_req_o     (top.mem_req),
+      .mem_rsp_i     (top.mem_rsp)
   );
 
 `ifndef SNO_TB_PORTS_ONLY
@@ -105,9 +89,9 @@ module tb_top;
     localparam int unsigned K = g % PER_CTRL;
 
 `ifdef SNO_TB_PORTS_ONLY
-    assign owned[g] = quiesce_req[g] && quiesce_ack[g];
+    assign top.owned[g] = top.quiesce_req[g] && top.quiesce_ack[g];
 `else
-    assign owned[g] = dut.tbus_req[C].own && int'(dut.tbus_req[C].collar) == K &&
+    assign top.owned[g] = dut.tbus_req[C].own && int'(dut.tbus_req[C].collar) == K &&
         dut.tbus_rsp[C].own_gnt;
 `endif
 
@@ -117,11 +101,11 @@ module tb_top;
         .gidx        (g),
         .clk         (clk),
         .repair_ready(top.repair_ready),
-        .owned       (owned[g]),
-        .req         (mem_req[g]),
-        .rsp         (mem_rsp[g]),
-        .fn_req      (fn_req[g]),
-        .fn_rsp      (fn_rsp[g])
+        .owned       (top.owned[g]),
+        .req         (top.mem_req[g]),
+        .rsp         (top.mem_rsp[g]),
+        .fn_req      (top.fn_req[g]),
+        .fn_rsp      (top.fn_rsp[g])
     );
 
     tb_client #(
@@ -131,12 +115,12 @@ module tb_top;
         .clk         (clk),
         .rst_n       (top.rst_n),
         .repair_ready(top.repair_ready),
-        .owned       (owned[g]),
-        .fn_req      (fn_req[g]),
-        .fn_rsp      (fn_rsp[g]),
-        .mem_rsp     (mem_rsp[g]),
-        .quiesce_req (quiesce_req[g]),
-        .quiesce_ack (quiesce_ack[g])
+        .owned       (top.owned[g]),
+        .fn_req      (top.fn_req[g]),
+        .fn_rsp      (top.fn_rsp[g]),
+        .mem_rsp     (top.mem_rsp[g]),
+        .quiesce_req (top.quiesce_req[g]),
+        .quiesce_ack (top.quiesce_ack[g])
     );
   end
 
@@ -228,24 +212,51 @@ module tb_top;
   // Assertions
   // ==========================================================================
 
-  for (genvar g = 0; g < N; g++) begin : g_assert
-    // A test operation reaches the macro only one cycle after the collar
-    // was owned and granted
-    a_test_needs_grant :
-    assert property (@(posedge clk) disable iff (!top.rst_n)
-        (mem_req[g].a.en && !(fn_req[g].a.req && fn_rsp[g].gnt_a)) |-> $past(owned[g]))
-    else $error("collar %0d: test operation on port a without ownership", g);
+  // Each rule is one assertion over every collar, on per-collar terms that
+  // change only with the pins, because an assertion per collar cost more
+  // than the rest of the testbench. A term is set where the per-collar
+  // property would have matched on it, so an unknown value fails as before.
+  // The action block runs after the edge, so it takes sampled values.
+  logic [N-1:0] test_op_a;
+  logic [N-1:0] test_op_b;
+  logic [N-1:0] owned_known;
+  logic [N-1:0] fn_grant_seen;
 
-    a_test_needs_grant_b :
-    assert property (@(posedge clk) disable iff (!top.rst_n)
-        (mem_req[g].b.en && !(fn_req[g].b.req && fn_rsp[g].gnt_b)) |-> $past(owned[g]))
-    else $error("collar %0d: test operation on port b without ownership", g);
-
-    a_no_functional_when_owned :
-    assert property (@(posedge clk) disable iff (!top.rst_n)
-        owned[g] |-> !((fn_req[g].a.req && fn_rsp[g].gnt_a) || (fn_req[g].b.req && fn_rsp[g].gnt_b)))
-    else $error("collar %0d: functional grant while owned", g);
+  for (genvar g = 0; g < N; g++) begin : g_rule_terms
+    assign test_op_a[g] = (top.mem_req[g].a.en &&
+                           !(top.fn_req[g].a.req && top.fn_rsp[g].gnt_a)) === 1'b1;
+    assign test_op_b[g] = (top.mem_req[g].b.en &&
+                           !(top.fn_req[g].b.req && top.fn_rsp[g].gnt_b)) === 1'b1;
+    assign owned_known[g] = top.owned[g] === 1'b1;
+    assign fn_grant_seen[g] = ((top.fn_req[g].a.req && top.fn_rsp[g].gnt_a) ||
+                               (top.fn_req[g].b.req && top.fn_rsp[g].gnt_b)) !== 1'b0;
   end
+
+  function automatic void report_collars(logic [N-1:0] failing, string what);
+    for (int g = 0; g < N; g++) if (failing[g]) $error("collar %0d: %s", g, what);
+  endfunction
+
+  // A test operation reaches the macro only one cycle after the collar was
+  // owned and granted
+  a_test_needs_grant :
+  assert property (@(posedge clk) disable iff (!top.rst_n)
+      (test_op_a & ~$past(owned_known)) == '0)
+  else
+    report_collars($sampled(test_op_a) & ~$past(owned_known),
+                   "test operation on port a without ownership");
+
+  a_test_needs_grant_b :
+  assert property (@(posedge clk) disable iff (!top.rst_n)
+      (test_op_b & ~$past(owned_known)) == '0)
+  else
+    report_collars($sampled(test_op_b) & ~$past(owned_known),
+                   "test operation on port b without ownership");
+
+  a_no_functional_when_owned :
+  assert property (@(posedge clk) disable iff (!top.rst_n) (owned_known & fn_grant_seen) == '0)
+  else
+    report_collars($sampled(owned_known) & $sampled(fn_grant_seen),
+                   "functional grant while owned");
 
   // ==========================================================================
   // Test
