@@ -47,9 +47,9 @@ module tb_client
   state_e      state;
   int unsigned counter;
   int unsigned free_cycles;
-  bit          read_due_a [4];
-  bit          read_due_b [4];
-  bit          rom_due    [4];
+  bit    [3:0] read_due_a;
+  bit    [3:0] read_due_b;
+  bit    [3:0] rom_due;
   int unsigned rom_addr   [4];
   bit          direct_valid;
   sno_fn_req_t direct_req;
@@ -70,8 +70,8 @@ module tb_client
   int unsigned own_reads;
   int unsigned own_writes;
   int unsigned own_refused;
-  bit          own_due_a    [4];
-  bit          own_due_b    [4];
+  bit    [3:0] own_due_a;
+  bit    [3:0] own_due_b;
   word_t       own_expect_a [4];
   word_t       own_expect_b [4];
   int unsigned own_addr_a   [4];
@@ -84,13 +84,11 @@ module tb_client
     state       = RUNNING;
     counter     = 0;
     free_cycles = 0;
-    foreach (read_due_a[i]) begin
-      read_due_a[i] = 1'b0;
-      read_due_b[i] = 1'b0;
-      own_due_a[i]  = 1'b0;
-      own_due_b[i]  = 1'b0;
-      rom_due[i]    = 1'b0;
-    end
+    read_due_a  = '0;
+    read_due_b  = '0;
+    own_due_a   = '0;
+    own_due_b   = '0;
+    rom_due     = '0;
     own_mode    = OWN_OFF;
     own_cursor  = 0;
     own_done    = 1'b0;
@@ -122,12 +120,10 @@ module tb_client
       state       <= RUNNING;
       quiesce_ack <= 1'b0;
       free_cycles <= 0;
-      foreach (read_due_a[i]) begin
-        read_due_a[i] <= 1'b0;
-        read_due_b[i] <= 1'b0;
-        own_due_a[i]  = 1'b0;
-        own_due_b[i]  = 1'b0;
-      end
+      read_due_a  <= '0;
+      read_due_b  <= '0;
+      own_due_a   = '0;
+      own_due_b   = '0;
     end else begin
       own_track();
       if (read_due_a[0] && ((fn_rsp.rdata_a ^ mem_rsp.rdata_a) & mask) != '0) begin
@@ -136,32 +132,22 @@ module tb_client
       if (read_due_b[0] && ((fn_rsp.rdata_b ^ mem_rsp.rdata_b) & mask) != '0) begin
         tb_fail($sformatf("collar %0d.%0d: functional read data on b differs from the macro", ctrl, local_index));
       end
-      for (int i = 0; i < 3; i++) begin
-        read_due_a[i] = read_due_a[i+1];
-        read_due_b[i] = read_due_b[i+1];
-      end
-      read_due_a[3] = 1'b0;
-      read_due_b[3] = 1'b0;
+      read_due_a = read_due_a >> 1;
+      read_due_b = read_due_b >> 1;
 
-      rom_track();
+      if (collar.port_type == PORT_ROM) rom_track();
 
-      // Grant rules
-      if (fn_req.a.req && fn_rsp.gnt_a) begin
-        client_grants[gidx]++;
-        if (!fn_req.a.we) read_due_a[latency-1] = 1'b1;
+      // Grant rules, each of which needs a request
+      if (fn_req.a.req || fn_req.b.req) grant_rules();
+
+      // Only free_cycles > 2 is read, so the count stops at 3 and stays
+      // still through long idle stretches. An unknown condition clears it,
+      // as the conditional operator did.
+      if ((owned || quiesce_req || !repair_ready) !== 1'b0) begin
+        if (free_cycles != 0) free_cycles <= 0;
+      end else if (free_cycles < 3) begin
+        free_cycles <= free_cycles + 1;
       end
-      if (fn_req.b.req && fn_rsp.gnt_b) begin
-        client_grants[gidx]++;
-        if (!fn_req.b.we) read_due_b[latency-1] = 1'b1;
-      end
-      if (owned && ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b))) begin
-        tb_fail($sformatf("collar %0d.%0d: functional grant while owned by test", ctrl, local_index));
-      end
-      if (free_cycles > 2 && ((fn_req.a.req && !fn_rsp.gnt_a && !rom_refusal(fn_req.a, 1'b0)) ||
-                              (fn_req.b.req && !fn_rsp.gnt_b && !rom_refusal(fn_req.b, 1'b1)))) begin
-        tb_fail($sformatf("collar %0d.%0d: functional request refused while not owned", ctrl, local_index));
-      end
-      free_cycles <= (owned || quiesce_req || !repair_ready) ? 0 : free_cycles + 1;
 
       // Quiesce
       case (state)
@@ -210,6 +196,24 @@ module tb_client
     end
   end
 
+  function automatic void grant_rules();
+    if (fn_req.a.req && fn_rsp.gnt_a) begin
+      client_grants[gidx]++;
+      if (!fn_req.a.we) read_due_a[latency-1] = 1'b1;
+    end
+    if (fn_req.b.req && fn_rsp.gnt_b) begin
+      client_grants[gidx]++;
+      if (!fn_req.b.we) read_due_b[latency-1] = 1'b1;
+    end
+    if (owned && ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b))) begin
+      tb_fail($sformatf("collar %0d.%0d: functional grant while owned by test", ctrl, local_index));
+    end
+    if (free_cycles > 2 && ((fn_req.a.req && !fn_rsp.gnt_a && !rom_refusal(fn_req.a, 1'b0)) ||
+                            (fn_req.b.req && !fn_rsp.gnt_b && !rom_refusal(fn_req.b, 1'b1)))) begin
+      tb_fail($sformatf("collar %0d.%0d: functional request refused while not owned", ctrl, local_index));
+    end
+  endfunction
+
   // ==========================================================================
   // ROM collars
   // ==========================================================================
@@ -223,7 +227,6 @@ module tb_client
   // write is reported by the macro model.
   function automatic void rom_track();
     word_t expected;
-    if (collar.port_type != PORT_ROM) return;
     if (rom_due[0] && sb != null && sb.collars[gidx].rom_image.size() == depth) begin
       expected = sb.collars[gidx].rom_image[rom_addr[0]];
       client_rom_reads[gidx]++;
@@ -232,11 +235,10 @@ module tb_client
                           ctrl, local_index, rom_addr[0], fn_rsp.rdata_a & mask, expected));
       end
     end
-    for (int i = 0; i < 3; i++) begin
-      rom_due[i]  = rom_due[i+1];
-      rom_addr[i] = rom_addr[i+1];
+    if (rom_due != '0) begin
+      for (int i = 0; i < 3; i++) rom_addr[i] = rom_addr[i+1];
+      rom_due = rom_due >> 1;
     end
-    rom_due[3] = 1'b0;
     if (fn_req.a.req && fn_rsp.gnt_a && !fn_req.a.we) begin
       rom_due[latency-1]  = 1'b1;
       rom_addr[latency-1] = int'(fn_req.a.addr);
@@ -331,16 +333,16 @@ module tb_client
       own_compare(1'b0, own_addr_a[0], fn_rsp.rdata_a, own_expect_a[0]);
     if (own_due_b[0] && (fn_rsp.rdata_b & mask) != own_expect_b[0])
       own_compare(1'b1, own_addr_b[0], fn_rsp.rdata_b, own_expect_b[0]);
-    for (int i = 0; i < 3; i++) begin
-      own_due_a[i]    = own_due_a[i+1];
-      own_due_b[i]    = own_due_b[i+1];
-      own_expect_a[i] = own_expect_a[i+1];
-      own_expect_b[i] = own_expect_b[i+1];
-      own_addr_a[i]   = own_addr_a[i+1];
-      own_addr_b[i]   = own_addr_b[i+1];
+    if ((own_due_a | own_due_b) != '0) begin
+      for (int i = 0; i < 3; i++) begin
+        own_expect_a[i] = own_expect_a[i+1];
+        own_expect_b[i] = own_expect_b[i+1];
+        own_addr_a[i]   = own_addr_a[i+1];
+        own_addr_b[i]   = own_addr_b[i+1];
+      end
+      own_due_a = own_due_a >> 1;
+      own_due_b = own_due_b >> 1;
     end
-    own_due_a[3] = 1'b0;
-    own_due_b[3] = 1'b0;
     if (own_mode == OWN_OFF) return;
 
     // Reads take the word before the writes of the same edge, which never
@@ -373,7 +375,7 @@ module tb_client
     if (own_mode == OWN_FILL || own_mode == OWN_CHECK) begin
       if ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b)) own_cursor++;
       own_done = own_cursor >= depth;
-      foreach (own_due_a[i]) if (own_due_a[i] || own_due_b[i]) own_done = 1'b0;
+      if ((own_due_a | own_due_b) != '0) own_done = 1'b0;
     end
   endfunction
 

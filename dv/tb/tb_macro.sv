@@ -34,19 +34,20 @@ module tb_macro
 
   word_t    pipe_a  [4];
   word_t    pipe_b  [4];
-  bit       valid_a [4];
-  bit       valid_b [4];
+  bit [3:0] valid_a;
+  bit [3:0] valid_b;
   bit       owned_q;
   sno_red_t red_q;
+  sno_red_t red_model;
+  macro_model mem_q;
 
   initial begin
     rsp     = '0;
     owned_q = 1'b0;
     red_q   = '0;
-    foreach (valid_a[i]) begin
-      valid_a[i] = 1'b0;
-      valid_b[i] = 1'b0;
-    end
+    valid_a = '0;
+    valid_b = '0;
+    mem_q   = null;
   end
 
   function automatic string port_name(bit port_b);
@@ -65,6 +66,51 @@ module tb_macro
     end
   endfunction
 
+  // Every rule of check_ports needs an enable, a grant, a pin of port b, a
+  // change of the redundancy pins or, on a ROM, a redundancy pin set. An
+  // unknown pin runs the rules, as before the gate.
+  function automatic bit port_active();
+    return (req.a.en || req.b.en || fn_rsp.gnt_a || fn_rsp.gnt_b || req.b != '0 ||
+            req.red != red_q || (collar.port_type == PORT_ROM && req.red != '0)) !== 1'b0;
+  endfunction
+
+  function automatic void check_ports(bit fn_a, bit fn_b);
+    if (fn_a) check_functional(1'b0, fn_req.a, req.a);
+    if (fn_b) check_functional(1'b1, fn_req.b, req.b);
+    if ((fn_a || fn_b) && owned_q)
+      tb_fail($sformatf("%s: functional grant while owned by test", port_name(fn_b)));
+    if (req.a.en && !fn_a && !owned_q) begin
+      tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b0)));
+    end
+    if (req.b.en && !fn_b && !owned_q) begin
+      tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b1)));
+    end
+    if ((req.a.en && ((req.a.wdata | req.a.bwe) & upper) != '0) ||
+        (req.b.en && ((req.b.wdata | req.b.bwe) & upper) != '0)) begin
+      tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", ctrl, local_index));
+    end
+    if (collar.port_type == PORT_SP && req.b != '0) begin
+      tb_fail($sformatf(
+              "collar %0d.%0d: port b of a single-port macro not held at zero", ctrl, local_index));
+    end
+    if (collar.port_type == PORT_ROM && ((req.a.en && req.a.we) || req.b != '0 || req.red != '0)) begin
+      tb_fail($sformatf("collar %0d.%0d: ROM macro written, or port b or redundancy pins not at zero",
+                        ctrl, local_index));
+    end
+    if (collar.port_type == PORT_ROM && ((fn_req.a.req && fn_req.a.we && fn_rsp.gnt_a) ||
+                                         fn_rsp.gnt_b)) begin
+      tb_fail($sformatf("collar %0d.%0d: functional write or port b granted on a ROM", ctrl,
+                        local_index));
+    end
+    if (collar.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
+      tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", ctrl, local_index));
+    end
+    if (repair_ready && req.red != red_q && !owned_q && !owned) begin
+      tb_fail($sformatf(
+              "collar %0d.%0d: redundancy pins changed outside test ownership", ctrl, local_index));
+    end
+  endfunction
+
   always @(posedge clk) begin
     bit         fn_a;
     bit         fn_b;
@@ -74,46 +120,12 @@ module tb_macro
 
     fn_a = fn_req.a.req && fn_rsp.gnt_a;
     fn_b = fn_req.b.req && fn_rsp.gnt_b;
-    mem  = (sb != null) ? sb.collars[gidx].mem : null;
 
     // Port checks, from the first edge after the core reset has been applied
     // A random start state holds until the first clock edge inside reset,
     // because an asynchronous reset that starts low gives no edge.
     if (tb_top.top.rst_n === 1'b1) begin
-      if (fn_a) check_functional(1'b0, fn_req.a, req.a);
-      if (fn_b) check_functional(1'b1, fn_req.b, req.b);
-      if ((fn_a || fn_b) && owned_q)
-        tb_fail($sformatf("%s: functional grant while owned by test", port_name(fn_b)));
-      if (req.a.en && !fn_a && !owned_q) begin
-        tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b0)));
-      end
-      if (req.b.en && !fn_b && !owned_q) begin
-        tb_fail($sformatf("%s: operation without functional or test grant", port_name(1'b1)));
-      end
-      if ((req.a.en && ((req.a.wdata | req.a.bwe) & upper) != '0) ||
-        (req.b.en && ((req.b.wdata | req.b.bwe) & upper) != '0)) begin
-        tb_fail($sformatf("collar %0d.%0d: nonzero data or enables above the width", ctrl, local_index));
-      end
-      if (collar.port_type == PORT_SP && req.b != '0) begin
-        tb_fail($sformatf(
-                "collar %0d.%0d: port b of a single-port macro not held at zero", ctrl, local_index));
-      end
-      if (collar.port_type == PORT_ROM && ((req.a.en && req.a.we) || req.b != '0 || req.red != '0)) begin
-        tb_fail($sformatf("collar %0d.%0d: ROM macro written, or port b or redundancy pins not at zero",
-                          ctrl, local_index));
-      end
-      if (collar.port_type == PORT_ROM && ((fn_req.a.req && fn_req.a.we && fn_rsp.gnt_a) ||
-                                           fn_rsp.gnt_b)) begin
-        tb_fail($sformatf("collar %0d.%0d: functional write or port b granted on a ROM", ctrl,
-                          local_index));
-      end
-      if (collar.port_type == PORT_2P && ((req.a.en && req.a.we) || (req.b.en && !req.b.we))) begin
-        tb_fail($sformatf("collar %0d.%0d: 2P port used against its direction", ctrl, local_index));
-      end
-      if (repair_ready && req.red != red_q && !owned_q && !owned) begin
-        tb_fail($sformatf(
-                "collar %0d.%0d: redundancy pins changed outside test ownership", ctrl, local_index));
-      end
+      if (port_active()) check_ports(fn_a, fn_b);
 
 `ifdef SNO_TB_PORTS_ONLY
       // The test bus is out of sight, so the first test operation of a grant
@@ -138,17 +150,23 @@ module tb_macro
     red_q   = req.red;
     owned_q = owned;
 
-    // Array
-    for (int i = 0; i < 3; i++) begin
-      pipe_a[i]  = pipe_a[i+1];
-      pipe_b[i]  = pipe_b[i+1];
-      valid_a[i] = valid_a[i+1];
-      valid_b[i] = valid_b[i+1];
+    // Array. The model takes the pins whenever they or the model change, so
+    // that a peek between edges sees them as before.
+    mem = (sb != null) ? sb.collars[gidx].mem : null;
+    if (mem != null && (mem != mem_q || req.red !== red_model)) begin
+      mem.red   = req.red;
+      red_model = req.red;
     end
-    valid_a[3] = 1'b0;
-    valid_b[3] = 1'b0;
-    if (mem != null) begin
-      mem.red = req.red;
+    mem_q = mem;
+    if ((valid_a | valid_b) != '0) begin
+      for (int i = 0; i < 3; i++) begin
+        pipe_a[i] = pipe_a[i+1];
+        pipe_b[i] = pipe_b[i+1];
+      end
+      valid_a = valid_a >> 1;
+      valid_b = valid_b >> 1;
+    end
+    if (mem != null && (req.a.en || req.b.en)) begin
       if (req.a.en && !req.a.we) begin
         pipe_a[latency-1]  = mem.read(int'(req.a.addr));
         valid_a[latency-1] = 1'b1;
