@@ -20,8 +20,8 @@ task watch_sideband();
       budget_model = int'(BUDGET_RESET);
     end else begin
       for (int c = 0; c < NUM_CTRL; c++) begin
-        watch_sideband_up(c);
-        watch_sideband_down(c);
+        if (vif.sb_up[c].valid !== 1'b0) watch_sideband_up(c);
+        if (vif.sb_down[c].valid !== 1'b0) watch_sideband_down(c);
 
         // Update stage the controller reads back when the collar grants
         if (vif.tbus_req[c].own && vif.tbus_rsp[c].own_gnt && sb != null) begin
