@@ -125,7 +125,7 @@ module tb_client
       own_due_a   = '0;
       own_due_b   = '0;
     end else begin
-      own_track();
+      if (own_mode != OWN_OFF || (own_due_a | own_due_b) != '0) own_track();
       if (read_due_a[0] && ((fn_rsp.rdata_a ^ mem_rsp.rdata_a) & mask) != '0) begin
         tb_fail($sformatf("collar %0d.%0d: functional read data on a differs from the macro", ctrl, local_index));
       end
