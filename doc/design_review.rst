@@ -278,8 +278,9 @@ SR-05 low      A ROM collar was placed in the default build, which    The defaul
                                                                       build.                                                 SNO_CFG_ROM, the top_rom tests,
                                                                                                                              top_rom_small_model and
                                                                                                                              top_rom_small_client. make
-                                                                                                                             synth, make pnr and make gate
-                                                                                                                             have not run on the ROM builds
+                                                                                                                             synth on SNO_CFG_ROM, make pnr
+                                                                                                                             and make gate on the reduced
+                                                                                                                             build with its ROM collar
 ===== ======== ====================================================== ====================================================== ==============================
 
 The 2n + 32 cycle bound from grant to result was recomputed from the

@@ -44,16 +44,33 @@ Tests left out of coverage          make coverage runs 52 of the 194 tests of th
 
                                     Of the 44 tests of the signature test, the unit tests of
                                     the sequencer, comparator, controller registers and fuse
-                                    unit on the ROM builds are covered. The 35 others are
-                                    nocov: the 28 top-level tests on the default, ROM and
-                                    reduced builds and ctrl_rom_sessions, because each
-                                    top-level build costs a Verilator build and its tests run
-                                    several times slower there, the three ROM measurements of
-                                    dv/fault for the same reason, collar_rom and
-                                    collar_rom_rinit, whose testbench build holds every ROM
-                                    form, and fuse_small_1, a third build of the fuse bench.
-                                    They have not been run under coverage, so what they reach
-                                    and the covered tests miss is not known.
+                                    unit on the ROM builds are covered, with ctrl_rom_sessions
+                                    (the ROM configuration behind the APB bench) and
+                                    top_rom_small_client (the reduced build). Together they
+                                    hit all 29 cover points of signature passes, and
+                                    ctrl_rom_sessions alone reaches the refused SIGNATURE
+                                    sessions and the stop on a ROM collar. The others are
+                                    nocov for the reasons below.
+
+                                    - The 15 top_sig tests run on the default build, whose
+                                      tests cost several times more under Verilator. Their
+                                      cover points are hit by the covered tests above. What
+                                      lines they reach beyond those tests was not measured.
+                                    - The 11 top_rom tests of the ROM sweep build, which has
+                                      no Verilator build under coverage. ctrl_rom_sessions
+                                      runs sessions of the same configuration.
+                                    - top_rom_small_model reaches nothing beyond
+                                      top_rom_small_client on the same build (measured).
+                                    - collar_rom and collar_rom_rinit, whose Verilator build
+                                      took 413 CPU seconds. Their one signature line, the
+                                      functional read of a ROM collar, is also reached by
+                                      top_rom_small_client. Their other 13 lines and 16
+                                      branches are generic collar code, not measured
+                                      against the covered tests.
+                                    - fuse_small_1 reaches nothing beyond the covered fuse
+                                      tests (measured).
+                                    - The three ROM measurements of dv/fault, on a build of
+                                      their own.
 
                                     Sixteen run on builds of their own: the four sweep builds,
                                     the reduced build, the two ports-only builds and the ring
@@ -203,7 +220,7 @@ Layout estimate                     The layout estimate of make synth moves betw
                                     +262 ps from run to run. Its worst path runs through the
                                     origin-relative write data of a collar to its macro port.
                                     The layout of the reduced build, which holds that path,
-                                    meets the clock with +900.8 ps.
+                                    meets the clock with +874.9 ps.
 Period counters                     Saturation of PERIOD_STARTED and PERIOD_SKIPPED is tested
                                     in the scheduler unit test with forced counters, not at
                                     the top level.
@@ -233,14 +250,36 @@ Reset of the ROM fault bench        In a random start state the reset synchroniz
                                     and seeds 2 to 9 run clean. Any other assertion without a
                                     reset qualifier can still see the start state at that
                                     edge.
-Signature tests left out            Not tested at the top level: the exact cycle at which a
-                                    SIG_EXPECT write meets START (ctrl_sig_regs checks it at
-                                    the register interface), a watchdog or a quiesce timeout
-                                    inside a SIGNATURE pass on a RAM collar (top_rom_pause_abort
-                                    covers them on ROM collars), and signature records that
-                                    overflow the FIFO (cmp_sig covers overflow). The hub's
-                                    mask of RESULT held and applied events for ROM collars is
-                                    checked by its assertions only.
+SIG_EXPECT write at START           top_sig_expect_start and top_sig_expect_done find the
+                                    cycle in which a write is taken from the ring, because
+                                    the register interface is not seen at the ports. They
+                                    bound it between the end of the request and the start of
+                                    the response, and the rule of section 17.4 is checked at
+                                    both ends of that window. The assertion that keeps the
+                                    table still while the controller runs was one cycle too
+                                    strict for a write decoded in the cycle in which START is
+                                    taken, which the rule executes. The write lands in the
+                                    first running cycle, before any pass reads the entry, and
+                                    the assertion now allows it.
+Idle read data of the macro model   The word that the macro model drives on its read data
+                                    outside a read is meant to change from cycle to cycle,
+                                    but the feedback of its generator is constant, so the
+                                    word stays all ones. A collar that took read data in the
+                                    wrong cycle would still be caught by the expected data
+                                    of the model, but only where the true word differs from
+                                    all ones.
+Fault measurements                  fault_detection and its eight transparent parts spend
+                                    almost all of their time simulating the design. On the
+                                    ring build a clk cycle costs about 25 us of CPU time, and
+                                    the parts run 52 million cycles, with every controller
+                                    busy for over 99 % of each part. The ring build has one
+                                    collar per controller, and the eight controllers already
+                                    test eight faults side by side, so a part cannot run
+                                    more at once. fault_detection tests up to 12 faults in a
+                                    session and is bound by the register accesses of its one
+                                    APB port. Changes to the fault bench that skip idle work
+                                    saved no time that could be told from the load of the
+                                    machine, and were not kept.
 Two-port tables in the testbench    The functional client writes on port a only, so a table of
                                     a two-port collar is loaded into the macro model directly
                                     (top_sig_not_valid) rather than through the functional
