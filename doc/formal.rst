@@ -41,8 +41,10 @@ under build/formal, with one directory and one log per task, and prints one
 line per task. A task passes only when SymbiYosys reports PASS. A timeout
 (FORMAL_TIMEOUT, 900 s), a tool error or an undecided proof fails it. A task
 named in dv/formal/xfail.list is a known failure, which is printed but not
-counted. There are 29 tasks. In the last run, ``make formal JOBS=2`` passed
-all of them in 775 s while other jobs loaded the shared 8 cores. The
+counted. There are 29 tasks. In the last run, the formal stage of ``make
+ci`` on two cores with nothing else running, all of them passed in 167 s
+(321 CPU seconds), the longest being seq.rl2 at 51 s. The task times given
+below were taken earlier, on a machine loaded well past its cores. The
 comparator proof reads the MISR unit as well, and the scheduler proof leaves
 the period timer's inputs free.
 
@@ -129,9 +131,9 @@ properties run in five tasks, one per collar type, and the seq properties
 in three, one per read latency. Their time is the longest of those tasks,
 and the collar ROM rows give the time of the ROM task alone. The cmp
 signature properties run in the sig task. For a bounded proof the depth is
-the number of cycles checked from reset. The times are those of the make
-formal run of section 2, with two tasks at a time on a machine loaded well
-beyond its 8 cores, so they are longer than on an idle machine.
+the number of cycles checked from reset. The times are those of an earlier
+make formal run with two tasks at a time on a machine loaded well beyond
+its 8 cores, so they are longer than on an idle machine.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)

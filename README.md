@@ -1,4 +1,4 @@
-# Sinoite-MBIST 1.1
+# Sinoite-MBIST 1.2
 
 Sinoite-MBIST is a memory built-in self-test and repair subsystem for the
 SRAMs of a chip. A hub takes register accesses from a JTAG TAP or an APB4
@@ -33,16 +33,15 @@ fail capture into a FIFO.
 
 ## Features
 
-Release 1.1 contains every feature of the interface specification
-(doc/interface.rst), which gives every port, register and rule. It adds
-transparent March and in-field runs with a period timer (section 16) to the
-features of release 1.0. The ROM and register-file signature test of
-section 17 (ROM collars, SIGNATURE pairs and the SIG_EXPECT table) is built
-and tested at the top level on the sweep build `SNO_CFG_ROM`, the reduced
-build and the default build. Its synthesis, layout, proofs and planted
-faults have not yet been run, and the figures of those rows below were
-measured on the RTL of release 1.1. The known weaknesses and the tests
-that make coverage leaves out are listed in doc/known_issues.rst.
+Release 1.2 contains every feature of the interface specification
+(doc/interface.rst), which gives every port, register and rule. It adds the
+ROM and register-file signature test (section 17: ROM collars, SIGNATURE
+pairs and the SIG_EXPECT table) to release 1.1, which brought transparent
+March and in-field runs with a period timer (section 16) to the features of
+release 1.0. ROM collars are placed in the sweep build `SNO_CFG_ROM` and the
+reduced build, and the default build keeps its 64 SRAM collars. The known
+weaknesses and the tests that make coverage leaves out are listed in
+doc/known_issues.rst.
 
 | Feature | Where |
 |---|---|
@@ -82,9 +81,9 @@ targets are the customer's.
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build | 3.0 ns | +530 ps slack | make synth |
-| Layout, reduced build and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +912 ps, worst hold +19.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
-| Gate-level session of the reduced build from X | every control output known after reset, session correct | clean | make gate |
+| Core clock, slow corner, full build and ROM sweep build | 3.0 ns | +339 ps and +466 ps slack | make synth |
+| Layout, reduced build with its ROM collar and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +874.9 ps, worst hold +15.6 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Gate-level session of the reduced build from X, ROM collar included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 52 tests not marked nocov | 90% each | 92.6% lines, 94.8% branches | make coverage |
 | Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
 | make ci on a clean clone | 30 minutes on two cores | 101 minutes on two cores and 44 on six before the signature test, 43 minutes on eight with it (two cores not measured) | .ci/run |
