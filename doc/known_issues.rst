@@ -36,9 +36,9 @@ that are not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 52 of the 194 tests of the list under
-                                    Verilator, which count 92.6 % of lines and 94.8 % of
-                                    branches. The 142 marked nocov in dv/tests.list run once
+Tests left out of coverage          make coverage runs 54 of the 200 tests of the list under
+                                    Verilator, which count 92.7 % of lines and 94.9 % of
+                                    branches. The 146 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
@@ -84,8 +84,8 @@ Tests left out of coverage          make coverage runs 52 of the 194 tests of th
                                     reference model and reaches no line of rtl/.
 
                                     Fourteen top-level tests ran under make coverage and
-                                    reached no line, branch or bin that the 49 covered tests
-                                    miss: top_period_skips, top_diag_stop_rand,
+                                    reached no line, branch or bin that the 49 tests then
+                                    covered miss: top_period_skips, top_diag_stop_rand,
                                     top_reload_keeps_held, top_transparent_dual_port,
                                     top_abort_after_repair, top_transparent_abort_run,
                                     top_transp_programs, top_abort_before_own,

@@ -84,11 +84,11 @@ targets are the customer's.
 | Core clock, slow corner, full build and ROM sweep build | 3.0 ns | +339 ps and +466 ps slack | make synth |
 | Layout, reduced build with its ROM collar and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +874.9 ps, worst hold +15.6 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM collar included | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 52 tests not marked nocov | 90% each | 92.6% lines, 94.8% branches | make coverage |
-| Cover points of the verification plan, transparent runs and the period timer included (same run) | every bin hit or excluded | 212 of 215 hit, 3 excluded, none missed | make coverage |
+| Line and branch coverage, the 54 tests not marked nocov | 90% each | 92.7% lines, 94.9% branches | make coverage |
+| Cover points of the verification plan, transparent runs, the period timer and signature passes included (same run) | every bin hit or excluded | 241 of 244 hit, 3 excluded, none missed | make coverage |
 | make ci on a clean clone | 30 minutes on two cores | 101 minutes on two cores and 44 on six before the signature test, 43 minutes on eight with it (two cores not measured) | .ci/run |
-| Formal proofs, 27 tasks | every task proved | 27 of 27 | make formal |
-| Planted faults, 39 rows (one removed when its line was replaced) | each killed, proved equivalent or waived, at most two waived | 32 killed, 5 equivalent, 2 waived | make mutants |
+| Formal proofs, 29 tasks | every task proved | 29 of 29 | make formal |
+| Planted faults, 49 rows (one removed when its line was replaced) | each killed, proved equivalent or waived, at most two waived | 40 killed, 7 equivalent, 2 waived | make mutants |
 
 ## Use
 
@@ -129,9 +129,10 @@ doc/verification_plan.rst.
 their versions, are listed in tools/README.rst.
 
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
-the full default build. `make pnr` lays out two parts of it, the reduced
-build of syn/sno_top_small.sv (1 controller of 2 collars, configuration
-SNO_CFG_SMALL) and the hub alone, which holds the register file macros, and
+the full default build and the ROM sweep build. `make pnr` lays out two
+parts of the design, the reduced build of syn/sno_top_small.sv (1
+controller of 3 collars, one of them a ROM, configuration SNO_CFG_SMALL)
+and the hub of the default build alone, which holds the register file macros, and
 proves each routed netlist equal to its RTL. `make gate` runs a top-level
 session with checks at the ports only on the RTL of the reduced build and
 then on its synthesized netlist from X. doc/timing.rst gives the results.
