@@ -113,35 +113,23 @@ Tests left out of coverage          make coverage runs 54 of the 200 tests of th
                                     top_resets and top_ring_retry each added at most 0.1
                                     points of lines, 0.2 of branches and one bin. The rest
                                     were not run under coverage.
-make ci on two cores                The aim is 30 minutes on a machine of two cores, and the
-                                    limit 60. Before the signature test was added, .ci/run on
-                                    a clean clone took 101 minutes on two
-                                    cores and 44 minutes on six, in two runs that overlapped
-                                    in time on one machine of eight cores (taskset). The
-                                    stages took 100 s (lint), 4 s (elab), 297 s (formal), 1 s
-                                    (access-openocd), 2,673 s (coverage), 2,558 s (test-rest)
-                                    and 448 s (mutants) on two cores, and 87, 6, 156, 1,
-                                    1,202, 962 and 220 s on six. Both runs passed all 156
-                                    tests and counted 93.7 % of lines, 95.2 % of branches and
-                                    212 of 215 bins, with 3 excluded. No run on all eight
-                                    cores alone was made. Coverage needs a Verilator build of
-                                    each covered testbench, and those builds ended 24 minutes
-                                    into the coverage stage of the two-core run. Verilator
-                                    also runs a top-level test several times slower than the
-                                    simulator, so every top-level test under coverage costs
-                                    run time. A first attempt that ran every test of the
-                                    default build under coverage was stopped after its
-                                    Verilator builds had taken 32 minutes of the two-core run,
-                                    with the top-level tests still to come at about a minute
-                                    of CPU time each. The simulator keeps no compile cache for
-                                    a run from a random start state (the .ci/run build held no
-                                    cache of the fault testbench), so each of the 18 such
-                                    tests of make test-rest compiles its testbench again. The
-                                    38 tests of the signature test, five more covered
-                                    testbench builds among them, add to both stages. With
-                                    them .ci/run took 2,558 s on eight cores (coverage
-                                    1,256 s, test-rest 884 s), and it has not been timed on
-                                    two cores since.
+make ci on two cores                The aim is 30 minutes on a machine of two cores, the limit
+                                    60 minutes and 110 CPU minutes. .ci/run on a clean clone
+                                    with an empty HOME, confined to two cores (taskset) with
+                                    nothing else running on the machine, took 2,567 s (43
+                                    minutes) and 5,081 CPU seconds (85 minutes), so the limit
+                                    and the CPU budget are met and the aim is missed by 13
+                                    minutes. The stages took 50 s (lint), 3 s (elab), 167 s
+                                    (formal), 1 s (access-openocd), 962 s (coverage), 1,222 s
+                                    (test-rest) and 158 s (mutants), and passed 200 of 200
+                                    tests. Three quarters of the CPU time is simulation of the
+                                    design: the fault measurements alone took 1,015 CPU
+                                    seconds, bound by the cycles of the design (see Fault
+                                    measurements below), and the covered top-level tests 741
+                                    CPU seconds under Verilator. The 16 Verilator builds and
+                                    the report took the other 1,074 CPU seconds of the
+                                    coverage stage, and the build of the default top-level
+                                    testbench alone 313 s of its wall time.
 =================================== ==========================================================
 
 Weaknesses

@@ -86,7 +86,7 @@ targets are the customer's.
 | Gate-level session of the reduced build from X, ROM collar included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 54 tests not marked nocov | 90% each | 92.7% lines, 94.9% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer and signature passes included (same run) | every bin hit or excluded | 241 of 244 hit, 3 excluded, none missed | make coverage |
-| make ci on a clean clone | 30 minutes on two cores | 101 minutes on two cores and 44 on six before the signature test, 43 minutes on eight with it (two cores not measured) | .ci/run |
+| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 43 minutes and 85 CPU minutes on two cores, 16 minutes on eight, so the aim is missed | .ci/run |
 | Formal proofs, 29 tasks | every task proved | 29 of 29 | make formal |
 | Planted faults, 49 rows (one removed when its line was replaced) | each killed, proved equivalent or waived, at most two waived | 40 killed, 7 equivalent, 2 waived | make mutants |
 
@@ -107,22 +107,21 @@ built once per build configuration. `make test` runs the whole list in the
 simulator and is not part of CI.
 
 The stage times of .ci/run on a clean clone with an empty HOME are listed
-below. The two runs overlapped in time on one machine of eight cores, one
-confined to two cores and the other to the remaining six (taskset). Both
-passed every check. The mutant stage has since stopped running the
-baselines of the tests marked nocov a second time. The verification plan is
-doc/verification_plan.rst.
+below, once confined to two cores (taskset) and once on all eight cores of
+the same machine, each with nothing else running. CPU is user plus system
+time, as .ci/run prints it for each stage and for the whole run. Both runs
+passed all 200 tests. The verification plan is doc/verification_plan.rst.
 
-| Stage | Two cores | Six cores |
-|---|---|---|
-| make lint | 100 s | 87 s |
-| make elab | 4 s | 6 s |
-| make formal | 297 s | 156 s |
-| make access-openocd | 1 s | 1 s |
-| make coverage | 2,673 s | 1,202 s |
-| make test-rest | 2,558 s | 962 s |
-| make mutants | 448 s | 220 s |
-| .ci/run in all, package install included | 6,089 s (101 minutes) | 2,640 s (44 minutes) |
+| Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU |
+|---|---|---|---|---|
+| make lint | 50 s | 90 s | 35 s | 86 s |
+| make elab | 3 s | 4 s | 2 s | 5 s |
+| make formal | 167 s | 321 s | 66 s | 337 s |
+| make access-openocd | 1 s | 1 s | 0 s | 0 s |
+| make coverage | 962 s | 1,904 s | 444 s | 2,233 s |
+| make test-rest | 1,222 s | 2,444 s | 381 s | 3,029 s |
+| make mutants | 158 s | 314 s | 53 s | 343 s |
+| .ci/run in all, package install included | 2,567 s (43 minutes) | 5,081 s (85 minutes) | 984 s (16 minutes) | 6,036 s (101 minutes) |
 
 `make model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
