@@ -7,25 +7,15 @@ Known Issues
 Features not built
 ==================
 
-Every feature of sections 1 to 16 of the interface specification is built
+Every feature of sections 1 to 17 of the interface specification is built
 and tested at the top level, transparent March and in-field runs (section
-16) included. Their closure steps were run on the present RTL: the
-fault-detection measurement of transparent sessions, the proofs, the
-planted faults, synthesis, layout and the gate-level run. What those runs
-do not reach is listed below.
-
-The signature test of section 17 is built and tested at the top level:
-ROM collars in the sweep build ``SNO_CFG_ROM`` and the reduced build,
-SIGNATURE pairs and the SIG_EXPECT table in transparent and in-field runs,
-and the repair chain and fuse records of builds with ROM collars. Coverage
-has no cover points of signature passes yet, and the tests that reach the
-new lines in the controller, sequencer and hub at the top level are all
-marked nocov, so make coverage does not count them. No formal task covers
-the signature pass beyond the sequencer and comparator tasks. Ten mutant
-rows (M43 to M52) were drawn over the new lines, and make synth (the
-default and the ROM build), make pnr (the reduced build with its ROM
-collar, and the hub) and make gate were run on this RTL. Their figures are
-in doc/verification_plan.rst and doc/timing.rst.
+16) and the ROM and register-file signature test (section 17) included.
+Their closure steps were run on the present RTL: the fault-detection
+measurements, the cover points, the proofs, the planted faults, synthesis
+of the default and the ROM build, layout of the reduced build with its ROM
+collar and of the hub, and the gate-level run. What those runs do not reach
+is listed below. The CAM match-line test, neighborhood-pattern-sensitive
+algorithms and shared-bus collars are not built.
 
 Failing tests and missed targets
 ================================
