@@ -105,7 +105,9 @@ buffers. Release 1.1 (``bf0f405``) was counted in the same way, because the
 figures given for it before were taken from its flat netlist.
 
 The cells of each unit in the ``SYNTH_HIERARCHY=units`` runs of release 1.1
-and of the current RTL are listed below. The flat ``make synth`` netlists
+and of the current RTL are listed below. The modules of each run's cell
+report (``cells.rpt``) were summed into these units outside the make
+targets, so no target prints this table. The flat ``make synth`` netlists
 have 319,738 and 360,130 cells.
 
 =============================  ===================  ===================  ========
