@@ -543,6 +543,18 @@ top_sig_pause                       1    X       Three pauses inside one pass gi
 top_sig_not_valid                   1    X       Entries cleared and never written, main_b on a two-port collar
 top_sig_last                        2    X       SIG_LAST over matching and failing passes, START clearing it
 top_sig_abort_edge                  1    X       RUN_ABORT moved read by read across the last read of a pass
+top_sig_cut_watchdog                1    X       Watchdog inside a SIGNATURE pass on a RAM collar: ABORTED at
+                                                 once, no record, no compare, no sweep, SIG_LAST unchanged
+top_sig_cut_quiesce                 1    X       The same for a quiesce timeout, and the next collar still run
+top_sig_fifo_fill                   1    X       38 signature records over three collars: FIFO_COUNT,
+                                                 OVERFLOW_COUNT and POP_COUNT against FAIL_COUNT, popped records
+                                                 against the model
+top_sig_expect_start                1    X       A SIG_EXPECT write moved cycle by cycle across START: BUSY or
+                                                 executed by the rule of section 17.4, the entry used exactly
+                                                 when executed
+top_sig_expect_done                 1    X       The same across DONE
+top_rom_result_hub                  1    X       ROM RESULTs (FAIL, transparent PASS, aborted) leave the ROM
+                                                 table entries and REPAIR_HELD bits, which readbacks alone set
 rom_fault_model                     1    X       The fault model of tb_rom_fault against the images and layouts
 rom_fault_detection                 1    sno_top 1,000 ROM faults drawn before the run (section 17.5 classes)
 rom_content_check                   1    sno_top 1,000 corruptions of one word of a loaded table
