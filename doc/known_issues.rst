@@ -26,26 +26,31 @@ that are not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 54 of the 200 tests of the list under
+Tests left out of coverage          make coverage runs 55 of the 200 tests of the list under
                                     Verilator, which count 92.7 % of lines and 94.9 % of
-                                    branches. The 146 marked nocov in dv/tests.list run once
+                                    branches. The 145 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
                                     Of the 44 tests of the signature test, the unit tests of
                                     the sequencer, comparator, controller registers and fuse
                                     unit on the ROM builds are covered, with ctrl_rom_sessions
-                                    (the ROM configuration behind the APB bench) and
-                                    top_rom_small_client (the reduced build). Together they
+                                    (the ROM configuration behind the APB bench),
+                                    top_rom_small_client (the reduced build) and
+                                    top_sig_pair_word (the default build). Together they
                                     hit all 29 cover points of signature passes, and
                                     ctrl_rom_sessions alone reaches the refused SIGNATURE
                                     sessions and the stop on a ROM collar. The others are
                                     nocov for the reasons below.
 
-                                    - The 15 top_sig tests run on the default build, whose
-                                      tests cost several times more under Verilator. Their
-                                      cover points are hit by the covered tests above. What
-                                      lines they reach beyond those tests was not measured.
+                                    - 14 of the 15 top_sig tests of the default build, whose
+                                      tests cost several times more under Verilator. In a
+                                      trial on the covered build, top_sig_pair_word alone
+                                      reached a branch that no covered test reaches (the
+                                      refusal of a pair word in sno_ctrl_regs), so it runs
+                                      under coverage, and the 13 others reached nothing of
+                                      their own. top_sig_fifo_fill fails under Verilator
+                                      (see Weaknesses) and was not measured.
                                     - The 11 top_rom tests of the ROM sweep build, which has
                                       no Verilator build under coverage. ctrl_rom_sessions
                                       runs sessions of the same configuration.
@@ -239,6 +244,13 @@ SIG_EXPECT write at START           top_sig_expect_start and top_sig_expect_done
                                     taken, which the rule executes. The write lands in the
                                     first running cycle, before any pass reads the entry, and
                                     the assertion now allows it.
+top_sig_fifo_fill under Verilator   top_sig_fifo_fill pops three records once 16 are due and
+                                    expects the pops to land before the FIFO is full. In the
+                                    simulator they do. Under Verilator they land after it has
+                                    filled, and the test fails its own check of that order
+                                    (FIFO_COUNT 29 and OVERFLOW_COUNT 6 against 32 and 3). The
+                                    test runs in the simulator only. Why the two simulators
+                                    place the pops differently was not traced.
 Idle read data of the macro model   The word that the macro model drives on its read data
                                     outside a read is meant to change from cycle to cycle,
                                     but the feedback of its generator is constant, so the

@@ -968,7 +968,7 @@ Content check                  FAIL for each of 1,000           make test       
                                corruptions of one word, PASS    (rom_content_check)          none
                                with none
 Line and branch coverage       90 % of rtl/ each                make coverage                92.7 % of lines, 94.9 % of
-                                                                                             branches over 54 of the 200
+                                                                                             branches over 55 of the 200
                                                                                              tests
 Cover points                   Every bin hit or excluded        make coverage                241 of 244 hit, 3 excluded,
                                                                                              none missed
@@ -1065,11 +1065,11 @@ overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
 its own build.
 
-``make coverage`` is part of ``make ci`` and runs 54 of the 200 tests: the
+``make coverage`` is part of ``make ci`` and runs 55 of the 200 tests: the
 unit tests but those of the collar and transparent comparator testbenches,
 six unit tests that reach nothing the others miss and tb_model_check, the
-ROM sessions of ctrl_rom_sessions, 24 tests of the default top-level build
-and top_rom_small_client on the reduced build. ``make ci`` runs the 146
+ROM sessions of ctrl_rom_sessions, 25 tests of the default top-level build
+and top_rom_small_client on the reduced build. ``make ci`` runs the 145
 tests marked ``nocov`` once in the simulator (``make test-rest``), so every
 test of the list runs once per CI run, and ``make test`` runs the whole list
 in the simulator outside CI. A top-level test runs several times slower
@@ -1078,8 +1078,8 @@ evaluates every collar in every cycle, and each Verilator build of a
 testbench costs minutes of CPU time. The covered set is therefore the one
 that met the targets of section 6 at release 1.1, less the tests that
 reached no line, branch or bin that the rest miss (``make cov-unique``
-lists the points that only the named tests reach), with the two signature
-tests that alone reach some of the signature cover points. doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
+lists the points that only the named tests reach), with the three signature
+tests that alone reach some signature cover point or branch. doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
 taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
@@ -1229,7 +1229,7 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 146 tests marked nocov (doc/known_issues.rst),
+Coverage                             make coverage leaves out the 145 tests marked nocov (doc/known_issues.rst),
                                      so code that only they reach, among them the sweep, reduced, ports-only and
                                      ring builds, is not counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.

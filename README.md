@@ -84,7 +84,7 @@ targets are the customer's.
 | Core clock, slow corner, full build and ROM sweep build | 3.0 ns | +339 ps and +466 ps slack | make synth |
 | Layout, reduced build with its ROM collar and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +874.9 ps, worst hold +15.6 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM collar included | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 54 tests not marked nocov | 90% each | 92.7% lines, 94.9% branches | make coverage |
+| Line and branch coverage, the 55 tests not marked nocov | 90% each | 92.7% lines, 94.9% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer and signature passes included (same run) | every bin hit or excluded | 241 of 244 hit, 3 excluded, none missed | make coverage |
 | make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 43 minutes and 85 CPU minutes on two cores, 16 minutes on eight, so the aim is missed | .ci/run |
 | Formal proofs, 29 tasks | every task proved | 29 of 29 | make formal |
