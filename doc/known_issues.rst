@@ -117,7 +117,9 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     minutes. The stages took 50 s (lint), 3 s (elab), 167 s
                                     (formal), 1 s (access-openocd), 962 s (coverage), 1,222 s
                                     (test-rest) and 158 s (mutants), and passed 200 of 200
-                                    tests. Three quarters of the CPU time is simulation of the
+                                    tests. The run was made before top_sig_pair_word moved
+                                    from the simulator to make coverage, where it runs in
+                                    22 s. Three quarters of the CPU time is simulation of the
                                     design: the fault measurements alone took 1,015 CPU
                                     seconds, bound by the cycles of the design (see Fault
                                     measurements below), and the covered top-level tests 741

@@ -110,7 +110,9 @@ The stage times of .ci/run on a clean clone with an empty HOME are listed
 below, once confined to two cores (taskset) and once on all eight cores of
 the same machine, each with nothing else running. CPU is user plus system
 time, as .ci/run prints it for each stage and for the whole run. Both runs
-passed all 200 tests. The verification plan is doc/verification_plan.rst.
+passed all 200 tests. They were made before top_sig_pair_word moved from
+the simulator to make coverage, where it runs in 22 s. The verification
+plan is doc/verification_plan.rst.
 
 | Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU |
 |---|---|---|---|---|
