@@ -119,7 +119,11 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     (test-rest) and 158 s (mutants), and passed 200 of 200
                                     tests. The run was made before top_sig_pair_word moved
                                     from the simulator to make coverage, where it runs in
-                                    22 s. Three quarters of the CPU time is simulation of the
+                                    22 s. The 111 minutes measured on two cores before came
+                                    from runs that overlapped in time. Run alone on eight
+                                    cores, the tree before the present test speed-ups took
+                                    1,122 s and 7,348 CPU seconds with 194 tests, against
+                                    984 s and 6,036 CPU seconds now with 200. Three quarters of the CPU time is simulation of the
                                     design: the fault measurements alone took 1,015 CPU
                                     seconds, bound by the cycles of the design (see Fault
                                     measurements below), and the covered top-level tests 741
