@@ -26,6 +26,9 @@ package sno_pkg;
   localparam int unsigned MISR_STEP = 16;
   localparam int unsigned MISR_MAX_W = MAX_WIDTH;
   localparam int unsigned SIG_WORDS = (MISR_MAX_W + 31) / 32;
+  localparam int unsigned MIN_CAM_ENTRIES = 16;
+  localparam int unsigned MAX_CAM_ENTRIES = 128;
+  localparam int unsigned MAX_CAM_SL = 3;
 
   localparam int unsigned ADDR_W = 14;
   localparam int unsigned DEPTH_W = 15;
@@ -55,6 +58,9 @@ package sno_pkg;
   localparam int unsigned OTP_ADDR_W = 10;
   localparam int unsigned OTP_DATA_W = 32;
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned CAM_ADDR_W = 7;
+  // Widest CAM response word: match lines, encoded entry, hit and multi-hit
+  localparam int unsigned CAM_RSP_MAX = MAX_CAM_ENTRIES + CAM_ADDR_W + 2;
 
   // ==========================================================================
   // Network timing
@@ -74,13 +80,19 @@ package sno_pkg;
   // Configuration
   // ==========================================================================
 
-  // Codes 4 to 7 are undefined and rejected by cfg_check.
+  // Codes 5 to 7 are undefined and rejected by cfg_check.
   typedef enum logic [2:0] {
     PORT_SP  = 3'd0,
     PORT_2P  = 3'd1,
     PORT_DP  = 3'd2,
-    PORT_ROM = 3'd3
+    PORT_ROM = 3'd3,
+    PORT_CAM = 3'd4
   } sno_port_type_e;
+
+  // A CAM entry holds these values in the fields that do not apply to it:
+  // mux MUX_NONE, row_perm perm_none() and mirror MIRROR_NONE.
+  localparam logic [MUX_W-1:0] MUX_NONE = '0;
+  localparam logic MIRROR_NONE = 1'b0;
 
   // Logical row bit i is driven by physical row bit row_perm[i].
   typedef logic [ROW_W-1:0][PERM_W-1:0] sno_row_perm_t;
@@ -115,6 +127,11 @@ package sno_pkg;
     sno_row_perm_t perm;
     for (int i = 0; i < ROW_W; i++) perm[i] = PERM_W'(i);
     return perm;
+  endfunction
+
+  // The scramble value of a CAM entry: no row bit is moved
+  function automatic sno_row_perm_t perm_none();
+    return perm_identity();
   endfunction
 
   function automatic sno_row_perm_t perm_swap(int unsigned a, int unsigned b);
@@ -163,6 +180,14 @@ package sno_pkg;
     return entry;
   endfunction
 
+  // CAM collar of the given entries, word width and search latency
+  function automatic sno_collar_cfg_t cam_entry(int unsigned entries, int unsigned width,
+                                                int unsigned latency, int unsigned weight);
+    return collar_entry(PORT_CAM, entries, width, latency, int'(MUX_NONE), perm_none(), MIRROR_NONE,
+                        weight);
+  endfunction
+
+  // Physical rows; a CAM (mux none) has one row per entry.
   function automatic int unsigned collar_rows(sno_collar_cfg_t entry);
     return int'(entry.depth) >> clog2(int'(entry.mux));
   endfunction
@@ -182,6 +207,24 @@ package sno_pkg;
     return mask;
   endfunction
 
+  // CAM collars of a build, bit i for collar i
+  function automatic logic [MAX_COLLARS-1:0] cam_collars(sno_cfg_t cfg);
+    logic [MAX_COLLARS-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
+      mask[i] = cfg.collar[i].port_type == PORT_CAM;
+    end
+    return mask;
+  endfunction
+
+  // Collars without a repair register (ROM and CAM), bit i for collar i. The
+  // repair chain passes them by, no fuse record is owed for them and their
+  // repair table entry changes only by readbacks. Every unit takes this mask
+  // from here.
+  function automatic logic [MAX_COLLARS-1:0] norepair_collars(sno_cfg_t cfg);
+    return rom_collars(cfg) | cam_collars(cfg);
+  endfunction
+
   function automatic int unsigned rom_count(sno_cfg_t cfg);
     logic [MAX_COLLARS-1:0] mask;
     int unsigned count;
@@ -189,6 +232,82 @@ package sno_pkg;
     count = 0;
     for (int i = 0; i < int'(MAX_COLLARS); i++) count += int'(mask[i]);
     return count;
+  endfunction
+
+  function automatic int unsigned cam_count(sno_cfg_t cfg);
+    logic [MAX_COLLARS-1:0] mask;
+    int unsigned count;
+    mask  = cam_collars(cfg);
+    count = 0;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) count += int'(mask[i]);
+    return count;
+  endfunction
+
+  // ==========================================================================
+  // CAM response word
+  // ==========================================================================
+
+  // A search returns, as read data of latency SL, match line e in bit e for
+  // e < n, then the encoded lowest matching entry (cam_addr_bits(n) bits, zero
+  // without a hit), then hit, then multi-hit.
+  function automatic int unsigned cam_addr_bits(int unsigned entries);
+    return clog2(entries);
+  endfunction
+
+  function automatic int unsigned cam_rsp_width(int unsigned entries);
+    return entries + cam_addr_bits(entries) + 2;
+  endfunction
+
+  // Bits a read or search of the collar is compared over
+  function automatic int unsigned cmp_width(sno_collar_cfg_t entry);
+    if (entry.port_type == PORT_CAM) return cam_rsp_width(int'(entry.depth));
+    return int'(entry.width);
+  endfunction
+
+  // Expected match pattern of a search, with the index i in the address field
+  typedef enum logic [1:0] {
+    CAM_ALL  = 2'd0,
+    CAM_NONE = 2'd1,
+    CAM_LOW  = 2'd2,
+    CAM_HIGH = 2'd3
+  } sno_cam_mode_e;
+
+  // Response word of a good CAM of the given entries for a pattern:
+  // ALL entries 0 to n-1, NONE no entry, LOW(i) entries 0 to i, HIGH(i)
+  // entries i to n-1
+  function automatic logic [DATA_W-1:0] cam_expect(sno_cam_mode_e mode, logic [ADDR_W-1:0] index,
+                                                   logic [DEPTH_W-1:0] entries);
+    logic        [MAX_CAM_ENTRIES-1:0] lines;
+    logic        [     CAM_ADDR_W-1:0] lowest;
+    logic        [         DATA_W-1:0] word;
+    int unsigned                       count;
+    int unsigned                       abits;
+    lines  = '0;
+    lowest = '0;
+    count  = 0;
+    for (int e = 0; e < int'(MAX_CAM_ENTRIES); e++) begin
+      if (DEPTH_W'(e) < entries) begin
+        unique case (mode)
+          CAM_ALL:  lines[e] = 1'b1;
+          CAM_LOW:  lines[e] = ADDR_W'(e) <= index;
+          CAM_HIGH: lines[e] = ADDR_W'(e) >= index;
+          default:  lines[e] = 1'b0;
+        endcase
+      end
+    end
+    for (int e = int'(MAX_CAM_ENTRIES) - 1; e >= 0; e--) begin
+      if (lines[e]) lowest = CAM_ADDR_W'(e);
+      count += int'(lines[e]);
+    end
+    abits = cam_addr_bits(int'(entries));
+    word  = '0;
+    for (int b = 0; b < int'(DATA_W); b++) begin
+      if (b < int'(entries)) word[b] = lines[b];
+      else if (b < int'(entries) + int'(abits)) word[b] = lowest[b-int'(entries)];
+      else if (b == int'(entries) + int'(abits)) word[b] = count != 0;
+      else if (b == int'(entries) + int'(abits) + 1) word[b] = count > 1;
+    end
+    return word;
   endfunction
 
   // ==========================================================================
@@ -421,12 +540,34 @@ package sno_pkg;
     return cfg;
   endfunction
 
+  // CAM collars at the corners of their ranges beside RAM and ROM collars:
+  // 16 x 8 at SL 1, 48 x 9 at SL 3 and 128 x 144 at SL 2
+  function automatic sno_cfg_t cam_cfg();
+    sno_cfg_t cfg;
+    for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
+    cfg.num_ctrl = 4'd2;
+    cfg.collars_per_ctrl = 5'd3;
+    cfg.ring_stages = 2'd1;
+    cfg.spare_rows = 3'd2;
+    cfg.spare_cols = 2'd1;
+    cfg.fail_list = 5'd4;
+    cfg.collar[0] = cam_entry(16, 8, 1, 1);
+    cfg.collar[1] = collar_entry(PORT_SP, 1536, 72, 2, 4, perm_reverse(7), 1'b0, 4);
+    cfg.collar[2] =
+        rom_entry(64, 8, 1, 4, perm_swap(0, 1), 1'b1, sno_rom_pkg::SNO_TOP_CAM_SIG_D64_W8);
+    cfg.collar[3] = cam_entry(48, 9, 3, 1);
+    cfg.collar[4] = cam_entry(128, 144, 2, 4);
+    cfg.collar[5] = collar_entry(PORT_DP, 1024, 32, 3, 8, perm_swap(0, 1), 1'b1, 3);
+    return cfg;
+  endfunction
+
   localparam sno_cfg_t SNO_CFG_EDGE = edge_cfg();
   localparam sno_cfg_t SNO_CFG_RING = ring_cfg();
   localparam sno_cfg_t SNO_CFG_MIN = min_cfg();
   localparam sno_cfg_t SNO_CFG_MAX = max_cfg();
   localparam sno_cfg_t SNO_CFG_ROM = rom_cfg();
   localparam sno_cfg_t SNO_CFG_SMALL = small_cfg();
+  localparam sno_cfg_t SNO_CFG_CAM = cam_cfg();
 
   // ==========================================================================
   // Signature width
@@ -461,14 +602,34 @@ package sno_pkg;
     CFG_BAD_FAIL_LIST    = 10,
     CFG_STRAY_SIGNATURE  = 11,
     CFG_WIDE_SIGNATURE   = 12,
-    CFG_NO_CHAIN         = 13
+    CFG_NO_CHAIN         = 13,
+    CFG_BAD_CAM_ENTRIES  = 14,
+    CFG_CAM_MUX          = 15,
+    CFG_CAM_SCRAMBLE     = 16,
+    CFG_CAM_MIRROR       = 17
   } sno_cfg_check_e;
+
+  // A CAM entry: entries, width and search latency in their ranges, mux,
+  // scramble and mirror at none, no ROM constant
+  function automatic sno_cfg_check_e cfg_check_cam(sno_collar_cfg_t entry);
+    if (entry.depth < DEPTH_W'(MIN_CAM_ENTRIES) || entry.depth > DEPTH_W'(MAX_CAM_ENTRIES))
+      return CFG_BAD_CAM_ENTRIES;
+    if (entry.width < WIDTH_W'(MIN_WIDTH) || entry.width > WIDTH_W'(MAX_WIDTH))
+      return CFG_BAD_WIDTH;
+    if (entry.latency < 2'd1) return CFG_BAD_LATENCY;
+    if (entry.mux != MUX_NONE) return CFG_CAM_MUX;
+    if (entry.row_perm != perm_none()) return CFG_CAM_SCRAMBLE;
+    if (entry.mirror != MIRROR_NONE) return CFG_CAM_MIRROR;
+    if (entry.rom_signature != '0) return CFG_STRAY_SIGNATURE;
+    return CFG_OK;
+  endfunction
 
   function automatic sno_cfg_check_e cfg_check_collar(sno_collar_cfg_t entry);
     int unsigned rows;
     int unsigned free_bits;
     logic [ROW_W-1:0] seen;
-    if (entry.port_type > PORT_ROM) return CFG_BAD_PORT_TYPE;
+    if (entry.port_type > PORT_CAM) return CFG_BAD_PORT_TYPE;
+    if (entry.port_type == PORT_CAM) return cfg_check_cam(entry);
     if (entry.depth < DEPTH_W'(MIN_DEPTH) || entry.depth > DEPTH_W'(MAX_DEPTH))
       return CFG_BAD_DEPTH;
     if (entry.width < WIDTH_W'(MIN_WIDTH) || entry.width > WIDTH_W'(MAX_WIDTH))
@@ -517,10 +678,8 @@ package sno_pkg;
     end
 
     // The repair chain needs at least one stage.
-    chain_collars = 0;
-    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
-      if (cfg.collar[i].port_type != PORT_ROM) chain_collars++;
-    end
+    chain_collars = int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl);
+    for (int i = 0; i < int'(MAX_COLLARS); i++) chain_collars -= int'(norepair_collars(cfg) [i]);
     if (chain_collars == 0) return CFG_NO_CHAIN;
     return CFG_OK;
   endfunction
@@ -824,15 +983,20 @@ package sno_pkg;
   } sno_wmask_e;
 
   typedef struct packed {
-    sno_bg_e    bg;
-    logic [3:0] intra_k;
-    logic       row_parity;
-    logic       col_parity;
-    logic       invert;
-    sno_wmask_e wmask;
-    logic       mirror_en;
-    logic       transp;
-    logic       origin;
+    sno_bg_e       bg;
+    logic [3:0]    intra_k;
+    logic          row_parity;
+    logic          col_parity;
+    logic          invert;
+    sno_wmask_e    wmask;
+    logic          mirror_en;
+    logic          transp;
+    logic          origin;
+    // CAM operations: valid bit of a test write; pattern of a search; for a
+    // search, the key is the word with bit addr inverted (M3 of CAM-ML)
+    logic          cam_valid;
+    sno_cam_mode_e cam_mode;
+    logic          cam_flip;
   } sno_desc_t;
 
   // Transparent flip mask F of a pair on a collar of the given width: all
@@ -951,6 +1115,7 @@ package sno_pkg;
   // ==========================================================================
 
   typedef struct packed {
+    logic                cam;
     logic                signature;
     logic                intermittent;
     logic                port;
@@ -987,15 +1152,38 @@ package sno_pkg;
     logic [MAX_SPARE_COLS-1:0][BIT_W-1:0] col_io;
   } sno_red_t;
 
+  // CAM macro: write port (entry, word, valid bit; whole-entry writes) and
+  // search port (key). The same fields serve the functional request, where
+  // we and se are the write and search requests.
+  typedef struct packed {
+    logic                  we;
+    logic [CAM_ADDR_W-1:0] entry;
+    logic [DATA_W-1:0]     word;
+    logic                  valid;
+    logic                  se;
+    logic [DATA_W-1:0]     key;
+  } sno_cam_req_t;
+
+  // Search outputs, SL cycles after the search: match lines, lowest matching
+  // entry (zero without a hit), hit and multi-hit
+  typedef struct packed {
+    logic [MAX_CAM_ENTRIES-1:0] match;
+    logic [CAM_ADDR_W-1:0]      addr;
+    logic                       hit;
+    logic                       multi;
+  } sno_cam_rsp_t;
+
   typedef struct packed {
     sno_mem_port_t a;
     sno_mem_port_t b;
     sno_red_t      red;
+    sno_cam_req_t  cam;
   } sno_mem_req_t;
 
   typedef struct packed {
     logic [DATA_W-1:0] rdata_a;
     logic [DATA_W-1:0] rdata_b;
+    sno_cam_rsp_t      cam;
   } sno_mem_rsp_t;
 
   typedef struct packed {
@@ -1006,9 +1194,12 @@ package sno_pkg;
     logic [DATA_W-1:0] bwe;
   } sno_fn_port_t;
 
+  // A CAM collar takes functional writes and searches on cam; gnt_a grants
+  // a write and gnt_b a search.
   typedef struct packed {
     sno_fn_port_t a;
     sno_fn_port_t b;
+    sno_cam_req_t cam;
   } sno_fn_req_t;
 
   typedef struct packed {
@@ -1016,6 +1207,7 @@ package sno_pkg;
     logic              gnt_b;
     logic [DATA_W-1:0] rdata_a;
     logic [DATA_W-1:0] rdata_b;
+    sno_cam_rsp_t      cam;
   } sno_fn_rsp_t;
 
   // ==========================================================================

@@ -8,6 +8,11 @@
 // when this file differs from what the script makes of them.
 package sno_rom_pkg;
 
+  // rtl/builds/sno_top_cam.roms: M = 144 (widest collar 144)
+  // x^144 + x^11 + x^2 + x + 1
+  // dv/tests/cases/rom_d64_w8.hex, depth 64, width 8
+  localparam logic [143:0] SNO_TOP_CAM_SIG_D64_W8 = 144'h0009cc343a2711ad76e19d9eea81afbeb0df;
+
   // rtl/builds/sno_top_rom.roms: M = 144 (widest collar 144)
   // x^144 + x^11 + x^2 + x + 1
   // dv/tests/cases/rom_d64_w8.hex, depth 64, width 8
