@@ -69,8 +69,9 @@ Collar i belongs to controller ``i / collars_per_ctrl`` with local index
 ============= =============== ================================================
 Field         Range           Meaning
 ============= =============== ================================================
-port_type     SP, 2P, DP, ROM Single-port, 1R1W two-port, true dual-port,
-                              read-only (section 17.1)
+port_type     SP, 2P, DP,     Single-port, 1R1W two-port, true dual-port,
+              ROM, CAM        read-only (section 17.1), content-addressable
+                              (section 18.1)
 depth         64 to 16,384    Words, a multiple of mux
 width         8 to 144        Data bits
 latency       1 to 3          Read latency RL in clk cycles
@@ -134,7 +135,8 @@ fn_rsp_o          out   fn_rsp_t    Functional grant and read data
 quiesce_req_o     out   N           Quiesce request per collar
 quiesce_ack_i     in    N           Quiesce acknowledge per collar
 mem_req_o         out   mem_req_t   Macro port per collar
-mem_rsp_i         in    mem_rsp_t   Macro read data per collar
+mem_rsp_i         in    mem_rsp_t   Macro read data and CAM search outputs
+                                    per collar
 ================= ===== =========== ==========================================
 
 The nets of sno_top listed below may be observed by a testbench, and the
@@ -1174,6 +1176,7 @@ Word   Bits   Field            Meaning
 1      27     intermittent     Repeat reads disagreed
 1      28     signature        Signature fail of a transparent pair or of a
                                signature pass (sections 16.5 and 17.5)
+1      29     cam              Failing search of a CAM collar (section 18.6)
 1      31     valid            1 when the pop removed a record
 ====== ====== ================ =============================================
 
@@ -1745,7 +1748,7 @@ their rom_signature from it. make lint fails when that file differs from
 what the script makes of the manifests and their images.
 
 cfg_check also applies the rules listed below, and stops elaboration with
-the rule number given. Port type codes 4 to 7 are rejected by rule 4.
+the rule number given. Port type codes 5 to 7 are rejected by rule 4.
 
 ==== ======================= ==================================================
 Rule Name                    Rejected configuration
@@ -2028,3 +2031,325 @@ A wrong constant therefore fails every session that admits the collar.
 The reduced build for layout and gate-level simulation (``SNO_CFG_SMALL``)
 has a third collar, a ROM of 1,024 words of 32 bits at RL 2 with mux 8, so
 synthesis, layout and the gate-level run cover a ROM collar.
+
+CAM match-line test
+===================
+
+A CAM collar connects a binary content-addressable memory. Each entry holds
+a word and a valid bit, and a search compares a key with every valid entry
+at once and raises one match line per entry. The collar tests it with one
+built-in algorithm, CAM-ML, at one operation per cycle. A build and a
+session with no CAM collar behave exactly as the rest of this document
+says.
+
+CAM collars
+-----------
+
+A collar entry with port_type CAM (code 4) describes a CAM. Its fields have
+the meanings and ranges listed below.
+
+============= ================= ==============================================
+Field         Range             Meaning
+============= ================= ==============================================
+depth         16 to 128         Entries n, any value in the range
+width         8 to 144          Word bits w
+latency       1 to 3            Search latency SL in clk cycles
+mux           MUX_NONE (0)      Does not apply
+row_perm      ``perm_none()``   Does not apply; the identity permutation
+mirror        MIRROR_NONE (0)   Does not apply
+weight        0 to 255          Power weight
+rom_signature 0                 Does not apply
+============= ================= ==============================================
+
+Entries are addressed by index in physical row order, so a CAM has n rows
+and no column positions. ``sno_pkg::cam_entry(n, w, SL, weight)`` makes such
+an entry. The spare counts of the build do not apply to a CAM, and the width
+of a CAM counts toward M (section 16.5) as every collar's does.
+
+cfg_check applies the rules listed below to a CAM entry, in this order, and
+stops elaboration with the rule number given. Port type codes 5 to 7 are
+rejected by rule 4. Rules 5, 8 and 9 do not apply to a CAM entry.
+
+==== ======================= ==================================================
+Rule Name                    Rejected CAM entry
+==== ======================= ==================================================
+14   CFG_BAD_CAM_ENTRIES     depth outside 16 to 128
+6    CFG_BAD_WIDTH           width outside 8 to 144
+7    CFG_BAD_LATENCY         latency 0
+15   CFG_CAM_MUX             mux other than MUX_NONE
+16   CFG_CAM_SCRAMBLE        row_perm other than ``perm_none()``
+17   CFG_CAM_MIRROR          mirror other than MIRROR_NONE
+11   CFG_STRAY_SIGNATURE     nonzero rom_signature
+==== ======================= ==================================================
+
+Rule 13 counts a CAM collar as a ROM collar, because neither has a repair
+register. ``sno_pkg::norepair_collars(CFG)`` gives the collars of a build
+without a repair register (ROM and CAM), and every unit takes that mask
+from it. ``rom_collars`` and ``cam_collars`` give the two kinds alone.
+
+Macro and functional ports
+--------------------------
+
+The CAM macro has a write port and a search port. They are carried by the
+``cam`` fields of ``sno_mem_req_t`` and ``sno_mem_rsp_t``, which are sized
+by the package's maxima as the other fields are. The fields are listed
+below.
+
+========================= ====================================================
+Field                     Meaning
+========================= ====================================================
+req.cam.we                Write entry ``entry`` in this cycle
+req.cam.entry             Entry index, 7 bits
+req.cam.word              Word to store, bits at and above w zero
+req.cam.valid             Valid bit to store. Writes are whole-entry writes
+req.cam.se                Search in this cycle
+req.cam.key               Key, bits at and above w zero
+rsp.cam.match             Match line e in bit e for e < n, SL cycles after
+                          the search
+rsp.cam.addr              Lowest matching entry, zero without a hit
+rsp.cam.hit               At least one match line is high
+rsp.cam.multi             Two or more match lines are high
+========================= ====================================================
+
+A search sees every write of an earlier cycle. A write and a search in the
+same cycle are allowed and the search sees the old content. The search
+outputs are undefined in cycles other than SL cycles after a search. A CAM
+collar holds ``a``, ``b`` and ``red`` of its macro port at zero. Every other
+collar holds ``cam`` at zero and ignores ``rsp.cam``.
+
+Each key bit b drives a true search line (key bit) and a complement search
+line (its inverse). The lines are laid out interleaved: true 0,
+complement 0, true 1, complement 1 and so on. A compare cell storing d
+discharges its match line when d is 0 and the true line is high, or when d
+is 1 and the complement line is high. The macro model of the testbench and
+its fault list use this layout.
+
+A functional client reaches both ports through the ``cam`` field of
+``sno_fn_req_t`` with request and grant, as section 9.3 says for a RAM. The
+uses are listed below.
+
+=================== ===========================================================
+Field               Use
+=================== ===========================================================
+fn_req.cam.we       Write request, granted by fn_rsp.gnt_a in the same cycle
+fn_req.cam.se       Search request, granted by fn_rsp.gnt_b in the same cycle
+fn_req.cam (rest)   Passed to the macro when granted
+fn_rsp.cam          The macro's search outputs, with no added latency
+fn_req.a, fn_req.b  Never granted and never reach the macro
+=================== ===========================================================
+
+Grants stop while a controller owns the collar, and ownership is granted
+once the searches in flight have returned, as for reads (section 9.1). A CAM
+collar has no repair register, so chain_o is chain_i, the chain strobes are
+ignored, ``tbus_rsp.repair`` is zero and a ``repair_we`` is dropped.
+
+Test bus
+--------
+
+A CAM operation is a test bus operation of port a (``tbus_req.op``) with
+the descriptor fields listed below. ``tbus_req.pair`` and the origin bit are
+never used on a CAM collar. A paired operation, an origin operation or a
+``repair_we`` sent to a CAM collar is a fault of the controller, which the
+collar drops and its assertions report.
+
+============ ====================================================================
+Field        Meaning
+============ ====================================================================
+cam_valid    Valid bit of a test write
+cam_mode     Expected pattern of a search (``sno_cam_mode_e``): ALL (0), NONE
+             (1), LOW (2) for entries 0 to i, HIGH (3) for entries i to n − 1
+cam_flip     For a search, invert key bit i
+============ ====================================================================
+
+A test write (``en`` and ``we``) stores the word that sno_bg makes of the
+descriptor at the collar's width with no mirroring, with valid bit
+``cam_valid``, in entry ``addr``. A search (``en`` without ``we``) uses that
+word as key, with bit ``addr`` inverted when ``cam_flip`` is set. For a
+search, ``addr`` holds the index i of the pattern, or the inverted bit b.
+The words CAM-ML uses are made as listed below.
+
+=========================== ====================================================
+Word                        Descriptor
+=========================== ====================================================
+0101… (bit 0 is 0)          bg INTRA, intra_k 1
+1010…                       bg INTRA, intra_k 1, invert
+all zeros                   bg SOLID
+all ones                    bg SOLID, invert
+complement C of W           W's descriptor with invert toggled
+=========================== ====================================================
+
+Response word
+-------------
+
+The collar registers the macro's search outputs in stage S4+SL and drives
+them on ``tbus_rsp.rdata`` as read data of latency SL, with ``rvalid`` as
+for a read. The response word of a CAM of n entries has the layout listed
+below, where A = ``cam_addr_bits(n)`` = ceil(log2 n). Its width
+``cam_rsp_width(n)`` = n + A + 2 is at most 137 bits, and the bits above it
+are zero.
+
+=============== ============================================================
+Bits            Field
+=============== ============================================================
+n−1:0           Match line e in bit e
+n+A−1:n         Lowest matching entry, zero without a hit
+n+A             hit
+n+A+1           multi-hit
+=============== ============================================================
+
+The controller builds the expected word of the same layout in its
+expected-data path from ``cam_mode`` and ``addr`` (``sno_pkg::cam_expect``).
+The expected lowest entry is the lowest entry of the pattern, hit is set
+when the pattern holds an entry and multi-hit when it holds two or more.
+The comparator compares the two over ``cmp_width(entry)`` bits at alignment
+SL as it compares a read, so the collar adds no logic to its response path.
+
+CAM-ML
+------
+
+CAM-ML runs over four background words W in the order 0101…, 1010…, all
+zeros and all ones, with C the complement of W and e_b the word with only
+bit b set. Its elements are listed below. LOW(−1) and HIGH(n) are issued as
+NONE.
+
+======= ============================================================ =============
+Element Operations                                                   Words
+======= ============================================================ =============
+M1      ⇑ i: w W (valid)                                             all four
+M2      s(W) → ALL, i = 0                                            all four
+M3      for b = 0 to w − 1: s(W ⊕ e_b) → NONE, addr = b              all four
+M4      ⇑ i: w C, s(C) → LOW(i), s(W) → HIGH(i + 1)                  solid only
+M5      ⇓ i: w W, s(W) → HIGH(i), s(C) → LOW(i − 1)                  solid only
+M6      ⇑ i: w invalid, s(W) → HIGH(i + 1)                           solid only
+======= ============================================================ =============
+
+CAM-ML therefore issues (n + w + 1) operations for each alternating word
+and (9n + w + 1) for each solid word, 20n + 4w + 4 in all, on consecutive
+cycles with no idle cycle at element or word changes. It ends with every
+entry invalid. The operations carry element 0 to 5 for M1 to M6, the
+operation index within the element (0 to 2), pair 0 to 3 for the word in
+the order above, and the word's background code. The entry index is used
+directly, so the scramble table and the SESSION scramble bit do not change
+it.
+
+A CAM collar of MASK runs CAM-ML exactly once in every normal session that
+admits it (normal and power-on runs), whatever March pairs the list holds.
+The pair list sets no pair_na or interact_na for it. In a transparent
+session, an in-field run or a period of the timer, a CAM collar is not
+applicable: it is granted and released, receives no operation and its
+RESULT has pair_na set. A session refused at START admits no collar, CAM
+collars included (section 17.3 for SIGNATURE in a normal session).
+
+From GRANT to RESULT, a CAM collar of n entries and w bits at SL 2 takes at
+most 20n + 4w + 32 cycles.
+
+Fail records and diagnosis
+--------------------------
+
+A search whose response word differs from the expected one in any bit below
+``cmp_width`` makes exactly one fail record. It has cam set (word 1 bit 29),
+row = the search's ``addr`` (the entry i, or the bit b of an M3 search),
+col 0, first_bit, last_bit and bit_count over the response word, and the
+element, operation, pair and background of the search, with port 0. The
+lowest and highest wrong match lines therefore name entries directly, and
+bits at and above n show a wrong address, hit or multi-hit. A CAM record
+counts in FAIL_COUNT and goes to the FIFO or OVERFLOW_COUNT as any fail
+does. BIRA takes no CAM input.
+
+DIAG_STOP counts CAM records. When a record makes FAIL_COUNT equal to
+DIAG_STOP, the controller stops after the failing search and the operations
+already issued, and RESUME continues with the next operation. RESUME_POINT
+holds the pair (word), element, repeat 0 and operation of that operation,
+and RESUME_ADDR its entry or bit index. A resume with the restart enable set
+acts as a plain resume. The repeat-read filter does not apply, so every
+search is issued once.
+
+Pauses, aborts and the invalidate sweep
+---------------------------------------
+
+PAUSE stops issue as section 8 says and keeps the collar owned. RESUME
+continues with the next operation.
+
+An ABORT, an ABORT_COLLAR (QUIESCE_TIMEOUT included) or a watchdog ABORT
+ends CAM-ML at the next operation. The sequencer then issues the invalidate
+sweep: a write with cam_valid 0 to every entry, 0 to n − 1, one per cycle.
+The sweep ignores PAUSE, RESUME and a second abort, as the restore sweep of
+section 16.7 does. The controller drains the collar and sends the RESULT
+with verdict ABORTED and the reason of the first abort taken. The sweep adds
+at most n + 8 cycles to the error bound of section 13. A functional client
+therefore never finds test words as valid entries after a completed or
+aborted run.
+
+A core reset in the middle of CAM-ML leaves the content undefined, as it
+leaves a RAM's. No sweep runs, and the client must clear its CAM after such
+a reset.
+
+Results, repair and fuses
+-------------------------
+
+The RESULT of a granted CAM collar has the fields listed below.
+
+============ ==================================================================
+Field        Value
+============ ==================================================================
+verdict      PASS when no search failed, FAIL when one did, ABORTED after an
+             abort
+bira         NONE
+error        NONE, or the reason of the abort
+pair_na      1 in a transparent session, in-field run or timer period, else 0
+interact_na  0
+diagnostic   0
+held         0
+transparent  1 in a transparent session, 0 otherwise
+readback     0
+ALLOC        The entry of the grant, with no allocation
+============ ==================================================================
+
+A CAM collar runs no verify pass, and the hub never writes its repair table
+entry from a RESULT. The repair table, fuse and chain rules for ROM collars
+(section 17.7) apply to CAM collars unchanged, with R the number of collars
+without a repair register: no chain stage, no fuse record owed, a record
+naming a CAM collar is bad, and REPAIR_HELD set only by readbacks.
+
+Errors
+------
+
+The CAM cases and their outcomes are listed below.
+
+================================================ ===============================
+Condition                                        Outcome
+================================================ ===============================
+Wrong match line, address, hit or multi-hit in   Collar FAIL, one CAM record per
+a search                                         failing search
+CAM collar in a transparent session, in-field    Not applicable, pair_na, no
+run or timer period                              operation
+March pairs in a normal session with a CAM       Not run on the CAM, CAM-ML runs
+collar
+Abort or watchdog in CAM-ML                      Invalidate sweep, then ABORTED
+Core reset in CAM-ML                             Content undefined, no sweep
+CAM entry out of its ranges, or with mux,        Elaboration stops in
+scramble or mirror set                           cfg_check
+================================================ ===============================
+
+Builds with CAM collars
+-----------------------
+
+The default build has no CAM collar. The sweep build ``SNO_CFG_CAM``
+(rtl/builds/sno_top_cam.f) places CAM collars beside RAM and ROM collars,
+and make lint, make elab, make test and make synth run it. It has 2
+controllers of 3 collars, 2 spare rows, 1 spare column, F = 4 and one
+repeater stage per link, and M is 144. Its collars are listed below.
+
+========== ====== ===== ============= ===== ========
+Controller Collar Type  Words/entries Bits  RL or SL
+========== ====== ===== ============= ===== ========
+0          0      CAM   16            8     1
+0          1      SP    1,536         72    2
+0          2      ROM   64            8     1
+1          0      CAM   48            9     3
+1          1      CAM   128           144   2
+1          2      DP    1,024         32    3
+========== ====== ===== ============= ===== ========
+
+The ROM collar takes the test image of the ROM sweep build, and its
+constant comes from rtl/builds/sno_top_cam.roms.
