@@ -289,3 +289,50 @@ corrupted word cannot alias was checked too. The word is read twice, d < 2n
 reads apart, so its error enters the MISR as e(x^d + 1), which a primitive
 polynomial of degree M at least the width, with 2^M − 1 > 2n, never divides.
 Both were found sound.
+
+CAM match-line test
+===================
+
+The plan for the CAM match-line test was reviewed the same way before
+design work. The cases and their fixes, which section 18 of the interface
+specification carries, are listed below. The tests named in the last column
+are those that the feature adds to the test list, and a row is covered once
+its tests have run.
+
+===== ======== ====================================================== ====================================================== ==============================
+Id    Severity Failing case                                           Fix                                                    Covered by
+===== ======== ====================================================== ====================================================== ==============================
+CR-01 high     A 128 × 144 CAM at SL 2 with the match lines checked   The collar drives the raw match lines, address, hit    top_cam_rsp_sl, cmp_cam,
+               in the collar. One stage decodes the pattern into 128  and multi-hit (at most 137 bits) on tbus_rsp.rdata as  collar_cam
+               expected lines, XORs them with the match lines,        read data of latency SL. The controller builds the
+               priority-encodes the lowest wrong line and counts the  expected word and compares it in its comparator as a
+               wrong lines, which leaves little margin at 3.0 ns. A   read at alignment SL.
+               second stage would make the alignment SL + 2, outside
+               the comparator's range.
+CR-02 medium   Each key bit drives a true and a complement search     CAM-ML first runs M1 to M3 with 0101… and 1010…,       top_cam_sl_bridge,
+               line, interleaved. An AND bridge between the           which catches every AND and OR bridge of adjacent      cam_fault_detection
+               complement line of bit b and the true line of bit      search lines. CAM-ML costs 20n + 4w + 4 operations and
+               b + 1 changes a match line only in an entry storing 1  the target is 20n + 4w + 32 cycles.
+               in bit b and 0 in bit b + 1. With solid words only, no
+               search of M1 to M6 sees it, so half of the adjacent
+               search-line bridges escape.
+CR-03 medium   A core reset in M4 of a 48-entry CAM leaves test words The specification states the reset case: content       top_cam_core_reset
+               valid. No sweep runs, and the client's first search    undefined, no sweep, and the client clears its CAM
+               hits a test entry, although the plan said the client   after a reset, as for a RAM. The empty-CAM promise
+               starts from an empty CAM.                              holds for completed and aborted runs.
+CR-04 low      CAM entries had to hold the identity value of the mux  CAM entries have their own ranges. Mux, scramble and   The cfg_14 to cfg_17 cases and
+               field, which is 1 and outside the RAM range 4 to 16,   mirror must hold the values named none, and CAM-ML     the CAM cases of rules 4, 6, 7
+               and a depth that is a multiple of mux. Every CAM       addresses the entry index directly.                    and 13 in make lint,
+               entry was rejected, and through the address                                                                   top_cam_mixed on the 48-entry
+               generator the row-fast order would visit entries 0, 4,                                                        CAM
+               8 and fail every LOW and HIGH check.
+CR-05 low      The error table said CAM-ML runs when a normal session The table names March pairs only. A session refused at top_cam_sig_refused
+               names SIGNATURE, but the signature rules refuse that   START admits no collar, CAM collars included.
+               session at START with no collar admitted.
+===== ======== ====================================================== ====================================================== ==============================
+
+The cost of CAM-ML, its grant-to-result time through the stages (about 6
+cycles of handshake and 12 of drain at SL 2), the invalidate sweep against
+the 2 ms bound and every expected pattern at the first and last entry were
+recomputed in the review, and every fault class was checked with a
+bit-level model at 16 × 8 and 17 × 8.
