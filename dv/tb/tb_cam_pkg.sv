@@ -238,6 +238,17 @@ package tb_cam_pkg;
       end
     endfunction
 
+    // Same content and faults, for a run that must leave this one alone
+    function cam_model copy();
+      cam_model twin;
+      twin       = new(entries, width);
+      twin.words = words;
+      twin.valid = valid;
+      foreach (faults[i]) twin.faults.push_back(faults[i]);
+      twin.rebuild();
+      return twin;
+    endfunction
+
     // ------------------------------------------------------------------------
     // Ports
     // ------------------------------------------------------------------------
