@@ -714,6 +714,119 @@ model_only     off            Check the model alone and end (rom_fault_model)
 image_dir      dv/tests/cases Folder of the ROM images
 ============== ============== ==================================================
 
+CAM match-line test
+===================
+
+CAM faults
+----------
+
+CAM fault detection is measured on the sweep build SNO_CFG_CAM by the
+testbench dv/fault/tb_cam_fault.sv (file list dv/fault/cam_fault.f). Its
+three CAM collars are 16 × 8 at SL 1 (controller 0), and 48 × 9 at SL 3
+and 128 × 144 at SL 2 (controller 1). Each CAM collar has a core model
+(class ``cam_model`` of dv/tb/tb_cam_pkg.sv) that holds a word and a valid
+bit per entry. A search drives a true and a complement line for each key
+bit, laid out interleaved (true 0, complement 0, true 1 and so on). A cell
+discharges its match line when it stores 1 and its complement line is high,
+or stores 0 and its true line is high. A match line is high when its entry
+is valid and no cell discharges it. The encoder gives the lowest high match
+line, hit and multi-hit. The classes are listed below.
+
+================== ================================================================
+Class              Behaviour in the model
+================== ================================================================
+Cell SA0, SA1      One stored bit of an entry reads 0 (1) whatever is written
+Compare never      One cell never discharges its match line
+Compare always     One cell always discharges its match line
+Match line SA0/1   The match line of an entry is stuck at 0 (1)
+Match AND, OR      Match lines e and e + 1 both give the AND (OR) of the two
+Valid SA0, SA1     The valid bit of an entry is stuck at 0 (1)
+Decoder none       A write to entry e changes no entry
+Decoder wrong      A write to entry e goes to entry y instead
+Decoder second     A write to entry e also goes to entry y
+Search SA0, SA1    One search line is stuck at 0 (1)
+Search AND, OR     Adjacent search lines k and k + 1 both carry the AND (OR) of
+                   the two
+Encoder SA0, SA1   One bit of the encoded entry is stuck at 0 (1)
+Multi-hit SA0, SA1 The multi-hit output is stuck at 0 (1)
+================== ================================================================
+
+Entry y is drawn at random among the other entries. The search-line, encoder
+and multi-hit faults are shared by every entry, and the others are entry
+faults. An entry fault is credited only when a fail record of its collar
+names one of its entries, which means that the lowest or highest wrong bit
+of the record is the match line of that entry (either entry of a bridge,
+entry e or y of a decoder fault). A shared fault is credited when the
+collar ends FAIL. The figure is taken over every drawn fault.
+
+Every session is a normal session with the CAM collars of one controller
+in MASK, and each collar carries at most one fault. The content of every
+CAM collar is random before each session, as after power-up. The macro
+model requires the 20n + 4w + 4 operations of CAM-ML in the order of the
+interface specification on consecutive cycles, with the key, entry, word
+and valid bit of each. Each session is also checked as listed below, and
+any failed check fails the test.
+
+- Each CAM collar of MASK ends FAIL exactly when the model has a failing
+  search, and every other RESULT field is zero.
+- FAIL_COUNT equals the failing searches of the model, FIFO_COUNT holds up
+  to 32 of them and OVERFLOW_COUNT the rest. Every record in the FIFO
+  equals the model's record of that search in all fields, in collar and
+  issue order.
+- After CAM-ML every entry reads invalid, except the entries that the fault
+  itself names.
+- Each controller runs its CAM collars without a fault before the first
+  fault and after the last, and every collar must pass.
+
+The 48-entry collar runs ahead of the 128-entry collar in the same session.
+When the model gives the 48-entry collar 32 or more failing searches, its
+records fill the FIFO, so the 128-entry collar takes the next shared fault of
+its plan for that session, or none. The plan is drawn from the seed before
+the first clock edge. Each CAM collar takes a third of the faults and deals
+the 21 classes in turn, and the two controllers run at the same time.
+
+Model check
+-----------
+
+The test cam_model_check runs CAM-ML on the core model alone. On a good CAM
+of 16 × 8, 17 × 8, 48 × 9 and 128 × 144 with random content it must issue
+20n + 4w + 4 operations, fail no search and leave every entry invalid. Every
+fault of each class must fail a search and be credited by the rule above.
+Each adjacent search-line bridge is also run on 16 × 8, 17 × 8 and 48 × 9.
+With the solid words alone, every AND bridge of complement line b and true
+line b + 1 must escape and every other bridge must be caught, and the full
+CAM-ML must catch them all.
+
+The same check runs the bridges with the true lines placed before the
+complement lines. There the full CAM-ML catches every bridge except, at an
+odd width, the AND bridge of true line w − 1 and complement line 0, because
+both alternating words hold the same value in their first and last bits.
+That layout is not the macro's and is not part of the measurement.
+
+CAM results
+-----------
+
+The figure is measured by the line cam_fault_detection of the test list
+(``make test``), at seed 1 with a random start state of sno_top. The results
+are given below.
+
+=================================== ==============================================
+Quantity                            Result
+=================================== ==============================================
+CAM plan digest, seed 1             92ddb9a3
+CAM faults detected                 1,000 of 1,000 (100.00 %)
+Each of the 21 classes              All of its 47 or 48 faults
+Each CAM collar                     333, 333 and 334 of 333, 333 and 334
+Target                              At least 99 % of the 1,000 drawn faults, met
+Misses                              None
+Fault-free CAM sessions             4, every CAM collar passed
+CAM sessions                        792, 2.33 million clk cycles
+Run time                            24 s, 37 CPU-s with the build, under the
+                                    simulator
+=================================== ==============================================
+
+The plusarg ``faults`` (default 1,000) sets the number of CAM faults drawn.
+
 Limits
 ======
 

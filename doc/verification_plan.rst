@@ -558,6 +558,9 @@ top_rom_result_hub                  1    X       ROM RESULTs (FAIL, transparent 
 rom_fault_model                     1    X       The fault model of tb_rom_fault against the images and layouts
 rom_fault_detection                 1    sno_top 1,000 ROM faults drawn before the run (section 17.5 classes)
 rom_content_check                   1    sno_top 1,000 corruptions of one word of a loaded table
+cam_model_check                     1    X       The CAM core model: CAM-ML on good CAMs, every fault class,
+                                                 the search-line bridges with and without the alternating words
+cam_fault_detection                 1    sno_top 1,000 CAM faults drawn before the run (section 18.5 classes)
 =================================== ==== ======= =============================================================
 
 tb_fault
@@ -967,6 +970,9 @@ ROM fault detection            At least 99 % of 1,000 faults    make test       
 Content check                  FAIL for each of 1,000           make test                    1,000 of 1,000 FAIL, PASS with
                                corruptions of one word, PASS    (rom_content_check)          none
                                with none
+CAM fault detection            At least 99 % of 1,000 faults    make test                    1,000 of 1,000 (100.00 %), every
+                               drawn before the run, an entry   (cam_fault_detection)        record equal to the model's
+                               fault named by a record
 Line and branch coverage       90 % of rtl/ each                make coverage                92.7 % of lines, 94.9 % of
                                                                                              branches over 55 of the 200
                                                                                              tests
