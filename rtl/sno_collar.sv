@@ -40,14 +40,19 @@ module sno_collar #(
   localparam logic IS_SP = GEOM.port_type == PORT_SP;
   localparam logic IS_2P = GEOM.port_type == PORT_2P;
   localparam logic IS_DP = GEOM.port_type == PORT_DP;
-  localparam logic IS_ROM = GEOM.port_type == PORT_ROM;
+  localparam logic [MAX_COLLARS-1:0] ROM_MASK = rom_collars(CFG);
+  localparam logic [MAX_COLLARS-1:0] CAM_MASK = cam_collars(CFG);
+  localparam logic IS_ROM = ROM_MASK[GIDX];
+  localparam logic IS_CAM = CAM_MASK[GIDX];
   localparam logic [DATA_W-1:0] WIDTH_MASK = {DATA_W{1'b1}} >> (DATA_W - WIDTH);
+  // A CAM search returns its response word in place of read data.
+  localparam logic [DATA_W-1:0] READ_MASK = {DATA_W{1'b1}} >> (DATA_W - cmp_width(GEOM));
 
   // Reads granted this many cycles ago or less still have data to come.
   localparam logic [LATENCY-1:0] DRAIN_MASK = LATENCY'((1 << (LATENCY - 1)) - 1);
 
   // Port a of a two-port macro only reads and port b only writes. A ROM has
-  // port a only, and it never writes.
+  // port a only, and it never writes. A CAM takes neither.
   function automatic logic port_a_takes(logic write);
     return IS_SP || IS_DP || ((IS_2P || IS_ROM) && !write);
   endfunction
@@ -92,15 +97,23 @@ module sno_collar #(
   // Functional path
   // ==========================================================================
 
-  logic          fn_gnt_a;
-  logic          fn_gnt_b;
-  logic          fn_read;
-  sno_mem_port_t fn_port_a;
-  sno_mem_port_t fn_port_b;
+  logic                       fn_gnt_a;
+  logic                       fn_gnt_b;
+  logic                       fn_read;
+  sno_mem_port_t              fn_port_a;
+  sno_mem_port_t              fn_port_b;
 
+  // CAM ports, tied low on other collars
+  logic                       cam_write_gnt;
+  logic                       cam_search_gnt;
+  logic                       cam_search;
+  logic          [DATA_W-1:0] cam_word;
+  sno_cam_rsp_t               cam_fn_rsp;
+
+  // A functional search drains as a read does.
   assign fn_gnt_a = fn_req_i.a.req && !fn_blocked && port_a_takes(fn_req_i.a.we);
   assign fn_gnt_b = fn_req_i.b.req && !fn_blocked && port_b_takes(fn_req_i.b.we);
-  assign fn_read  = (fn_gnt_a && !fn_req_i.a.we) || (fn_gnt_b && !fn_req_i.b.we);
+  assign fn_read  = (fn_gnt_a && !fn_req_i.a.we) || (fn_gnt_b && !fn_req_i.b.we) || cam_search_gnt;
 
   always_comb begin
     fn_port_a = '0;
@@ -132,10 +145,13 @@ module sno_collar #(
   end
 
   always_comb begin
-    fn_rsp_o         = '0;
-    fn_rsp_o.gnt_a   = fn_gnt_a;
-    fn_rsp_o.gnt_b   = fn_gnt_b;
-    fn_rsp_o.rdata_a = mem_rsp_i.rdata_a & WIDTH_MASK;
+    fn_rsp_o       = '0;
+    fn_rsp_o.gnt_a = fn_gnt_a || cam_write_gnt;
+    fn_rsp_o.gnt_b = fn_gnt_b || cam_search_gnt;
+    fn_rsp_o.cam   = cam_fn_rsp;
+    if (!IS_CAM) begin
+      fn_rsp_o.rdata_a = mem_rsp_i.rdata_a & WIDTH_MASK;
+    end
     if (IS_DP) begin
       fn_rsp_o.rdata_b = mem_rsp_i.rdata_b & WIDTH_MASK;
     end
@@ -266,7 +282,7 @@ module sno_collar #(
     end
   end
 
-  assign test_read   = op_q.en && !op_q.we;
+  assign test_read   = IS_CAM ? cam_search : op_q.en && !op_q.we;
   assign test_read_b = IS_DP && main_b_q;
 
   // ==========================================================================
@@ -281,7 +297,11 @@ module sno_collar #(
   logic [ DATA_W-1:0] read_data;
 
   assign read_back = read_pipe_q[LATENCY-1];
-  assign read_data = read_b_pipe_q[LATENCY-1] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a;
+  always_comb begin
+    if (IS_CAM) read_data = cam_word;
+    else if (read_b_pipe_q[LATENCY-1]) read_data = mem_rsp_i.rdata_b;
+    else read_data = mem_rsp_i.rdata_a;
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -293,7 +313,7 @@ module sno_collar #(
       read_pipe_q   <= LATENCY'({read_pipe_q, test_read});
       read_b_pipe_q <= LATENCY'({read_b_pipe_q, test_read_b});
       rvalid_q      <= read_back;
-      rdata_q       <= read_back ? (read_data & WIDTH_MASK) : '0;
+      rdata_q       <= read_back ? (read_data & READ_MASK) : '0;
     end
   end
 
@@ -396,7 +416,49 @@ module sno_collar #(
     assign chain_o = chain_i;
     assign update = '0;
     assign unused_rom = ^{test_port_b, fn_port_b, read_port.wdata, read_port.bwe, chain_shift_i,
-                          chain_update_i, chain_capture_i, repair_load, tbus_req_i.repair};
+                          chain_update_i, chain_capture_i, repair_load, tbus_req_i.repair,
+                          fn_req_i.cam, mem_rsp_i.cam};
+
+    assign cam_write_gnt = 1'b0;
+    assign cam_search_gnt = 1'b0;
+    assign cam_search = 1'b0;
+    assign cam_word = '0;
+    assign cam_fn_rsp = '0;
+  end else if (IS_CAM) begin : g_cam
+    sno_cam_req_t cam_req;
+    logic         unused_cam;
+
+    sno_collar_cam #(
+        .GEOM(GEOM)
+    ) u_cam (
+        .clk_i          (clk_i),
+        .rst_n_i        (rst_n_i),
+        .own_gnt_i      (own_gnt_q),
+        .blocked_i      (fn_blocked),
+        .fn_req_i       (fn_req_i.cam),
+        .fn_write_gnt_o (cam_write_gnt),
+        .fn_search_gnt_o(cam_search_gnt),
+        .op_i           (op_q),
+        .op_data_i      (op_data),
+        .test_search_o  (cam_search),
+        .mem_req_o      (cam_req),
+        .mem_rsp_i      (mem_rsp_i.cam),
+        .rsp_word_o     (cam_word)
+    );
+
+    // Ports a and b, the redundancy pins and the repair register are not
+    // used. Pair operations and repair writes are dropped.
+    always_comb begin
+      mem_req_o     = '0;
+      mem_req_o.cam = cam_req;
+    end
+
+    assign cam_fn_rsp = mem_rsp_i.cam;
+    assign chain_o = chain_i;
+    assign update = '0;
+    assign unused_cam = ^{test_port_a, test_port_b, fn_port_a, fn_port_b, mem_rsp_i.rdata_a,
+                          mem_rsp_i.rdata_b, chain_shift_i, chain_update_i, chain_capture_i,
+                          repair_load, tbus_req_i.repair};
   end else begin : g_ram
     sno_red_t red;
 
@@ -422,6 +484,15 @@ module sno_collar #(
         .update_o       (update),
         .red_o          (red)
     );
+
+    logic unused_cam;
+
+    assign cam_write_gnt  = 1'b0;
+    assign cam_search_gnt = 1'b0;
+    assign cam_search     = 1'b0;
+    assign cam_word       = '0;
+    assign cam_fn_rsp     = '0;
+    assign unused_cam     = ^{fn_req_i.cam, mem_rsp_i.cam};
   end
 
   // ==========================================================================
@@ -462,7 +533,7 @@ module sno_collar #(
 
   ungranted_stays_off :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    !own_gnt_q |-> (mem_req_o.a.en == fn_rsp_o.gnt_a) && (mem_req_o.b.en == fn_rsp_o.gnt_b));
+    !own_gnt_q |-> (mem_req_o.a.en == fn_gnt_a) && (mem_req_o.b.en == fn_gnt_b));
 
   if (IS_2P) begin : g_assert_2p
     port_a_never_writes :
@@ -480,13 +551,55 @@ module sno_collar #(
   width_zero_out :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     ((mem_req_o.a.wdata | mem_req_o.a.bwe | mem_req_o.b.wdata | mem_req_o.b.bwe |
-      tbus_rsp_o.rdata | fn_rsp_o.rdata_a | fn_rsp_o.rdata_b) & ~WIDTH_MASK) == '0);
+      fn_rsp_o.rdata_a | fn_rsp_o.rdata_b) & ~WIDTH_MASK) == '0 &&
+    (tbus_rsp_o.rdata & ~READ_MASK) == '0);
 
   if (!IS_ROM) begin : g_assert_ram
     functional_bwe_through :
     assert property (@(posedge clk_i) disable iff (!rst_n_i)
       (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
       (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
+  end
+
+  if (IS_CAM) begin : g_assert_cam
+    cam_macro_ports_only :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      mem_req_o.a == '0 && mem_req_o.b == '0 && mem_req_o.red == '0 &&
+      fn_rsp_o.rdata_a == '0 && fn_rsp_o.rdata_b == '0)
+    else $error("CAM collar drives port a, port b or a redundancy pin");
+
+    cam_functional_a_b_refused :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) !fn_gnt_a && !fn_gnt_b);
+
+    cam_response_passes :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) fn_rsp_o.cam == mem_rsp_i.cam);
+
+    // The controller sends a CAM collar writes and searches only. Anything
+    // else is dropped above, but it shows a controller fault.
+    cam_test_bus_ops_only :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      own_here |-> !tbus_req_i.pair.en && !tbus_req_i.repair_we &&
+                   !(tbus_req_i.op.en && tbus_req_i.op.desc.origin))
+    else $error("CAM collar named with a paired, origin or repair operation");
+
+    cam_write_from_bus :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q && mem_req_o.cam.we |->
+      $past(
+        capture && tbus_req_i.op.en && tbus_req_i.op.we
+    ));
+
+    cam_search_from_bus :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q && mem_req_o.cam.se |->
+      $past(
+        capture && tbus_req_i.op.en && !tbus_req_i.op.we
+    ));
+
+    cam_chain_passes_by :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i) chain_o == chain_i && update == '0);
+  end else begin : g_assert_not_cam
+    cam_port_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      mem_req_o.cam == '0 && fn_rsp_o.cam == '0);
   end
 
   if (IS_ROM) begin : g_assert_rom
@@ -563,14 +676,15 @@ module sno_collar #(
   assign op_write_port = op_write_on_b ? mem_req_o.b : mem_req_o.a;
   assign pair_write_port = pair_write_on_b ? mem_req_o.b : mem_req_o.a;
 
-  assign pair_write_applied = pair_q.en && !IS_SP && (IS_2P ? !(op_q.en && op_q.we) : pair_q.we);
+  assign pair_write_applied = pair_q.en && !IS_SP && !IS_CAM &&
+      (IS_2P ? !(op_q.en && op_q.we) : pair_q.we);
 
   assign origin_bus_read = capture && tbus_req_i.op.en && !tbus_req_i.op.we &&
-      tbus_req_i.op.desc.origin;
+      tbus_req_i.op.desc.origin && !IS_CAM;
 
   origin_write_data :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q && op_q.en && op_q.we && op_q.desc.origin |->
+    own_gnt_q && op_q.en && op_q.we && op_q.desc.origin && !IS_CAM |->
     op_write_port.en && op_write_port.we && op_write_port.addr == op_q.addr &&
     op_write_port.wdata == ((origin_q ^ op_data) & WIDTH_MASK) && op_write_port.bwe == WIDTH_MASK);
 

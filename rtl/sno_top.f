@@ -47,5 +47,6 @@ rtl/sno_ctrl_sig.sv
 rtl/sno_ctrl_run.sv
 rtl/sno_ctrl.sv
 rtl/sno_collar_repair.sv
+rtl/sno_collar_cam.sv
 rtl/sno_collar.sv
 rtl/sno_top.sv

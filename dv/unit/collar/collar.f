@@ -2,6 +2,7 @@ rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_bg.sv
 rtl/sno_collar_repair.sv
+rtl/sno_collar_cam.sv
 rtl/sno_collar.sv
 dv/unit/collar/tb_sno_ref_pkg.sv
 dv/unit/collar/tb_collar_macro.sv
