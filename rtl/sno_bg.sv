@@ -15,10 +15,10 @@ module sno_bg (
 
   localparam int unsigned BIT_INDEX_W = $clog2(DATA_W);
 
-  // The origin bit acts in the collar only.
-  logic unused_origin;
+  // The origin and CAM bits act in the collar and comparator only.
+  logic unused_desc;
 
-  assign unused_origin = desc_i.origin;
+  assign unused_desc = ^{desc_i.origin, desc_i.cam_valid, desc_i.cam_mode, desc_i.cam_flip};
 
   // Mirrored half and valid bits
   logic [WIDTH_W-1:0] half_width;
