@@ -1,0 +1,10 @@
+rtl/sno_rom_pkg.sv
+rtl/sno_pkg.sv
+rtl/sno_bg.sv
+rtl/sno_collar_repair.sv
+rtl/sno_collar_cam.sv
+rtl/sno_collar.sv
+dv/unit/collar/tb_sno_ref_pkg.sv
+dv/unit/collar/tb_collar_cam_macro.sv
+dv/unit/collar/tb_collar_cam_bench.sv
+dv/unit/collar/tb_collar_cam.sv
