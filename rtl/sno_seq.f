@@ -5,4 +5,5 @@ rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv
 rtl/sno_addr.sv
 rtl/sno_seq_transp.sv
+rtl/sno_seq_cam.sv
 rtl/sno_seq.sv

@@ -152,6 +152,8 @@ module sno_seq #(
   logic                           next_valid_q;
   entry_t                         next_entry_q;
   sno_port_type_e                 port_type_q;
+  logic                           rom_q;
+  logic                           cam_q;
   logic                           scramble_q;
   logic                           pair_na_q;
   logic                           interact_na_q;
@@ -183,18 +185,61 @@ module sno_seq #(
   logic           [MAX_PAIRS-1:0] start_applicable;
   logic                           start_pair_na;
   logic                           start_rom;
+  logic                           start_cam;
   logic                           sig_usable;
 
-  // A ROM runs its own signature pass and never looks at the pair list. A
+  // Collar kinds by local index, laid out as the address generator's table
+  localparam int unsigned COLLARS = MAX_COLLARS_PER_CTRL;
+
+  function automatic int unsigned global_of(int unsigned local_index);
+    int unsigned global_index;
+    global_index = IDX * int'(CFG.collars_per_ctrl);
+    if (local_index < int'(CFG.collars_per_ctrl)) global_index += local_index;
+    if (global_index >= MAX_COLLARS) global_index = 0;
+    return global_index;
+  endfunction
+
+  function automatic logic [COLLARS-1:0] local_mask(logic [MAX_COLLARS-1:0] mask);
+    logic [COLLARS-1:0] result;
+    for (int unsigned k = 0; k < COLLARS; k++) result[k] = mask[global_of(k)];
+    return result;
+  endfunction
+
+  typedef struct packed {
+    logic [CAM_ADDR_W-1:0] entries_m1;
+    logic [WIDTH_W-1:0]    width_m1;
+  } cam_size_t;
+
+  function automatic cam_size_t [COLLARS-1:0] cam_size_table();
+    cam_size_t [COLLARS-1:0] table_value;
+    logic      [COLLARS-1:0] cams;
+    cams = local_mask(cam_collars(CFG));
+    for (int unsigned k = 0; k < COLLARS; k++) begin
+      table_value[k] = '0;
+      if (cams[k]) begin
+        table_value[k].entries_m1 = CAM_ADDR_W'(int'(CFG.collar[global_of(k)].depth) - 1);
+        table_value[k].width_m1   = WIDTH_W'(int'(CFG.collar[global_of(k)].width) - 1);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [COLLARS-1:0] ROM_LOCAL = local_mask(rom_collars(CFG));
+  localparam logic [COLLARS-1:0] CAM_LOCAL = local_mask(cam_collars(CFG));
+  localparam cam_size_t [COLLARS-1:0] CAM_SIZE = cam_size_table();
+
+  // A ROM runs its own signature pass and a CAM runs CAM-ML, so neither looks
+  // at the pair list. A CAM in a transparent session is not applicable. A
   // signature pair elsewhere needs a transparent session and a valid
   // expected signature.
-  assign start_rom  = collar_port_type == PORT_ROM;
+  assign start_rom  = ROM_LOCAL[collar_i];
+  assign start_cam  = CAM_LOCAL[collar_i];
   assign sig_usable = transparent_i && sig_valid_i;
 
   always_comb begin
-    start_pair_na = 1'b0;
+    start_pair_na = start_cam && transparent_i;
     for (int unsigned p = 0; p < MAX_PAIRS; p++) begin
-      start_applicable[p] = (PAIR_W + 1)'(p) < pair_count_i && !start_rom;
+      start_applicable[p] = (PAIR_W + 1)'(p) < pair_count_i && !start_rom && !start_cam;
       if (start_applicable[p] && ((pairs[p].main_b && collar_port_type == PORT_SP) ||
                                   (pairs[p].alg == ALG_SIGNATURE ? !sig_usable :
                                    transparent_i && flat[p]))) begin
@@ -364,7 +409,7 @@ module sno_seq #(
   // A signature pass reads each word once and is never replayed.
   assign current_op  = word_q.ops[op_index_q];
   assign signature   = entry_q.alg == ALG_SIGNATURE;
-  assign restart     = restart_i && !signature && port_type_q != PORT_ROM;
+  assign restart     = restart_i && !signature && !rom_q && !cam_q;
   assign group_start = copy_q == '0;
   assign again       = !current_op[1] && copy_q != read_copies_m1_i && !signature;
   assign abort_now   = (abort || abort_wait_q) && group_start;
@@ -457,6 +502,7 @@ module sno_seq #(
 
   logic               same_pair;
   logic               sweep_issue;
+  logic               transp_restore;
   logic [OPIDX_W-1:0] op_index;
   op_t                issue_op;
   op_t                transp_op;
@@ -513,7 +559,7 @@ module sno_seq #(
       .sweep_down_o     (sweep_down),
       .sweep_step_o     (sweep_step),
       .sweep_issue_o    (sweep_issue),
-      .restore_o        (restore_o)
+      .restore_o        (transp_restore)
   );
 
   // ==========================================================================
@@ -530,6 +576,8 @@ module sno_seq #(
       next_valid_q  <= 1'b0;
       next_entry_q  <= '0;
       port_type_q   <= PORT_SP;
+      rom_q         <= 1'b0;
+      cam_q         <= 1'b0;
       scramble_q    <= 1'b0;
       pair_na_q     <= 1'b0;
       interact_na_q <= 1'b0;
@@ -543,6 +591,8 @@ module sno_seq #(
       next_valid_q  <= start_rom || start_pick[PAIR_W];
       next_entry_q  <= start_rom ? ROM_ENTRY : start_entry;
       port_type_q   <= collar_port_type;
+      rom_q         <= start_rom;
+      cam_q         <= start_cam && !transparent_i;
       scramble_q    <= scramble_en_i;
       pair_na_q     <= start_pair_na;
       interact_na_q <= 1'b0;
@@ -555,6 +605,44 @@ module sno_seq #(
       if (issue && word_q.port_interact && port_type_q == PORT_SP) interact_na_q <= 1'b1;
     end
   end
+
+  // ==========================================================================
+  // CAM match-line test
+  // ==========================================================================
+
+  logic               cam_issue;
+  op_t                cam_op;
+  logic               cam_check;
+  logic               cam_busy;
+  logic               cam_done;
+  logic               cam_sweeping;
+  logic [ PAIR_W-1:0] cam_resume_pair;
+  logic [ ELEM_W-1:0] cam_resume_element;
+  logic [OPIDX_W-1:0] cam_resume_op;
+  logic [ ADDR_W-1:0] cam_resume_sweep;
+
+  sno_seq_cam #(
+      .op_t(op_t)
+  ) u_cam (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .start_i         (collar_start_i),
+      .run_i           (start_cam && !transparent_i),
+      .entries_m1_i    (CAM_SIZE[collar_i].entries_m1),
+      .width_m1_i      (CAM_SIZE[collar_i].width_m1),
+      .hold_i          (hold_i),
+      .abort_i         (abort_i),
+      .issue_o         (cam_issue),
+      .op_o            (cam_op),
+      .check_o         (cam_check),
+      .busy_o          (cam_busy),
+      .done_o          (cam_done),
+      .sweeping_o      (cam_sweeping),
+      .resume_pair_o   (cam_resume_pair),
+      .resume_element_o(cam_resume_element),
+      .resume_op_o     (cam_resume_op),
+      .resume_sweep_o  (cam_resume_sweep)
+  );
 
   // ==========================================================================
   // Issued operation
@@ -611,13 +699,23 @@ module sno_seq #(
       op_last_q  <= 1'b0;
       done_q     <= 1'b0;
     end else begin
-      op_q       <= (issue || sweep_issue) && !collar_start_i ? transp_op : '0;
-      op_sweep_q <= issue || sweep_issue ? sweep : '0;
-      op_check_q <= (!quiet_q || at_restart) && !active && !signature;
-      op_bira_q  <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark) && !active && !signature;
-      op_first_q <= group_start;
-      op_last_q  <= !again;
-      done_q     <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart;
+      if (cam_q) begin
+        op_q       <= cam_issue && !collar_start_i ? cam_op : '0;
+        op_sweep_q <= cam_issue ? cam_op.addr : '0;
+        op_check_q <= cam_check;
+        op_bira_q  <= 1'b0;
+        op_first_q <= 1'b1;
+        op_last_q  <= 1'b1;
+        done_q     <= cam_done && !abort_i && !collar_start_i;
+      end else begin
+        op_q <= (issue || sweep_issue) && !collar_start_i ? transp_op : '0;
+        op_sweep_q <= issue || sweep_issue ? sweep : '0;
+        op_check_q <= (!quiet_q || at_restart) && !active && !signature;
+        op_bira_q <= (!quiet_q || at_restart) && (!mark_wait_q || at_mark) && !active && !signature;
+        op_first_q <= group_start;
+        op_last_q <= !again;
+        done_q <= state_q == SEQ_DONE && !abort_now && !collar_start_i && !restart;
+      end
     end
   end
 
@@ -684,14 +782,15 @@ module sno_seq #(
   assign op_first_o       = op_first_q;
   assign op_last_o        = op_last_q;
   assign done_o           = done_q;
-  assign busy_o           = (state_q != SEQ_IDLE && !done_q) || restore_o;
+  assign busy_o           = (cam_q ? cam_busy : state_q != SEQ_IDLE && !done_q) || restore_o;
+  assign restore_o        = transp_restore || cam_sweeping;
   assign pair_na_o        = pair_na_q;
   assign interact_na_o    = interact_na_q;
-  assign resume_pair_o    = pair_q;
-  assign resume_element_o = element_q;
-  assign resume_repeat_o  = repeat_q;
-  assign resume_op_o      = op_index;
-  assign resume_sweep_o   = sweep;
+  assign resume_pair_o    = cam_q ? cam_resume_pair : pair_q;
+  assign resume_element_o = cam_q ? cam_resume_element : element_q;
+  assign resume_repeat_o  = cam_q ? '0 : repeat_q;
+  assign resume_op_o      = cam_q ? cam_resume_op : op_index;
+  assign resume_sweep_o   = cam_q ? cam_resume_sweep : sweep;
 
   // ==========================================================================
   // Assertions
@@ -745,16 +844,16 @@ module sno_seq #(
       op_o.desc.wmask == WMASK_ALL);
   a_restore_ends_with_write :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) $fell(
-      restore_o
+      transp_restore
   ) |-> $past(
       op_o.valid && op_o.we && op_o.pass == PASS_RESTORE && op_o.pass_last
   ));
   a_sweep_under_restore :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      op_o.valid && op_o.pass == PASS_RESTORE |-> restore_o && !done_o);
+      op_o.valid && op_o.pass == PASS_RESTORE |-> transp_restore && !done_o);
   a_cut_pass_no_compare :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      op_o.valid && op_o.pass == PASS_TEST && op_o.pass_last |-> !restore_o);
+      op_o.valid && op_o.pass == PASS_TEST && op_o.pass_last |-> !transp_restore);
 
   // Signature passes
   logic sig_open_q;
@@ -779,7 +878,7 @@ module sno_seq #(
       op_o.pass == PASS_NORMAL && op_o.op == '0 && !op_check_o && !op_bira_o);
   a_rom_never_written :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      op_o.valid && port_type_q == PORT_ROM |-> op_o.signature && !op_o.we && !op_o.pair_en);
+      op_o.valid && rom_q |-> op_o.signature && !op_o.we && !op_o.pair_en);
   a_signature_first_opens :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.signature && op_o.pass_first |-> !sig_open_q && !op_o.pass_last);
@@ -791,6 +890,18 @@ module sno_seq #(
       sig_open_q && op_o.valid |-> op_o.signature && !op_o.we && !op_o.pair_en);
   a_signature_cut_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) sig_cut_q |-> !op_o.valid);
+  a_cam_write_or_search :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && cam_q |-> !op_o.pair_en && !op_o.signature && !op_o.main_b &&
+      !op_o.desc.origin && !op_o.desc.transp && op_o.desc.wmask == WMASK_ALL && !op_bira_o &&
+      op_check_o == !op_o.we);
+  a_cam_only_on_cam :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      op_o.valid && !cam_q |-> !op_o.desc.cam_valid && !op_o.desc.cam_flip &&
+      op_o.desc.cam_mode == CAM_ALL);
+  a_cam_sweep_ignores_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      cam_sweeping && !collar_start_i |=> op_o.valid && op_o.we && !op_o.desc.cam_valid);
   a_signature_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
       op_o.valid && op_o.signature && !op_o.pass_last && !hold_i && !abort_i && !collar_start_i

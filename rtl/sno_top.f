@@ -32,6 +32,7 @@ rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv
 rtl/sno_addr.sv
 rtl/sno_seq_transp.sv
+rtl/sno_seq_cam.sv
 rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv

@@ -19,10 +19,10 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-rl_1: read_slang -D SYNTHESIS -G RL=1 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
-rl_2: read_slang -D SYNTHESIS -G RL=2 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
-rl_3: read_slang -D SYNTHESIS -G RL=3 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
-rl_any: read_slang -D SYNTHESIS -G RL=0 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_1: read_slang -D SYNTHESIS -G RL=1 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq_cam.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_2: read_slang -D SYNTHESIS -G RL=2 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq_cam.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_3: read_slang -D SYNTHESIS -G RL=3 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq_cam.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
+rl_any: read_slang -D SYNTHESIS -G RL=0 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_seq_builtin.sv sno_seq_prog.sv sno_addr.sv sno_seq_transp.sv sno_seq_cam.sv sno_seq.sv sno_fv_seq.sv --top sno_fv_seq
 prep -top sno_fv_seq
 
 [files]
@@ -33,5 +33,6 @@ rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv
 rtl/sno_addr.sv
 rtl/sno_seq_transp.sv
+rtl/sno_seq_cam.sv
 rtl/sno_seq.sv
 dv/formal/sno_fv_seq.sv
