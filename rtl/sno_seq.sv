@@ -616,6 +616,7 @@ module sno_seq #(
   logic               cam_busy;
   logic               cam_done;
   logic               cam_sweeping;
+  logic               cam_restore;
   logic [ PAIR_W-1:0] cam_resume_pair;
   logic [ ELEM_W-1:0] cam_resume_element;
   logic [OPIDX_W-1:0] cam_resume_op;
@@ -638,6 +639,7 @@ module sno_seq #(
       .busy_o          (cam_busy),
       .done_o          (cam_done),
       .sweeping_o      (cam_sweeping),
+      .restore_o       (cam_restore),
       .resume_pair_o   (cam_resume_pair),
       .resume_element_o(cam_resume_element),
       .resume_op_o     (cam_resume_op),
@@ -783,7 +785,7 @@ module sno_seq #(
   assign op_last_o        = op_last_q;
   assign done_o           = done_q;
   assign busy_o           = (cam_q ? cam_busy : state_q != SEQ_IDLE && !done_q) || restore_o;
-  assign restore_o        = transp_restore || cam_sweeping;
+  assign restore_o        = transp_restore || cam_restore;
   assign pair_na_o        = pair_na_q;
   assign interact_na_o    = interact_na_q;
   assign resume_pair_o    = cam_q ? cam_resume_pair : pair_q;

@@ -22,6 +22,7 @@ module sno_seq_cam #(
     output logic                           busy_o,
     output logic                           done_o,
     output logic                           sweeping_o,
+    output logic                           restore_o,
     // Resume point
     output logic [    sno_pkg::PAIR_W-1:0] resume_pair_o,
     output logic [    sno_pkg::ELEM_W-1:0] resume_element_o,
@@ -65,6 +66,9 @@ module sno_seq_cam #(
   logic   [INDEX_W-1:0] index_q;
   logic   [INDEX_W-1:0] entries_m1_q;
   logic   [INDEX_W-1:0] width_m1_q;
+  logic                 run_tail_q;
+  logic                 sweep_tail_q;
+  logic                 working;
 
   // ==========================================================================
   // Element end
@@ -99,6 +103,7 @@ module sno_seq_cam #(
   assign issue       = state_q == CAM_RUN && !hold_i && !abort_i;
   assign sweep_issue = state_q == CAM_SWEEP;
   assign sweep_end   = index_q == entries_m1_q;
+  assign working     = state_q == CAM_LOAD || state_q == CAM_RUN || state_q == CAM_SWEEP;
 
   // ==========================================================================
   // State
@@ -160,6 +165,18 @@ module sno_seq_cam #(
         end
         default: ;
       endcase
+    end
+  end
+
+  // Busy and restore stay high while the last operation is on the output, as
+  // for March and the transparent restore sweep.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      run_tail_q   <= 1'b0;
+      sweep_tail_q <= 1'b0;
+    end else begin
+      run_tail_q   <= issue && final_op && !start_i;
+      sweep_tail_q <= sweep_issue && sweep_end && !start_i;
     end
   end
 
@@ -255,7 +272,8 @@ module sno_seq_cam #(
 
   assign issue_o          = issue || sweep_issue;
   assign check_o          = !is_write;
-  assign busy_o           = state_q == CAM_LOAD || state_q == CAM_RUN || state_q == CAM_SWEEP;
+  assign busy_o           = working || run_tail_q || sweep_tail_q;
+  assign restore_o        = sweeping_o || sweep_tail_q;
   assign done_o           = state_q == CAM_DONE;
   assign sweeping_o       = state_q == CAM_SWEEP;
   assign resume_pair_o    = PAIR_W'(run_q);
