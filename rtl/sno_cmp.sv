@@ -100,7 +100,7 @@ module sno_cmp #(
     mask_table_t table_value;
     for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
       for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-        table_value[index][bit_index] = (index < COLLARS) && (bit_index < geometry(index).width);
+        table_value[index][bit_index] = (index < COLLARS) && (bit_index < cmp_width(geometry(index)));
       end
     end
     return table_value;
@@ -108,10 +108,10 @@ module sno_cmp #(
 
   typedef logic [MAX_COLLARS_PER_CTRL-1:0][MISR_MAX_W-1:0] signature_table_t;
 
-  function automatic logic [MAX_COLLARS_PER_CTRL-1:0] rom_table();
+  function automatic logic [MAX_COLLARS_PER_CTRL-1:0] kind_table(logic [MAX_COLLARS-1:0] kind);
     logic [MAX_COLLARS_PER_CTRL-1:0] table_value;
     for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
-      table_value[index] = (index < COLLARS) && (geometry(index).port_type == PORT_ROM);
+      table_value[index] = (index < COLLARS) && kind[IDX*COLLARS+index];
     end
     return table_value;
   endfunction
@@ -128,7 +128,8 @@ module sno_cmp #(
   localparam width_table_t WIDTH_TABLE = width_table();
   localparam logic [MAX_COLLARS_PER_CTRL-1:0] MIRROR_TABLE = mirror_table();
   localparam mask_table_t MASK_TABLE = mask_table();
-  localparam logic [MAX_COLLARS_PER_CTRL-1:0] ROM_TABLE = rom_table();
+  localparam logic [MAX_COLLARS_PER_CTRL-1:0] ROM_TABLE = kind_table(rom_collars(CFG));
+  localparam logic [MAX_COLLARS_PER_CTRL-1:0] CAM_TABLE = kind_table(cam_collars(CFG));
   localparam signature_table_t SIGNATURE_TABLE = signature_table();
 
   // The collar is held for its whole test, so its geometry is registered.
@@ -137,6 +138,7 @@ module sno_cmp #(
   logic               mirror_q;
   logic [ DATA_W-1:0] mask_q;
   logic               rom_q;
+  logic               cam_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -145,20 +147,72 @@ module sno_cmp #(
       mirror_q  <= 1'b0;
       mask_q    <= '0;
       rom_q     <= 1'b0;
+      cam_q     <= 1'b0;
     end else begin
       latency_q <= LATENCY_TABLE[collar_i];
       width_q   <= WIDTH_TABLE[collar_i];
       mirror_q  <= MIRROR_TABLE[collar_i];
       mask_q    <= MASK_TABLE[collar_i];
       rom_q     <= ROM_TABLE[collar_i];
+      cam_q     <= CAM_TABLE[collar_i];
     end
   end
+
+  // ==========================================================================
+  // CAM response layout
+  // ==========================================================================
+
+  // Match lines sit below bit n, the encoded entry starts at bit n and hit
+  // sits at bit n + A, with multi-hit above it. The two positions are kept
+  // one-hot, so placing the fields needs no shifter.
+  localparam bit HAS_CAM = CAM_TABLE != '0;
+
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][DEPTH_W-1:0] entries_table_t;
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][MAX_CAM_ENTRIES-1:0] lines_table_t;
+
+  function automatic entries_table_t entries_table();
+    entries_table_t table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      table_value[index] = CAM_TABLE[index] ? geometry(index).depth : '0;
+    end
+    return table_value;
+  endfunction
+
+  function automatic lines_table_t lines_table();
+    lines_table_t table_value;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      for (int unsigned line = 0; line < MAX_CAM_ENTRIES; line++) begin
+        table_value[index][line] = CAM_TABLE[index] && line < int'(geometry(index).depth);
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic mask_table_t position_table(bit hit_field);
+    mask_table_t table_value;
+    int unsigned position;
+    table_value = '0;
+    for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
+      if (CAM_TABLE[index]) begin
+        position = int'(geometry(index).depth);
+        if (hit_field) position += cam_addr_bits(int'(geometry(index).depth));
+        table_value[index][position] = 1'b1;
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam entries_table_t ENTRIES_TABLE = entries_table();
+  localparam lines_table_t LINES_TABLE = lines_table();
+  localparam mask_table_t LOWEST_AT_TABLE = position_table(1'b0);
+  localparam mask_table_t HIT_AT_TABLE = position_table(1'b1);
 
   // ==========================================================================
   // Expected-data delay line
   // ==========================================================================
 
   typedef struct packed {
+    logic                cam;
     logic [ROW_W-1:0]    row;
     logic [COL_W-1:0]    col;
     logic [COLLAR_W-1:0] collar;
@@ -191,6 +245,11 @@ module sno_cmp #(
   read_info_t                tap;
   logic       [LINE_LEN-1:0] line_live;
 
+  logic issue_cam;
+
+  // A CAM search is recorded at its index (entry or key bit), column 0
+  assign issue_cam = CAM_TABLE[collar_i];
+
   always_comb begin
     issue_info              = '0;
     issue_info.valid        = issue_i.valid && !issue_i.we;
@@ -202,8 +261,9 @@ module sno_cmp #(
     issue_info.pass_last    = issue_i.pass_last;
     issue_info.signature    = issue_i.signature;
     issue_info.desc         = issue_i.desc;
-    issue_info.info.row     = issue_i.row;
-    issue_info.info.col     = issue_i.col;
+    issue_info.info.cam     = issue_cam;
+    issue_info.info.row     = issue_cam ? ROW_W'(issue_i.addr) : issue_i.row;
+    issue_info.info.col     = issue_cam ? '0 : issue_i.col;
     issue_info.info.collar  = collar_i;
     issue_info.info.element = issue_i.element;
     issue_info.info.op      = issue_i.op;
@@ -220,15 +280,109 @@ module sno_cmp #(
     end
   end
 
+  // Only the pattern and index of the entry ahead of the tap are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  read_info_t next_tap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     tap       = line_q[LINE_LEN-1];
+    next_tap  = line_q[LINE_LEN-2];
     line_live = '1;
     for (int unsigned latency = 1; latency <= MAX_LATENCY; latency++) begin
       if (latency_q == LAT_W'(latency)) begin
         tap       = line_q[latency+2];
+        next_tap  = line_q[latency+1];
         line_live = LINE_LEN'((1 << (latency + 3)) - 1);
       end
     end
+  end
+
+  // ==========================================================================
+  // CAM expected word (S5+SL)
+  // ==========================================================================
+
+  // The pattern decode is taken from the entry one ahead of the tap and
+  // registered, so the 128-line decode does not share a cycle with the
+  // compare. The word lands beside its response in the return register.
+  logic [DATA_W-1:0] cam_expected_q;
+
+  if (HAS_CAM) begin : g_cam
+    logic          [        DEPTH_W-1:0] entries_q;
+    logic          [MAX_CAM_ENTRIES-1:0] lines_mask_q;
+    logic          [         DATA_W-1:0] lowest_at_q;
+    logic          [         DATA_W-1:0] hit_at_q;
+    logic          [          ROW_W-1:0] index;
+    sno_cam_mode_e                       mode;
+    logic          [MAX_CAM_ENTRIES-1:0] lines;
+    logic          [     CAM_ADDR_W-1:0] lowest;
+    logic                                in_range;
+    logic                                hit;
+    logic                                multi;
+    logic          [         DATA_W-1:0] word;
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        entries_q    <= '0;
+        lines_mask_q <= '0;
+        lowest_at_q  <= '0;
+        hit_at_q     <= '0;
+      end else begin
+        entries_q    <= ENTRIES_TABLE[collar_i];
+        lines_mask_q <= LINES_TABLE[collar_i];
+        lowest_at_q  <= LOWEST_AT_TABLE[collar_i];
+        hit_at_q     <= HIT_AT_TABLE[collar_i];
+      end
+    end
+
+    assign index    = next_tap.info.row;
+    assign mode     = next_tap.desc.cam_mode;
+    assign in_range = DEPTH_W'(index) < entries_q;
+
+    // Pattern and its summary
+    always_comb begin
+      for (int unsigned line = 0; line < MAX_CAM_ENTRIES; line++) begin
+        unique case (mode)
+          CAM_ALL:  lines[line] = 1'b1;
+          CAM_LOW:  lines[line] = ROW_W'(line) <= index;
+          CAM_HIGH: lines[line] = ROW_W'(line) >= index;
+          default:  lines[line] = 1'b0;
+        endcase
+      end
+      lines  = lines & lines_mask_q;
+      lowest = (mode == CAM_HIGH && in_range) ? CAM_ADDR_W'(index) : '0;
+      hit    = mode == CAM_ALL || mode == CAM_LOW || (mode == CAM_HIGH && in_range);
+      multi  = mode == CAM_ALL || (mode == CAM_LOW && index != '0) ||
+               (mode == CAM_HIGH && DEPTH_W'(index) + DEPTH_W'(1) < entries_q);
+    end
+
+    // Field placement
+    always_comb begin
+      word = DATA_W'(lines);
+      for (int unsigned field_bit = 0; field_bit < CAM_ADDR_W; field_bit++) begin
+        if (lowest[field_bit]) word |= lowest_at_q << field_bit;
+      end
+      if (hit) word |= hit_at_q;
+      if (multi) word |= hit_at_q << 1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        cam_expected_q <= '0;
+      end else begin
+        cam_expected_q <= word;
+      end
+    end
+
+`ifndef SYNTHESIS
+    cam_expected_as_package :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      cam_q && tap.valid |-> cam_expected_q == cam_expect(
+        tap.desc.cam_mode, ADDR_W'(tap.info.row), entries_q
+    ));
+`endif
+  end else begin : g_no_cam
+    assign cam_expected_q = '0;
   end
 
   // ==========================================================================
@@ -253,6 +407,7 @@ module sno_cmp #(
   // ==========================================================================
 
   logic      [DATA_W-1:0] expected;
+  logic      [DATA_W-1:0] bg_expected;
   logic      [DATA_W-1:0] unused_write_data;
   logic      [DATA_W-1:0] unused_write_mask;
   logic      [DATA_W-1:0] compare_mask;
@@ -269,13 +424,14 @@ module sno_cmp #(
       .width_i (width_q),
       .mirror_i(mirror_q),
       .data_o  (unused_write_data),
-      .expect_o(expected),
+      .expect_o(bg_expected),
       .mask_o  (unused_write_mask)
   );
 
   // The reads of a repeat group arrive on consecutive cycles, so syn_q and
   // syn_all_q gather the OR and the AND of their syndromes in place. Only the
   // last read of a group goes on to make a record.
+  assign expected     = cam_q ? cam_expected_q : bg_expected;
   assign compare_mask = tap.check ? mask_q : '0;
   assign difference   = rsp_data_q ^ expected;
   assign syndrome     = difference & compare_mask;
@@ -457,6 +613,7 @@ module sno_cmp #(
       fail_rec_o.bg        = part_sig_pass_q ? BG_SOLID : part_info_q.bg;
       fail_rec_o.port      = part_info_q.port;
     end else begin
+      fail_rec_o.cam          = part_info_q.cam;
       fail_rec_o.row          = part_info_q.row;
       fail_rec_o.col          = part_info_q.col;
       fail_rec_o.first_bit    = first_bit;
@@ -572,6 +729,10 @@ module sno_cmp #(
   transparent_reads_unchecked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     tap.valid && tap.pass != PASS_NORMAL |-> !tap.check);
+
+  cam_searches_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    tap.valid && cam_q |-> tap.first && tap.last && !tap.signature && tap.pass == PASS_NORMAL);
 
   signature_reads_unchecked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

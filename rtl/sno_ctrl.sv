@@ -215,15 +215,25 @@ module sno_ctrl
   // Expected signatures
   // ==========================================================================
 
-  // A ROM collar is compared with its constant instead
+  // Collar kinds
+  localparam logic [MAX_COLLARS-1:0] ROM_COLLARS = rom_collars(CFG);
+  localparam logic [MAX_COLLARS-1:0] CAM_COLLARS = cam_collars(CFG);
+  localparam logic [MAX_COLLARS-1:0] NOREPAIR_COLLARS = norepair_collars(CFG);
+
   logic [MAX_COLLARS_PER_CTRL-1:0] collar_rom;
+  logic [MAX_COLLARS_PER_CTRL-1:0] collar_cam;
+  logic [MAX_COLLARS_PER_CTRL-1:0] collar_norepair;
 
-  for (genvar index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin : g_rom
+  for (genvar index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin : g_kind
     localparam int unsigned GIDX = IDX * int'(CFG.collars_per_ctrl) + index;
+    localparam bit IN_BUILD = index < int'(CFG.collars_per_ctrl);
 
-    assign collar_rom[index] = index < int'(CFG.collars_per_ctrl) &&
-                               CFG.collar[GIDX].port_type == PORT_ROM;
+    assign collar_rom[index]      = IN_BUILD && ROM_COLLARS[GIDX];
+    assign collar_cam[index]      = IN_BUILD && CAM_COLLARS[GIDX];
+    assign collar_norepair[index] = IN_BUILD && NOREPAIR_COLLARS[GIDX];
   end
+
+  // A ROM collar is compared with its constant instead
 
   sno_ctrl_sig #(
       .CFG(CFG)
@@ -291,6 +301,8 @@ module sno_ctrl
       .collar_o        (collar),
       .own_gnt_i       (tbus_rsp_i.own_gnt),
       .rom_i           (collar_rom[collar]),
+      .cam_i           (collar_cam[collar]),
+      .norepair_i      (collar_norepair[collar]),
       .repair_we_o     (repair_we),
       .repair_o        (repair),
       .repair_back_i   (tbus_rsp_i.repair),
@@ -599,7 +611,7 @@ module sno_ctrl
       bira_last_q       <= '0;
       bira_count_q      <= '0;
     end else begin
-      bira_fail_valid_q <= fail_valid && gate_tap.bira && !fail_rec.signature;
+      bira_fail_valid_q <= fail_valid && gate_tap.bira && !fail_rec.signature && !fail_rec.cam;
       bira_row_q        <= scramble_en ? macro_row[collar] : fail_rec.row;
       bira_first_q      <= fail_rec.first_bit;
       bira_last_q       <= fail_rec.last_bit;
@@ -659,6 +671,20 @@ module sno_ctrl
                                                               !tbus_req_o.pair.en &&
                                                               issue_q.signature)
   else $error("sno_ctrl: ROM collar sent an operation other than a signature read");
+
+  // A CAM collar takes single port-a writes and searches, each search checked
+  // once and kept from BIRA
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   tbus_req_o.op.en && collar_cam[collar] |->
+                   !tbus_req_o.pair.en && !tbus_req_o.main_b && !tbus_req_o.repair_we &&
+                   !issue_q.signature && !issue_bira_q &&
+                   (issue_q.we || (issue_check_q && issue_first_q && issue_last_q)))
+  else $error("sno_ctrl: CAM collar sent a paired, grouped or BIRA operation");
+
+  // CAM records never reach BIRA
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   fail_valid && fail_rec.cam |=> !bira_fail_valid_q)
+  else $error("sno_ctrl: CAM record passed to BIRA");
 
   // Reads only on the test bus while a signature pass is open
   logic bus_sig_open_q;

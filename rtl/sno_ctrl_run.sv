@@ -31,6 +31,8 @@ module sno_ctrl_run
     output logic            [            COLLAR_W-1:0] collar_o,
     input  logic                                       own_gnt_i,
     input  logic                                       rom_i,
+    input  logic                                       cam_i,
+    input  logic                                       norepair_i,
     output logic                                       repair_we_o,
     output sno_repair_t                                repair_o,
     input  logic            [             CHAIN_W-1:0] repair_back_i,
@@ -265,15 +267,15 @@ module sno_ctrl_run
   logic send_result;
   logic grant_unowned;
 
-  // The sequencer keeps issuing through a restore sweep, so the drain also
-  // waits for the sweep's last write.
-  // A ROM collar runs its signature pass alone, with no BIRA, verify pass or
-  // repair write. The nth fail can be its signature record, whose stop is
-  // seen in the cycle the comparator drains, so that cycle holds the drain
-  // too.
-  logic signature_only;
+  // The sequencer keeps issuing through a restore sweep or a CAM invalidate
+  // sweep, so the drain also waits for the sweep's last write.
+  // A collar without a repair register (ROM signature pass, CAM-ML) runs with
+  // no BIRA, verify pass or repair write. The nth fail can be the last
+  // record of its run, whose stop is seen in the cycle the comparator
+  // drains, so that cycle holds the drain too.
+  logic no_analysis;
 
-  assign signature_only = rom_i && (state_q != RUN_IDLE) && (state_q != RUN_DONE);
+  assign no_analysis = norepair_i && (state_q != RUN_IDLE) && (state_q != RUN_DONE);
   assign drained = !pipe_busy_i && !cmp_busy_i && !seq_abort_q && !restore_i;
   assign drain_hold = (stop_q || stop_hit_i) && !stopping;
   assign verify = bira_status_i == BIRA_REPAIRABLE && bira_new_alloc_i &&
@@ -282,11 +284,11 @@ module sno_ctrl_run
   assign take_grant = state_q == RUN_WAIT_GRANT && grant_q;
   assign take_deny = state_q == RUN_WAIT_GRANT && !grant_q && deny_q;
   assign grant_unowned = take_grant && abort_q;
-  assign grant_check = state_q == RUN_OWN && !stopping && own_gnt_i && transparent_i && !rom_i;
+  assign grant_check = state_q == RUN_OWN && !stopping && own_gnt_i && transparent_i && !norepair_i;
   assign pass_end = state_q == RUN_DRAIN && !drain_hold && drained && !stopping && !transparent_i &&
-                    !signature_only;
+                    !no_analysis;
   assign collar_end = state_q == RUN_DRAIN && !drain_hold && drained &&
-                      (stopping || transparent_i || signature_only);
+                      (stopping || transparent_i || no_analysis);
   assign analysis_end = state_q == RUN_ANALYZE && !stopping && !msg_collar_abort && bira_done_i &&
                         !verify;
   assign send_result = state_q == RUN_RESULT && !up_q.valid;
@@ -338,7 +340,7 @@ module sno_ctrl_run
       if (stop_hit_i && (state_q == RUN_TEST || state_q == RUN_DRAIN)) stop_q <= 1'b1;
       if (resume_i && stopped) begin
         stop_q <= 1'b0;
-        if (restart_en_i && !rom_i) begin
+        if (restart_en_i && !norepair_i) begin
           restart_q    <= 1'b1;
           diagnostic_q <= 1'b1;
         end
@@ -444,9 +446,9 @@ module sno_ctrl_run
           end else if (own_gnt_i) begin
             // The entry write leaves with the collar start, so the redundancy
             // pins have settled before the first operation reaches the macro.
-            // A transparent session only reads the entry back, and a ROM
-            // collar has no repair register.
-            repair_we_q    <= !transparent_i && !rom_i;
+            // A transparent session only reads the entry back, and ROM and
+            // CAM collars have no repair register.
+            repair_we_q    <= !transparent_i && !norepair_i;
             collar_start_q <= 1'b1;
             state_q        <= RUN_TEST;
           end
@@ -462,7 +464,7 @@ module sno_ctrl_run
         end
 
         RUN_DRAIN: begin
-          if (resume_i && stopped && restart_en_i && !rom_i) begin
+          if (resume_i && stopped && restart_en_i && !norepair_i) begin
             // A restart after the last operation runs the pair again
             state_q <= RUN_TEST;
           end else if (pass_end) begin
@@ -545,7 +547,7 @@ module sno_ctrl_run
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
       .transparent_i   (transparent_i),
-      .diagnostic_i    (diagnostic_q && !rom_i),
+      .diagnostic_i    (diagnostic_q && !norepair_i),
       .grant_i         (take_grant),
       .grant_check_i   (grant_check),
       .granted_i       (entry_q[CHAIN_W-1:0]),
@@ -560,7 +562,7 @@ module sno_ctrl_run
       .stop_reason_i   (stop_reason),
       .deny_reason_i   (deny_reason_q),
       .pair_na_i       (pair_na_i && !rom_i),
-      .interact_na_i   (interact_na_i && !rom_i),
+      .interact_na_i   (interact_na_i && !norepair_i),
       .entry_i         (entry_q),
       .work_i          (work_q),
       .bira_status_i   (bira_status_i),
@@ -590,7 +592,7 @@ module sno_ctrl_run
   assign hold_o          = pause_q || stop_q || restart_q;
   assign seq_abort_o     = seq_abort_q;
   assign cmp_clear_o     = cmp_clear_q;
-  assign bira_start_o    = collar_start_q;
+  assign bira_start_o    = collar_start_q && !cam_i;
   assign bira_finish_o   = bira_finish_q;
   assign bira_entry_o    = work_q;
   assign running_o       = (state_q != RUN_IDLE) && (state_q != RUN_DONE);
@@ -627,7 +629,7 @@ module sno_ctrl_run
   // The granted entry reaches the collar with the collar start
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    collar_start_q && state_q == RUN_TEST && passes_q == '0 && !restart_q &&
-                   !transparent_i && !rom_i |-> (repair_we_o && repair_o == granted) || stopping)
+                   !transparent_i && !norepair_i |-> (repair_we_o && repair_o == granted) || stopping)
   else $error("sno_ctrl_run: collar started without the granted entry written");
 
   // Held only for a collar the controller wrote
@@ -733,6 +735,26 @@ module sno_ctrl_run
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    rom_i && state_q == RUN_DRAIN |-> !pair_na_i && !interact_na_i)
   else $error("sno_ctrl_run: pair not applicable on a ROM collar");
+
+  // A CAM collar is never written, read back, analysed or given to BIRA, and
+  // its RESULT carries PASS, FAIL or ABORTED with the entry of its grant
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   cam_i && own_q |-> !repair_we_o && !grant_check && !bira_start_o &&
+                                      !bira_finish_q && state_q != RUN_ANALYZE &&
+                                      state_q != RUN_APPLY && state_q != RUN_RESTORE)
+  else $error("sno_ctrl_run: CAM collar written, read back or analysed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   cam_i && up_q.valid && up_q.kind == SB_RESULT |->
+                   up_q.result.bira == BIRA_NONE && up_q.result.repair == entry_q &&
+                   !up_q.result.interact_na && !up_q.result.diagnostic && !up_q.result.held &&
+                   !up_q.result.readback && up_q.result.transparent == transparent_i &&
+                   up_q.result.verdict inside {VERDICT_PASS, VERDICT_FAIL, VERDICT_ABORTED})
+  else $error("sno_ctrl_run: CAM collar RESULT with BIRA status, allocation or flags");
+
+  // A restart on a CAM collar acts as a plain resume
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) cam_i |-> !restart_q)
+  else $error("sno_ctrl_run: restart on a CAM collar");
 
   // SESSION is configuration and holds through a run
   assert property (@(posedge clk_i) disable iff (!rst_n_i) running_o && $past(
