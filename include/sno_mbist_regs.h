@@ -262,6 +262,7 @@
 #define SNO_FAIL_PORT_B              (1u << 26)
 #define SNO_FAIL_INTERMITTENT        (1u << 27)
 #define SNO_FAIL_SIGNATURE           (1u << 28)
+#define SNO_FAIL_CAM                 (1u << 29)
 #define SNO_FAIL_VALID               (1u << 31)
 
 /* ==========================================================================

@@ -14,4 +14,6 @@ dv/unit/cmp/tb_cmp_transp_bench.sv
 dv/unit/cmp/tb_cmp_transp.sv
 dv/unit/cmp/tb_cmp_sig_bench.sv
 dv/unit/cmp/tb_cmp_sig.sv
+dv/unit/cmp/tb_cmp_cam_bench.sv
+dv/unit/cmp/tb_cmp_cam.sv
 dv/formal/sva_cmp_fifo.sv
