@@ -100,7 +100,8 @@ module sno_cmp #(
     mask_table_t table_value;
     for (int unsigned index = 0; index < MAX_COLLARS_PER_CTRL; index++) begin
       for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-        table_value[index][bit_index] = (index < COLLARS) && (bit_index < cmp_width(geometry(index)));
+        table_value[index][bit_index] = (index < COLLARS) &&
+            (bit_index < cmp_width(geometry(index)));
       end
     end
     return table_value;
@@ -245,7 +246,7 @@ module sno_cmp #(
   read_info_t                tap;
   logic       [LINE_LEN-1:0] line_live;
 
-  logic issue_cam;
+  logic                      issue_cam;
 
   // A CAM search is recorded at its index (entry or key bit), column 0
   assign issue_cam = CAM_TABLE[collar_i];
@@ -343,18 +344,18 @@ module sno_cmp #(
     always_comb begin
       for (int unsigned line = 0; line < MAX_CAM_ENTRIES; line++) begin
         unique case (mode)
-          CAM_ALL:  lines[line] = 1'b1;
-          CAM_LOW:  lines[line] = ROW_W'(line) <= index;
-          CAM_HIGH: lines[line] = ROW_W'(line) >= index;
+          CAM_ALL:  lines[line] = lines_mask_q[line];
+          CAM_LOW:  lines[line] = lines_mask_q[line] && ROW_W'(line) <= index;
+          CAM_HIGH: lines[line] = lines_mask_q[line] && ROW_W'(line) >= index;
           default:  lines[line] = 1'b0;
         endcase
       end
-      lines  = lines & lines_mask_q;
-      lowest = (mode == CAM_HIGH && in_range) ? CAM_ADDR_W'(index) : '0;
-      hit    = mode == CAM_ALL || mode == CAM_LOW || (mode == CAM_HIGH && in_range);
-      multi  = mode == CAM_ALL || (mode == CAM_LOW && index != '0) ||
-               (mode == CAM_HIGH && DEPTH_W'(index) + DEPTH_W'(1) < entries_q);
     end
+
+    assign lowest = (mode == CAM_HIGH && in_range) ? CAM_ADDR_W'(index) : '0;
+    assign hit = mode == CAM_ALL || mode == CAM_LOW || (mode == CAM_HIGH && in_range);
+    assign multi = mode == CAM_ALL || (mode == CAM_LOW && index != '0) ||
+        (mode == CAM_HIGH && DEPTH_W'(index) + DEPTH_W'(1) < entries_q);
 
     // Field placement
     always_comb begin
