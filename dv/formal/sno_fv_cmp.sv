@@ -1,9 +1,10 @@
 // ============================================================================
-// sno_fv_cmp.sv : comparator fail accounting proof
+// sno_fv_cmp.sv : comparator fail accounting and CAM record proofs
 // ============================================================================
 
 module sno_fv_cmp #(
-    parameter bit SIG = 1'b0
+    parameter bit SIG = 1'b0,
+    parameter bit CAM = 1'b0
 ) (
     input logic                                             clk_i,
     input logic                                             rst_n_i,
@@ -25,7 +26,8 @@ module sno_fv_cmp #(
   // Configuration
   // ==========================================================================
 
-  // One controller with three 8-bit collars at read latency 1, 2 and 3
+  // One controller with three 8-bit collars at read latency 1, 2 and 3, or
+  // three CAM collars of 16, 17 and 20 entries at search latency 1, 2 and 3
   localparam int unsigned COLLARS = 3;
   localparam int unsigned FULL = FIFO_DEPTH;
 
@@ -39,6 +41,11 @@ module sno_fv_cmp #(
     cfg.fail_list        = 5'd4;
     for (int i = 0; i < COLLARS; i++) begin
       cfg.collar[i] = collar_entry(PORT_SP, 64, 8, i + 1, 4, perm_identity(), 1'b0, 1);
+    end
+    if (CAM) begin
+      cfg.collar[0] = cam_entry(16, 8, 1, 1);
+      cfg.collar[1] = cam_entry(17, 8, 2, 1);
+      cfg.collar[2] = cam_entry(20, 9, 3, 1);
     end
     return cfg;
   endfunction
@@ -112,9 +119,14 @@ module sno_fv_cmp #(
 
   always_ff @(posedge clk_i) collar_q <= collar_i;
 
-  if (SIG) begin : g_sig_env
+  if (SIG || CAM) begin : g_hold_env
     always_comb begin
       if (started && rst_n_i && busy) assume (collar_i == collar_q);
+    end
+  end
+
+  if (SIG) begin : g_sig_env
+    always_comb begin
       if (issue_i.valid && issue_i.signature) assume (!issue_check_i);
     end
   end
@@ -273,10 +285,97 @@ module sno_fv_cmp #(
   end
 
   // ==========================================================================
+  // CAM searches
+  // ==========================================================================
+
+  // A search answered at S4+SL is wrong when its response differs from the
+  // good CAM's word below cmp_width. Its record is due three cycles later.
+  if (CAM) begin : g_cam
+    typedef struct packed {
+      logic              search;
+      logic              check;
+      sno_cam_mode_e     mode;
+      logic [ROW_W-1:0]  index;
+    } search_t;
+
+    search_t [STAGES-1:0] search_line_q;
+    search_t              answered;
+    logic    [DATA_W-1:0] good;
+    logic    [DATA_W-1:0] width;
+    logic                 wrong;
+    logic    [       2:0] wrong_line_q;
+    logic    [ROW_W-1:0]  index_line_q [3];
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        search_line_q <= '0;
+        wrong_line_q  <= '0;
+        index_line_q  <= '{default: '0};
+      end else begin
+        search_line_q <= {
+          search_line_q[STAGES-2:0],
+          search_t'{
+            search: issued,
+            check: issue_check_i,
+            mode: issue_i.desc.cam_mode,
+            index: ROW_W'(issue_i.addr)
+          }
+        };
+        wrong_line_q    <= {wrong_line_q[1:0], wrong};
+        index_line_q[0] <= answered.index;
+        index_line_q[1] <= index_line_q[0];
+        index_line_q[2] <= index_line_q[1];
+      end
+    end
+
+    logic [COLLARS-1:0][DATA_W-1:0] good_of;
+    logic [COLLARS-1:0][DATA_W-1:0] width_of;
+
+    for (genvar index = 0; index < COLLARS; index++) begin : g_collar
+      localparam sno_collar_cfg_t ENTRY = CFG.collar[index];
+      localparam int unsigned WIDTH = cmp_width(ENTRY);
+
+      assign good_of[index]  = cam_expect(answered.mode, ADDR_W'(answered.index), ENTRY.depth);
+      assign width_of[index] = DATA_W'((DATA_W + 1)'(1) << WIDTH) - DATA_W'(1);
+    end
+
+    assign answered = search_line_q[latency+3'd1];
+    assign good     = good_of[collar_i];
+    assign width    = width_of[collar_i];
+    assign wrong = answered.search && answered.check && tbus_rsp_i.rvalid &&
+        (((tbus_rsp_i.rdata ^ good) & width) != '0);
+
+    // The collar answers every search at SL, searches run one at a time
+    // and never carry a signature or a transparent pass
+    always_comb begin
+      if (started && rst_n_i) assume (tbus_rsp_i.rvalid == answered.search);
+      if (issue_i.valid) begin
+        assume (issue_first_i && issue_last_i && !issue_i.signature);
+        assume (issue_i.pass == PASS_NORMAL);
+      end
+    end
+
+    search_records_once :
+    assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || fail_valid == wrong_line_q[2]);
+
+    search_record_fields :
+    assert property (@(posedge clk_i)
+      !rst_n_i || !fail_valid || (fail_rec.cam && fail_rec.row == index_line_q[2] &&
+                                  fail_rec.col == '0 && !fail_rec.signature));
+
+    always @(posedge clk_i) begin
+      if (rst_n_i) begin
+        cover_cam_record_sl1 : cover (fail_valid && collar_i == 0);
+        cover_cam_record_sl3 : cover (fail_valid && collar_i == 2 && fail_rec.bit_count == 1);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 
-  if (!SIG) begin : g_accounting_cover
+  if (!SIG && !CAM) begin : g_accounting_cover
     always @(posedge clk_i) begin
       if (rst_n_i) begin
         cover_fail : cover (fail_valid && !clear_i);
