@@ -4,6 +4,7 @@
 
 package sno_tb_pkg;
   import sno_pkg::*;
+  import tb_cam_pkg::*;
 
   `include "tb_macro_model.svh"
   `include "tb_march_model.svh"
@@ -21,6 +22,17 @@ package sno_tb_pkg;
   int unsigned client_drop_back [MAX_COLLARS];
   int unsigned client_grants    [MAX_COLLARS];
   int unsigned client_reads     [MAX_COLLARS];
+
+  // CAM clients: requests made through quiesce and ownership, and the
+  // searches checked against the client's own entries
+  bit          client_cam_press    [MAX_COLLARS];
+  int unsigned client_cam_writes   [MAX_COLLARS];
+  int unsigned client_cam_searches [MAX_COLLARS];
+  int unsigned client_cam_checked  [MAX_COLLARS];
+  int unsigned client_cam_hits     [MAX_COLLARS];
+  int unsigned client_cam_held     [MAX_COLLARS];
+  int unsigned client_cam_refused  [MAX_COLLARS];
+  int unsigned client_cam_errors   [MAX_COLLARS];
 
   // Read data outside the valid cycle
   word_t       junk_word;

@@ -54,6 +54,17 @@ module tb_client
   bit          direct_valid;
   sno_fn_req_t direct_req;
 
+  // CAM client: the entries it wrote since the last test run, and its
+  // searches in flight with the outputs those entries give
+  word_t        cam_words     [];
+  bit           cam_valid     [];
+  bit           cam_known;
+  int unsigned  cam_runs_seen;
+  bit     [3:0] cam_due;
+  sno_cam_rsp_t cam_expect_q  [4];
+  word_t        cam_key_q     [4];
+  word_t        cam_probes    [$];
+
   // Own-data mode
   typedef enum int {
     OWN_OFF   = 0,
@@ -96,6 +107,9 @@ module tb_client
     own_reads   = 0;
     own_writes  = 0;
     own_refused = 0;
+    cam_known   = 1'b0;
+    cam_runs_seen = 0;
+    cam_due     = '0;
   end
 
   function automatic word_t random_word();
@@ -124,6 +138,8 @@ module tb_client
       read_due_b  <= '0;
       own_due_a   = '0;
       own_due_b   = '0;
+      cam_due     = '0;
+      cam_known   = 1'b0;
     end else begin
       if (own_mode != OWN_OFF || (own_due_a | own_due_b) != '0) own_track();
       if (read_due_a[0] && ((fn_rsp.rdata_a ^ mem_rsp.rdata_a) & mask) != '0) begin
@@ -136,9 +152,10 @@ module tb_client
       read_due_b = read_due_b >> 1;
 
       if (collar.port_type == PORT_ROM) rom_track();
+      if (collar.port_type == PORT_CAM) cam_track();
 
       // Grant rules, each of which needs a request
-      if (fn_req.a.req || fn_req.b.req) grant_rules();
+      if (fn_req.a.req || fn_req.b.req || fn_req.cam.we || fn_req.cam.se) grant_rules();
 
       // Only free_cycles > 2 is read, so the count stops at 3 and stays
       // still through long idle stretches. An unknown condition clears it,
@@ -208,10 +225,153 @@ module tb_client
     if (owned && ((fn_req.a.req && fn_rsp.gnt_a) || (fn_req.b.req && fn_rsp.gnt_b))) begin
       tb_fail($sformatf("collar %0d.%0d: functional grant while owned by test", ctrl, local_index));
     end
+    if (collar.port_type == PORT_CAM) begin
+      cam_grant_rules();
+      return;
+    end
     if (free_cycles > 2 && ((fn_req.a.req && !fn_rsp.gnt_a && !rom_refusal(fn_req.a, 1'b0)) ||
                             (fn_req.b.req && !fn_rsp.gnt_b && !rom_refusal(fn_req.b, 1'b1)))) begin
       tb_fail($sformatf("collar %0d.%0d: functional request refused while not owned", ctrl, local_index));
     end
+  endfunction
+
+  // ==========================================================================
+  // CAM collars
+  // ==========================================================================
+
+  // gnt_a takes a write and gnt_b a search, and a RAM request on a or b is
+  // never granted
+  function automatic void cam_grant_rules();
+    bit cam_write;
+    bit cam_search;
+    cam_write  = fn_req.cam.we && fn_rsp.gnt_a;
+    cam_search = fn_req.cam.se && fn_rsp.gnt_b;
+    if ((fn_req.a.req && !fn_req.cam.we && fn_rsp.gnt_a) || (fn_req.b.req && !fn_req.cam.se && fn_rsp.gnt_b)) begin
+      tb_fail($sformatf("collar %0d.%0d: RAM request granted on a CAM collar", ctrl, local_index));
+    end
+    if ((fn_req.a.req && !fn_req.cam.we && !fn_rsp.gnt_a) || (fn_req.b.req && !fn_req.cam.se && !fn_rsp.gnt_b)) begin
+      client_cam_refused[gidx]++;
+    end
+    if (owned && (cam_write || cam_search)) begin
+      tb_fail($sformatf("collar %0d.%0d: functional CAM %s granted while owned by test", ctrl,
+                        local_index, cam_write ? "write" : "search"));
+    end
+    if ((fn_req.cam.we && !cam_write) || (fn_req.cam.se && !cam_search)) begin
+      if (owned || quiesce_req) client_cam_held[gidx]++;
+      else if (free_cycles > 2) begin
+        tb_fail($sformatf("collar %0d.%0d: functional CAM request refused while not owned", ctrl,
+                          local_index));
+      end
+    end
+  endfunction
+
+  // Outputs the client's own entries give for a key
+  function automatic sno_cam_rsp_t cam_predict(word_t key);
+    sno_cam_rsp_t rsp;
+    int unsigned  count;
+    rsp   = '0;
+    count = 0;
+    for (int e = depth - 1; e >= 0; e--) begin
+      if (cam_valid[e] && cam_words[e] == (key & mask)) begin
+        rsp.match[e] = 1'b1;
+        rsp.addr     = CAM_ADDR_W'(e);
+        count++;
+      end
+    end
+    rsp.hit   = count != 0;
+    rsp.multi = count > 1;
+    return rsp;
+  endfunction
+
+  function automatic bit cam_same(sno_cam_rsp_t seen, sno_cam_rsp_t expected);
+    for (int e = 0; e < depth; e++) if (seen.match[e] !== expected.match[e]) return 1'b0;
+    for (int b = 0; b < int'(cam_addr_bits(depth)); b++) if (seen.addr[b] !== expected.addr[b]) return 1'b0;
+    return seen.hit === expected.hit && seen.multi === expected.multi;
+  endfunction
+
+  // A test run that issued any operation leaves every entry invalid, so the
+  // client starts again from an empty CAM and first searches for the words
+  // CAM-ML stores. Outputs are checked SL edges after the grant of the search.
+  function automatic void cam_track();
+    bit cam_write;
+    bit cam_search;
+    if (cam_words.size() != depth) begin
+      cam_words = new[depth];
+      cam_valid = new[depth];
+    end
+    if (sb != null && sb.collars[gidx].cam_runs_ended != cam_runs_seen) begin
+      cam_runs_seen = sb.collars[gidx].cam_runs_ended;
+      foreach (cam_valid[e]) cam_valid[e] = 1'b0;
+      cam_known = 1'b1;
+      cam_probes.delete();
+      for (int run = 0; run < 4; run++) begin
+        cam_probes.push_back(cam_ml_word(run, collar.width, 1'b0));
+        cam_probes.push_back(cam_ml_word(run, collar.width, 1'b1));
+      end
+    end
+
+    if (cam_due[0]) begin
+      client_cam_checked[gidx]++;
+      if (cam_expect_q[0].hit) client_cam_hits[gidx]++;
+      if (!cam_same(fn_rsp.cam, cam_expect_q[0])) begin
+        client_cam_errors[gidx]++;
+        if (client_cam_errors[gidx] <= 4) begin
+          tb_fail($sformatf("collar %0d.%0d: functional search for %h gave hit %b multi %b entry %0d lines %h, the client's entries give hit %b multi %b entry %0d lines %h",
+                            ctrl, local_index, cam_key_q[0], fn_rsp.cam.hit, fn_rsp.cam.multi,
+                            fn_rsp.cam.addr, fn_rsp.cam.match, cam_expect_q[0].hit,
+                            cam_expect_q[0].multi, cam_expect_q[0].addr, cam_expect_q[0].match));
+        end
+      end
+    end
+    if (cam_due != '0) begin
+      for (int i = 0; i < 3; i++) begin
+        cam_expect_q[i] = cam_expect_q[i+1];
+        cam_key_q[i]    = cam_key_q[i+1];
+      end
+      cam_due = cam_due >> 1;
+    end
+
+    // A search sees the writes of earlier edges only
+    cam_write  = fn_req.cam.we && fn_rsp.gnt_a;
+    cam_search = fn_req.cam.se && fn_rsp.gnt_b;
+    if (cam_search) begin
+      client_cam_searches[gidx]++;
+      if (cam_known) begin
+        cam_due[latency-1]      = 1'b1;
+        cam_expect_q[latency-1] = cam_predict(fn_req.cam.key);
+        cam_key_q[latency-1]    = fn_req.cam.key & mask;
+      end
+      if (cam_probes.size() != 0 && cam_probes[0] == (fn_req.cam.key & mask)) void'(cam_probes.pop_front());
+    end
+    if (cam_write) begin
+      client_cam_writes[gidx]++;
+      cam_words[fn_req.cam.entry] = fn_req.cam.word & mask;
+      cam_valid[fn_req.cam.entry] = fn_req.cam.valid;
+    end
+  endfunction
+
+  // Writes to random entries, searches for a probe, a written word or a
+  // random key, and now and then a RAM request that must be refused
+  function automatic sno_fn_req_t cam_request();
+    sno_fn_req_t next;
+    int unsigned entry;
+    next = '0;
+    if ($urandom_range(2) == 0) begin
+      next.cam.we    = 1'b1;
+      next.cam.entry = CAM_ADDR_W'($urandom_range(depth - 1));
+      next.cam.word  = $urandom_range(1) ? random_word() : cam_ml_word($urandom_range(3), collar.width, 1'b0);
+      next.cam.valid = $urandom_range(7) != 0;
+    end
+    if ($urandom_range(1)) begin
+      next.cam.se = 1'b1;
+      entry       = $urandom_range(depth - 1);
+      if (cam_probes.size() != 0) next.cam.key = cam_probes[0];
+      else if (cam_words.size() == depth && $urandom_range(1)) next.cam.key = cam_words[entry];
+      else next.cam.key = random_word();
+    end
+    if (!next.cam.we && $urandom_range(7) == 0) next.a = random_port($urandom_range(1));
+    if (!next.cam.se && $urandom_range(7) == 0) next.b = random_port($urandom_range(1));
+    return next;
   endfunction
 
   // ==========================================================================
@@ -402,6 +562,7 @@ module tb_client
     if (rst_n && repair_ready && state == RUNNING && !quiesce_req && client_traffic[gidx] &&
         $urandom_range(1)) begin
       case (collar.port_type)
+        PORT_CAM: next = cam_request();
         PORT_SP: next.a = random_port($urandom_range(1));
         PORT_ROM: begin
           next.a = random_port($urandom_range(3) == 0);
@@ -420,6 +581,7 @@ module tb_client
         end
       endcase
     end
+    if (rst_n && repair_ready && collar.port_type == PORT_CAM && client_cam_press[gidx]) next = cam_request();
     if (rst_n && own_mode != OWN_OFF) next = own_request();
     if (direct_valid) next = direct_req;
     fn_req = next;

@@ -162,6 +162,7 @@ class tb_env;
       end else begin
         sb.collars[i].mem.randomize_contents();
       end
+      if (sb.collars[i].cam) sb.collars[i].cam_mem.randomize_contents();
     end
     jtag_port = new(jtag);
     apb_port  = new(apb);

@@ -126,6 +126,10 @@ task check_results(reg_layer regs, session_cfg session);
       check_rom_result(regs, track);
       continue;
     end
+    if (track.cam) begin
+      check_cam_result(regs, track);
+      continue;
+    end
     regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
     if (!track.result_seen) begin
       tb_fail($sformatf("collar %0d.%0d: no RESULT on the sideband", session.ctrl, k));
@@ -352,6 +356,10 @@ task check_transparent_results(reg_layer regs, session_cfg session);
       check_rom_result(regs, track);
       continue;
     end
+    if (track.cam) begin
+      check_cam_result(regs, track);
+      continue;
+    end
     regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * k)), data);
     verdict = sno_verdict_e'(data[2:0]);
     tb_check(data[13], $sformatf("%s: RESULT %h of a transparent session without transparent", name,
@@ -495,6 +503,76 @@ task check_rom_result(reg_layer regs, collar_track track);
     tb_check(word[INT_TRANSP_FAIL], $sformatf("%s: transparent ROM FAIL without INT_STATUS TRANSP_FAIL", name));
   end
 endtask
+
+// ============================================================================
+// CAM collars
+// ============================================================================
+
+// RESULT, ALLOC, repair table entry and held bit of a CAM collar. The tests
+// start from a clean power-up load, which sets every held bit.
+task check_cam_result(reg_layer regs, collar_track track);
+  logic [31:0]  data;
+  logic [31:0]  word;
+  logic [31:0]  expected;
+  sno_verdict_e verdict;
+  string        name;
+  name = $sformatf("collar %0d.%0d", track.ctrl, track.local_index);
+  regs.read(ctrl_reg(track.ctrl, CTRL_RESULT_BASE + 12'(4 * track.local_index)), data);
+  verdict = sno_verdict_e'(data[2:0]);
+  if (track.denied) begin
+    tb_check(verdict == VERDICT_DENIED && data[8:5] == track.deny_reason,
+             $sformatf("%s: CAM RESULT %h after a DENY with %s", name, data, track.deny_reason.name()));
+    return;
+  end
+  if (!track.result_seen) begin
+    tb_fail($sformatf("%s: no RESULT of the CAM on the sideband", name));
+    return;
+  end
+  $display("INFO: %s CAM %0dx%0d SL %0d verdict %s error %s pair_na %0d, %0d of %0d operations, %0d searches, %0d records, %0d responses checked on the test bus, grant to result %0d cycles",
+           name, track.geo.depth, track.geo.width, track.geo.latency, track.result.verdict.name(),
+           track.result.error.name(), track.result.pair_na, track.ops_seen, track.ops_expected,
+           track.cam_searches, track.fails.size(), track.cam_raw_checked,
+           result_cycle[track.gidx] - grant_cycle[track.gidx]);
+  expected      = '0;
+  expected[2:0] = track.result.verdict;
+  expected[4:3] = BIRA_NONE;
+  expected[8:5] = track.result.error;
+  expected[9]   = track.cam_na;
+  expected[13]  = track.session.transparent;
+  tb_check(data[14:0] == expected[14:0],
+           $sformatf("%s: CAM RESULT register %h, expected %h", name, data, expected));
+  if (verdict != VERDICT_ABORTED) begin
+    tb_check(verdict == (track.cam_na ? VERDICT_PASS : sb.cam_verdict_expected(track)),
+             $sformatf("%s: CAM verdict %s with %0d predicted records", name, verdict.name(),
+                       track.fails.size()));
+  end
+  for (int w = 0; w < 4; w++) begin
+    regs.read(ctrl_reg(track.ctrl, CTRL_ALLOC_BASE + 12'(16 * track.local_index + 4 * w)), word);
+    tb_check(word == repair_word(track.granted_entry, 2'(w)),
+             $sformatf("%s: ALLOC word %0d is %h, the granted entry gives %h", name, w, word,
+                       repair_word(track.granted_entry, 2'(w))));
+  end
+  check_table_entry(regs, track);
+  for (int w = 0; w < 4; w++) begin
+    regs.read(hub(HUB_REPAIR_BASE + 12'(16 * track.gidx + 4 * w)), word);
+    if (w < 3) tb_check(word == 0, $sformatf("%s: CAM repair entry word %0d is %h, spares not FREE",
+                                             name, w, word));
+    else tb_check(word[2:1] == BIRA_NONE, $sformatf("%s: CAM repair entry status %0d", name, word[2:1]));
+  end
+  regs.read(hub(HUB_REPAIR_HELD_BASE + 12'(4 * (track.gidx / 32))), word);
+  tb_check(word[track.gidx%32], $sformatf("%s: REPAIR_HELD bit of the CAM clear after its RESULT", name));
+endtask
+
+// Global index of the CAM collar of the given rank
+function int unsigned cam_collar(int unsigned rank);
+  for (int g = 0; g < N; g++) begin
+    if (CFG.collar[g].port_type != PORT_CAM) continue;
+    if (rank == 0) return g;
+    rank--;
+  end
+  tb_fail("the build has too few CAM collars for the test");
+  return 0;
+endfunction
 
 // SIG_LAST_INFO and SIG_LAST describe the last compared signature pass
 task check_sig_last(reg_layer regs, int unsigned ctrl);

@@ -26,7 +26,9 @@ task watch_quiet();
         gidx = quiet_ctrl * PER_CTRL + k;
         if (vif.quiesce_req[gidx] && !quiet_req_q[gidx]) quiet_requests++;
         if ((vif.mem_req[gidx].a.en && !(vif.fn_req[gidx].a.req && vif.fn_rsp[gidx].gnt_a)) ||
-            (vif.mem_req[gidx].b.en && !(vif.fn_req[gidx].b.req && vif.fn_rsp[gidx].gnt_b)))
+            (vif.mem_req[gidx].b.en && !(vif.fn_req[gidx].b.req && vif.fn_rsp[gidx].gnt_b)) ||
+            (vif.mem_req[gidx].cam.we && !(vif.fn_req[gidx].cam.we && vif.fn_rsp[gidx].gnt_a)) ||
+            (vif.mem_req[gidx].cam.se && !(vif.fn_req[gidx].cam.se && vif.fn_rsp[gidx].gnt_b)))
           quiet_ops++;
       end
     end
@@ -598,7 +600,9 @@ task watch_starts();
       if (port_watch) begin
         for (int k = 0; k < PER_CTRL; k++) begin
           gidx = port_watch_ctrl * PER_CTRL + k;
-          if (vif.mem_req[gidx].a.en || vif.mem_req[gidx].b.en) port_ops++;
+          if (vif.mem_req[gidx].a.en || vif.mem_req[gidx].b.en || vif.mem_req[gidx].cam.we ||
+              vif.mem_req[gidx].cam.se)
+            port_ops++;
         end
       end
     end

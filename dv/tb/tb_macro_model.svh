@@ -29,7 +29,8 @@ class macro_geometry;
     depth     = int'(cfg.depth);
     width     = int'(cfg.width);
     latency   = int'(cfg.latency);
-    mux       = int'(cfg.mux);
+    // A CAM has MUX_NONE, one entry a row
+    mux       = cfg.mux == MUX_NONE ? 1 : int'(cfg.mux);
     mux_bits  = clog2(mux);
     rows      = depth / mux;
     mirror    = cfg.mirror;

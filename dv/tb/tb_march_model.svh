@@ -217,6 +217,7 @@ typedef struct {
   bit          port_b;
   bit          intermittent;
   bit          signature;
+  bit          cam;
 } fail_rec_t;
 
 function automatic logic [63:0] fail_words(fail_rec_t rec);
@@ -237,15 +238,16 @@ function automatic logic [63:0] fail_words(fail_rec_t rec);
   high[26]    = rec.port_b;
   high[27]    = rec.intermittent;
   high[28]    = rec.signature;
+  high[29]    = rec.cam;
   high[31]    = 1'b1;
   return {high, low};
 endfunction
 
 function automatic string fail_string(logic [63:0] words);
-  return $sformatf("row %0d col %0d bits %0d..%0d count %0d collar %0d elem %0d op %0d pair %0d bg %0d port %0d int %0d sig %0d valid %0d",
+  return $sformatf("row %0d col %0d bits %0d..%0d count %0d collar %0d elem %0d op %0d pair %0d bg %0d port %0d int %0d sig %0d cam %0d valid %0d",
                    words[11:0], words[15:12], words[23:16], words[31:24], words[39:32],
                    words[43:40], words[47:44], words[50:48], words[54:51], words[57:55],
-                   words[58], words[59], words[60], words[63]);
+                   words[58], words[59], words[60], words[61], words[63]);
 endfunction
 
 // Walks the pair list of one collar and yields its operations in issue order
@@ -933,3 +935,164 @@ function automatic int unsigned transparent_ops(macro_geometry geo, session_cfg 
   end
   return total;
 endfunction
+
+// ============================================================================
+// CAM match-line test
+// ============================================================================
+
+typedef struct {
+  bit            we;
+  int unsigned   addr;
+  word_t         word;
+  bit            valid;
+  sno_cam_mode_e mode;
+  bit            flip;
+  word_t         key;
+  int unsigned   element;
+  int unsigned   op_index;
+  int unsigned   run;
+  sno_bg_e       bg;
+} cam_step_t;
+
+// Stored word W of a background run: 0101... (bit 0 clear), 1010..., all
+// zeros, all ones, cut to the width. C is its complement.
+function automatic word_t cam_ml_word(int unsigned run, int unsigned width, bit complement);
+  word_t word;
+  word = '0;
+  for (int b = 0; b < int'(width); b++) begin
+    case (run)
+      0:       word[b] = b % 2;
+      1:       word[b] = !(b % 2);
+      2:       word[b] = 1'b0;
+      default: word[b] = 1'b1;
+    endcase
+    word[b] = word[b] ^ complement;
+  end
+  return word;
+endfunction
+
+function automatic sno_bg_e cam_ml_bg(int unsigned run);
+  return run < 2 ? BG_INTRA : BG_SOLID;
+endfunction
+
+// Operations of CAM-ML: M1 to M3 for each alternating word, M1 to M6 for
+// each solid word
+function automatic int unsigned cam_ml_length(int unsigned entries, int unsigned width);
+  return 20 * entries + 4 * width + 4;
+endfunction
+
+// Response word of a search result, laid out as the collar drives it
+function automatic word_t cam_response(sno_cam_rsp_t rsp, int unsigned entries);
+  word_t       word;
+  int unsigned abits;
+  abits = cam_addr_bits(entries);
+  word  = '0;
+  for (int e = 0; e < int'(entries); e++) word[e] = rsp.match[e];
+  for (int b = 0; b < int'(abits); b++) word[entries+b] = rsp.addr[b];
+  word[entries+abits]   = rsp.hit;
+  word[entries+abits+1] = rsp.multi;
+  return word;
+endfunction
+
+// Walks CAM-ML of one collar in issue order
+class cam_gen;
+  int unsigned entries;
+  int unsigned width;
+  int unsigned issued;
+  bit          done;
+  cam_step_t     list [$];
+
+  function new(int unsigned entries, int unsigned width);
+    this.entries = entries;
+    this.width   = width;
+    build();
+    restart();
+  endfunction
+
+  function void restart();
+    issued = 0;
+    done   = list.size() == 0;
+  endfunction
+
+  function void add_write(int unsigned run, int unsigned element, int unsigned op_index,
+                          int unsigned entry, bit complement, bit valid);
+    cam_step_t op;
+    op          = '{default: 0};
+    op.we       = 1'b1;
+    op.addr     = entry;
+    op.word     = cam_ml_word(run, width, complement);
+    op.valid    = valid;
+    op.element  = element;
+    op.op_index = op_index;
+    op.run      = run;
+    op.bg       = cam_ml_bg(run);
+    list.push_back(op);
+  endfunction
+
+  // LOW(-1) and HIGH(n) go out as NONE with the index of the operation
+  function void add_search(int unsigned run, int unsigned element, int unsigned op_index,
+                           bit complement, sno_cam_mode_e mode, int index, int unsigned at,
+                           bit flip = 1'b0);
+    cam_step_t op;
+    op          = '{default: 0};
+    op.we       = 1'b0;
+    op.mode     = mode;
+    op.addr     = index;
+    if ((mode == CAM_LOW && index < 0) || (mode == CAM_HIGH && index >= int'(entries))) begin
+      op.mode = CAM_NONE;
+      op.addr = at;
+    end
+    op.flip     = flip;
+    op.key      = cam_ml_word(run, width, complement);
+    if (flip) op.key[op.addr] = ~op.key[op.addr];
+    op.element  = element;
+    op.op_index = op_index;
+    op.run      = run;
+    op.bg       = cam_ml_bg(run);
+    list.push_back(op);
+  endfunction
+
+  function void build();
+    list.delete();
+    for (int run = 0; run < 4; run++) begin
+      for (int i = 0; i < int'(entries); i++) add_write(run, 0, 0, i, 1'b0, 1'b1);
+      add_search(run, 1, 0, 1'b0, CAM_ALL, 0, 0);
+      for (int b = 0; b < int'(width); b++) add_search(run, 2, 0, 1'b0, CAM_NONE, b, b, 1'b1);
+      if (run < 2) continue;
+      for (int i = 0; i < int'(entries); i++) begin
+        add_write(run, 3, 0, i, 1'b1, 1'b1);
+        add_search(run, 3, 1, 1'b1, CAM_LOW, i, i);
+        add_search(run, 3, 2, 1'b0, CAM_HIGH, i + 1, i);
+      end
+      for (int i = int'(entries) - 1; i >= 0; i--) begin
+        add_write(run, 4, 0, i, 1'b0, 1'b1);
+        add_search(run, 4, 1, 1'b0, CAM_HIGH, i, i);
+        add_search(run, 4, 2, 1'b1, CAM_LOW, i - 1, i);
+      end
+      for (int i = 0; i < int'(entries); i++) begin
+        add_write(run, 5, 0, i, 1'b0, 1'b0);
+        add_search(run, 5, 1, 1'b0, CAM_HIGH, i + 1, i);
+      end
+    end
+  endfunction
+
+  function bit peek_next(output cam_step_t op);
+    if (done) return 1'b0;
+    op = list[issued];
+    return 1'b1;
+  endfunction
+
+  function bit next(output cam_step_t op);
+    if (done) return 1'b0;
+    op = list[issued];
+    issued++;
+    done = issued >= list.size();
+    return 1'b1;
+  endfunction
+
+  // Run of the last issued operation, whose word the invalidate sweep writes
+  function int unsigned current_run();
+    if (issued == 0) return 0;
+    return list[issued-1].run;
+  endfunction
+endclass

@@ -447,6 +447,14 @@ endclass
 // Per-collar tracking
 // ============================================================================
 
+// Response word a CAM search must put on the test bus, and the edge it is due
+typedef struct {
+  longint      cycle;
+  word_t       word;
+  int unsigned element;
+  int unsigned addr;
+} cam_due_t;
+
 class collar_track;
   int unsigned   gidx;
   int unsigned   ctrl;
@@ -515,6 +523,31 @@ class collar_track;
   sno_err_e      rom_abort_reason;
   int unsigned   rom_gaps;
 
+  // CAM collar: the core model, CAM-ML and the progress of the grant
+  bit            cam;
+  cam_model      cam_mem;
+  cam_gen        cam_ops;
+  bit            cam_na;
+  int unsigned   cam_searches;
+  int unsigned   cam_runs_ended;
+  bit            cam_held;
+  longint        cam_hold_from;
+  longint        cam_hold_until;
+  bit            cam_abort_seen;
+  longint        cam_abort_cycle;
+  longint        cam_abort_last;
+  sno_err_e      cam_abort_reason;
+  longint        cam_last_ml_cycle;
+  bit            cam_sweeping;
+  int unsigned   cam_swept;
+  word_t         cam_sweep_word;
+  longint        cam_sweep_first;
+  longint        cam_sweep_last;
+  int unsigned   cam_sweep_gaps;
+  cam_due_t      cam_due [$];
+  int unsigned   cam_raw_checked;
+  int unsigned   cam_raw_wrong;
+
   function new(int unsigned gidx, sno_collar_cfg_t cfg, int unsigned collars_per_ctrl);
     this.gidx   = gidx;
     ctrl        = gidx / collars_per_ctrl;
@@ -524,6 +557,12 @@ class collar_track;
     grant_mem   = new(geo);
     rom         = cfg.port_type == PORT_ROM;
     rom_good    = '0;
+    cam         = cfg.port_type == PORT_CAM;
+    cam_runs_ended = 0;
+    if (cam) begin
+      cam_mem = new(int'(cfg.depth), int'(cfg.width));
+      cam_ops = new(int'(cfg.depth), int'(cfg.width));
+    end
   endfunction
 
   // The expected signature comes from the image file, never from the build
@@ -612,6 +651,7 @@ class scoreboard;
       track.turn_to.delete();
       track.tp          = null;
       if (track.rom) rom_grant(track);
+      if (track.cam) cam_grant(track);
     end
   endfunction
 
@@ -658,6 +698,10 @@ class scoreboard;
       rom_grant(track);
       return;
     end
+    if (track.cam) begin
+      cam_grant(track);
+      return;
+    end
     if (track.session.transparent) begin
       transp_gen reading;
       track.tp = new();
@@ -691,9 +735,9 @@ class scoreboard;
       return;
     end
     track.repair_writes++;
-    if (track.rom) begin
-      tb_fail($sformatf("collar %0d.%0d: repair write on the test bus to a ROM collar", track.ctrl,
-                        track.local_index));
+    if (track.rom || track.cam) begin
+      tb_fail($sformatf("collar %0d.%0d: repair write on the test bus to a %s collar", track.ctrl,
+                        track.local_index, track.rom ? "ROM" : "CAM"));
       return;
     end
     if (track.session.transparent) begin
@@ -750,6 +794,10 @@ class scoreboard;
     track.result_cycle = cycle;
     if (track.rom) begin
       rom_result(track, result);
+      return;
+    end
+    if (track.cam) begin
+      cam_result(track, result);
       return;
     end
     if (track.tp != null) begin
@@ -845,6 +893,10 @@ class scoreboard;
     test_b = req.b.en && !fn_b;
     if (track.rom) begin
       observe_rom(track, req, test_a, test_b);
+      return;
+    end
+    if (track.cam) begin
+      observe_cam(track, req, req.cam.we && !fn_a, req.cam.se && !fn_b);
       return;
     end
     if (track.session != null && track.session.transparent) begin
@@ -1006,6 +1058,10 @@ class scoreboard;
     end
     if (track != null && track.granted && track.rom) begin
       rom_down(track, kind, reason, at);
+      return;
+    end
+    if (track != null && track.granted && track.cam) begin
+      cam_down(track, kind, reason, at);
       return;
     end
     if (track == null || !track.granted || track.tp == null) return;
@@ -1644,6 +1700,366 @@ class scoreboard;
     end
   endfunction
 
+
+  // ==========================================================================
+  // CAM collars
+  // ==========================================================================
+
+  function void cam_grant(collar_track track);
+    track.cam_ops.restart();
+    track.ops_expected      = track.cam_ops.list.size();
+    track.ops_seen          = 0;
+    track.cam_na            = track.session != null && track.session.transparent;
+    track.cam_searches      = 0;
+    track.cam_held          = 1'b0;
+    track.cam_hold_from     = NEVER;
+    track.cam_hold_until    = NEVER;
+    track.cam_abort_seen    = 1'b0;
+    track.cam_abort_reason  = ERR_NONE;
+    track.cam_last_ml_cycle = -1;
+    track.cam_sweeping      = 1'b0;
+    track.cam_swept         = 0;
+    track.cam_sweep_first   = -1;
+    track.cam_sweep_last    = -1;
+    track.cam_sweep_gaps    = 0;
+    track.idle_cycles       = 0;
+    track.idle_since_op     = 0;
+    track.pause_cycles      = 0;
+    track.in_pass           = 1'b0;
+    track.stopped           = 1'b0;
+    track.cam_due.delete();
+    track.table_entry       = track.granted_entry;
+  endfunction
+
+  // PAUSE holds issue from cycle m + 4 on the test bus and RESUME gives the
+  // next operation in cycle m' + 4. After an abort CAM-ML issues nothing
+  // past cycle m + 4 and the invalidate sweep follows.
+  function void cam_down(collar_track track, sno_sb_down_e kind, sno_err_e reason, longint at);
+    if (track.cam_abort_seen) return;
+    case (kind)
+      SB_ABORT, SB_ABORT_COLLAR: begin
+        track.cam_abort_seen   = 1'b1;
+        track.cam_abort_cycle  = at;
+        track.cam_abort_reason = reason;
+        track.cam_abort_last   = at + ABORT_LAST_AFTER + BUS_TO_MACRO;
+      end
+      SB_PAUSE: begin
+        if (track.cam_hold_from != NEVER && track.cam_hold_until == NEVER) return;
+        track.cam_held       = 1'b1;
+        track.cam_hold_from  = at + PAUSE_HOLD_AFTER + BUS_TO_MACRO;
+        track.cam_hold_until = NEVER;
+      end
+      SB_RESUME: begin
+        if (track.cam_hold_from == NEVER || track.cam_hold_until != NEVER) return;
+        track.cam_hold_until = at + RESUME_OP_AFTER + BUS_TO_MACRO;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function string cam_op_text(cam_step_t op);
+    if (op.we) return $sformatf("write %0d word %h valid %0d (run %0d M%0d op %0d)", op.addr, op.word,
+                                op.valid, op.run, op.element + 1, op.op_index);
+    return $sformatf("search %h for %s(%0d) (run %0d M%0d op %0d)", op.key, op.mode.name(), op.addr,
+                     op.run, op.element + 1, op.op_index);
+  endfunction
+
+  function bit cam_op_fits(collar_track track, sno_cam_req_t port, cam_step_t op);
+    word_t mask;
+    mask = track.geo.width_mask;
+    if (op.we) return port.we && !port.se && int'(port.entry) == int'(op.addr) &&
+                      port.word == (op.word & mask) && port.valid == op.valid;
+    return port.se && !port.we && port.key == (op.key & mask);
+  endfunction
+
+  // Response word of a fault-free CAM, built from the pattern on its own
+  // so that it does not share the package function of the design
+  function word_t cam_good_word(cam_step_t op, int unsigned entries);
+    sno_cam_rsp_t rsp;
+    int unsigned  count;
+    rsp   = '0;
+    count = 0;
+    for (int e = int'(entries) - 1; e >= 0; e--) begin
+      case (op.mode)
+        CAM_ALL:  rsp.match[e] = 1'b1;
+        CAM_LOW:  rsp.match[e] = e <= int'(op.addr);
+        CAM_HIGH: rsp.match[e] = e >= int'(op.addr);
+        default:  rsp.match[e] = 1'b0;
+      endcase
+      if (rsp.match[e]) begin
+        rsp.addr = CAM_ADDR_W'(e);
+        count++;
+      end
+    end
+    rsp.hit   = count != 0;
+    rsp.multi = count > 1;
+    return cam_response(rsp, entries);
+  endfunction
+
+  // Test writes and searches of a CAM collar. Every operation of CAM-ML is
+  // checked in order, each search gets its response word from the core
+  // model, and a word that differs from the pattern makes one record.
+  function void observe_cam(collar_track track, sno_mem_req_t req, bit test_w, bit test_s);
+    cam_step_t     op;
+    cam_step_t     ahead;
+    word_t       seen;
+    word_t       good;
+    word_t       diff;
+    fail_rec_t   rec;
+    cam_due_t    due;
+    int unsigned n;
+    int unsigned width;
+    n     = track.geo.depth;
+    width = cam_rsp_width(n);
+    if (!test_w && !test_s) begin
+      if (track.granted && track.cam_sweeping && track.cam_swept < n) track.cam_sweep_gaps++;
+      else if (track.granted && track.in_pass && !track.stopped) begin
+        track.idle_cycles++;
+        track.idle_since_op++;
+      end
+      return;
+    end
+    if (!track.granted) begin
+      tb_fail($sformatf("collar %0d.%0d: CAM %s on the macro port without a GRANT", track.ctrl,
+                        track.local_index, test_w ? "write" : "search"));
+      return;
+    end
+    if (track.mismatches >= mismatch_limit) return;
+    if (track.cam_na) begin
+      mismatch(track, "operation on a CAM collar in a transparent session");
+      return;
+    end
+    if (test_w && test_s) begin
+      mismatch(track, "test write and search in one cycle");
+      return;
+    end
+
+    // After the abort, an operation past cycle m + 4 or off CAM-ML is the sweep
+    if (track.cam_abort_seen && !track.cam_sweeping) begin
+      if (cycle > track.cam_abort_last || !track.cam_ops.peek_next(ahead) ||
+          !cam_op_fits(track, req.cam, ahead)) begin
+        track.cam_sweeping   = 1'b1;
+        track.cam_sweep_word = cam_ml_word(track.cam_ops.current_run(), track.geo.width, 1'b0);
+
+        // An M6 write of entry 0 is also the first sweep write, so a sweep
+        // seen to start at entry 1 right after it has already begun
+        if (track.cam_ops.issued != 0 && test_w && int'(req.cam.entry) == 1 &&
+            track.cam_last_ml_cycle == cycle - 1) begin
+          op = track.cam_ops.list[track.cam_ops.issued-1];
+          if (op.we && !op.valid && op.addr == 0) begin
+            track.cam_swept       = 1;
+            track.cam_sweep_first = cycle - 1;
+          end
+        end
+      end
+    end
+    if (track.cam_sweeping) begin
+      cam_sweep_op(track, req.cam, test_w);
+      return;
+    end
+
+    // Next CAM-ML operation
+    if (!track.cam_ops.next(op)) begin
+      mismatch(track, $sformatf("CAM %s after the %0d operations of CAM-ML", test_w ? "write" : "search",
+                                track.ops_expected));
+      return;
+    end
+    if (track.cam_hold_from != NEVER && cycle >= track.cam_hold_from && cycle < track.cam_hold_until) begin
+      mismatch(track, $sformatf("%s in cycle %0d, a PAUSE holds issue from cycle %0d to %0d",
+                                cam_op_text(op), cycle, track.cam_hold_from, track.cam_hold_until));
+    end
+    if (!cam_op_fits(track, req.cam, op)) begin
+      mismatch(track, $sformatf("macro port we %0d entry %0d word %h valid %0d se %0d key %h, expected %s",
+                                req.cam.we, req.cam.entry, req.cam.word, req.cam.valid, req.cam.se,
+                                req.cam.key, cam_op_text(op)));
+    end
+    if (!track.in_pass) begin
+      track.in_pass        = 1'b1;
+      track.first_op_cycle = cycle;
+      track.idle_cycles    = 0;
+      track.pause_cycles   = 0;
+    end
+    track.ops_seen++;
+    track.last_op_cycle     = cycle;
+    track.cam_last_ml_cycle = cycle;
+    track.idle_since_op     = 0;
+    track.stopped           = 1'b0;
+    if (track.cam_ops.done) track.in_pass = 1'b0;
+    if (op.we) return;
+
+    // Search: the core model answers before the writes of this edge land
+    track.cam_searches++;
+    seen = cam_response(track.cam_mem.search(op.key & track.geo.width_mask), n);
+    good = cam_good_word(op, n);
+    diff = seen ^ good;
+    for (int b = width; b < DATA_W; b++) diff[b] = 1'b0;
+    due.cycle   = cycle + track.geo.latency + 1;
+    due.word    = seen;
+    due.element = op.element;
+    due.addr    = op.addr;
+    track.cam_due.push_back(due);
+    if (diff == '0) return;
+    rec           = '{default: 0};
+    rec.row       = op.addr;
+    rec.position  = 0;
+    rec.bit_count = $countones(diff);
+    for (int b = width - 1; b >= 0; b--) if (diff[b]) rec.first_bit = b;
+    for (int b = 0; b < int'(width); b++) if (diff[b]) rec.last_bit = b;
+    rec.collar    = track.local_index;
+    rec.element   = op.element;
+    rec.op_index  = op.op_index;
+    rec.pair      = op.run;
+    rec.bg        = op.bg;
+    rec.cam       = 1'b1;
+    track.fails.push_back(rec);
+    ctrl_fails[track.ctrl].push_back(rec);
+    if (verbose) begin
+      $display("INFO: collar %0d.%0d %s responds %h, pattern gives %h", track.ctrl,
+               track.local_index, cam_op_text(op), seen & ~({DATA_W{1'b1}} << width), good);
+    end
+  endfunction
+
+  // Invalidate sweep: entries 0 to n - 1, one write a cycle, word W of the
+  // run that was cut, valid clear
+  function void cam_sweep_op(collar_track track, sno_cam_req_t port, bit test_w);
+    int unsigned n;
+    n = track.geo.depth;
+    if (!test_w) begin
+      mismatch(track, $sformatf("CAM search with key %h during the invalidate sweep", port.key));
+      return;
+    end
+    if (track.cam_swept >= n) begin
+      mismatch(track, $sformatf("CAM write of entry %0d after the %0d writes of the invalidate sweep",
+                                port.entry, n));
+      return;
+    end
+    if (int'(port.entry) != int'(track.cam_swept) || port.valid !== 1'b0 ||
+        port.word != track.cam_sweep_word) begin
+      mismatch(track, $sformatf("invalidate sweep write of entry %0d word %h valid %0d, expected entry %0d word %h valid 0",
+                                port.entry, port.word, port.valid, track.cam_swept,
+                                track.cam_sweep_word));
+    end
+    if (track.cam_swept == 0) track.cam_sweep_first = cycle;
+    track.cam_sweep_last = cycle;
+    track.cam_swept++;
+    track.ops_seen++;
+  endfunction
+
+  // Response word on the test bus, due at S4 + SL of its search
+  function void cam_check_bus(collar_track track, logic rvalid, logic [DATA_W-1:0] rdata);
+    word_t       mask;
+    cam_due_t    due;
+    mask = ~({DATA_W{1'b1}} << cam_rsp_width(track.geo.depth));
+    while (track.cam_due.size() != 0 && track.cam_due[0].cycle < cycle) void'(track.cam_due.pop_front());
+    if (track.cam_due.size() == 0 || track.cam_due[0].cycle != cycle) return;
+    due = track.cam_due.pop_front();
+    track.cam_raw_checked++;
+    if (rvalid !== 1'b1 || (rdata & mask) !== due.word || (rdata & ~mask) !== '0) begin
+      track.cam_raw_wrong++;
+      mismatch(track, $sformatf("test bus response of the M%0d search (%0d) in cycle %0d: rvalid %b rdata %h, the macro answered %h",
+                                due.element + 1, due.addr, cycle, rvalid, rdata, due.word));
+    end
+  endfunction
+
+  function sno_verdict_e cam_verdict_expected(collar_track track);
+    return track.fails.size() != 0 ? VERDICT_FAIL : VERDICT_PASS;
+  endfunction
+
+  function void cam_result(collar_track track, sno_result_t result);
+    string name;
+    int unsigned n;
+    name = collar_name(track);
+    n    = track.geo.depth;
+    if (result.bira != BIRA_NONE || result.interact_na || result.diagnostic || result.held ||
+        result.readback || result.pair_na != track.cam_na ||
+        result.transparent != track.session.transparent) begin
+      tb_fail($sformatf("%s: CAM RESULT bira %s pair_na %b interact_na %b diagnostic %b held %b readback %b transparent %b, expected NONE, pair_na %b and transparent %b",
+                        name, result.bira.name(), result.pair_na, result.interact_na,
+                        result.diagnostic, result.held, result.readback, result.transparent,
+                        track.cam_na, track.session.transparent));
+    end
+    if (result.repair != track.granted_entry) begin
+      tb_fail($sformatf("%s: CAM RESULT entry %h, granted entry %h", name, result.repair,
+                        track.granted_entry));
+    end
+    track.table_entry = track.granted_entry;
+    if (track.ops_seen != 0) track.cam_runs_ended++;
+
+    if (track.cam_na) begin
+      if (result.verdict != VERDICT_PASS || result.error != ERR_NONE || track.ops_seen != 0) begin
+        tb_fail($sformatf("%s: CAM RESULT %s error %s after %0d operations in a transparent session, expected PASS with pair_na and none",
+                          name, result.verdict.name(), result.error.name(), track.ops_seen));
+      end
+      return;
+    end
+
+    if (result.verdict == VERDICT_ABORTED) begin
+      if (!track.cam_abort_seen) begin
+        tb_fail($sformatf("%s: ABORTED CAM RESULT without an ABORT or ABORT_COLLAR", name));
+      end else if (result.error != track.cam_abort_reason) begin
+        tb_fail($sformatf("%s: ABORTED CAM RESULT with error %s, the first abort gave %s", name,
+                          result.error.name(), track.cam_abort_reason.name()));
+      end
+
+      // Once CAM-ML has written an entry, every entry is invalidated before
+      // the RESULT, one write a cycle
+      if (track.cam_ops.issued != 0 && track.cam_swept != n) begin
+        tb_fail($sformatf("%s: ABORTED CAM RESULT after %0d of %0d invalidate writes", name,
+                          track.cam_swept, n));
+      end
+      if (track.cam_swept != 0 && track.cam_sweep_gaps != 0) begin
+        tb_fail($sformatf("%s: %0d idle cycles inside the invalidate sweep", name, track.cam_sweep_gaps));
+      end
+      if (track.cam_swept != 0 && cycle - track.cam_abort_cycle > longint'(n) + 8 + ABORT_LAST_AFTER + 16) begin
+        tb_fail($sformatf("%s: ABORTED CAM RESULT %0d cycles after the abort, sweep of %0d entries",
+                          name, cycle - track.cam_abort_cycle, n));
+      end
+      $display("INFO: %s CAM ABORTED, abort at cycle %0d, %0d of %0d CAM-ML operations, sweep of %0d from +%0d to +%0d, RESULT at +%0d",
+               name, track.cam_abort_cycle, track.cam_ops.issued, track.ops_expected,
+               track.cam_swept, track.cam_sweep_first - track.cam_abort_cycle,
+               track.cam_sweep_last - track.cam_abort_cycle, cycle - track.cam_abort_cycle);
+      return;
+    end
+    if (!(result.verdict inside {VERDICT_PASS, VERDICT_FAIL})) begin
+      tb_fail($sformatf("%s: CAM RESULT verdict %s after a GRANT", name, result.verdict.name()));
+      return;
+    end
+    if (result.error != ERR_NONE) begin
+      tb_fail($sformatf("%s: CAM RESULT %s with error %s", name, result.verdict.name(),
+                        result.error.name()));
+    end
+    if (track.mismatches != 0) return;
+    if (!track.cam_ops.done) begin
+      tb_fail($sformatf("%s: CAM RESULT %s after %0d of %0d CAM-ML operations", name,
+                        result.verdict.name(), track.cam_ops.issued, track.ops_expected));
+      return;
+    end
+    if (track.cam_abort_seen && track.cam_swept != 0) begin
+      tb_fail($sformatf("%s: CAM RESULT %s after an invalidate sweep", name, result.verdict.name()));
+    end
+    if (result.verdict != cam_verdict_expected(track)) begin
+      tb_fail($sformatf("%s: CAM verdict %s, the model predicts %0d failing searches", name,
+                        result.verdict.name(), track.fails.size()));
+    end
+    if (!track.cam_held && track.idle_cycles != track.pause_cycles) begin
+      tb_fail($sformatf("%s: %0d idle cycles between the first and the last CAM-ML operation, %0d from stops",
+                        name, track.idle_cycles, track.pause_cycles));
+    end
+  endfunction
+
+  // Entries the core model holds valid
+  function int unsigned cam_valid_entries(int unsigned gidx);
+    word_t       word;
+    bit          valid;
+    int unsigned count;
+    count = 0;
+    for (int e = 0; e < int'(collars[gidx].geo.depth); e++) begin
+      collars[gidx].cam_mem.peek(e, word, valid);
+      count += valid;
+    end
+    return count;
+  endfunction
+
   // Stored cells that differ from the content at the grant
   function int unsigned content_diffs(int unsigned gidx);
     string first;
@@ -1741,7 +2157,7 @@ class fuse_model;
     sno_repair_t entry;
     if (record_crc(copy) != copy[3][15:0]) return 1'b0;
     if (copy[3][31:24] != RECORD_MARK || int'(copy[3][22:16]) >= num_collars) return 1'b0;
-    if (cfg.collar[copy[3][22:16]].port_type == PORT_ROM) return 1'b0;
+    if (norepair_collars(cfg)[copy[3][22:16]]) return 1'b0;
     entry = copy_entry(copy);
     for (int s = 0; s < MAX_SPARE_ROWS; s++) begin
       if (entry.rows[s].state == 2'd3) return 1'b0;

@@ -174,8 +174,8 @@ module tb_top;
 
 `ifndef SNO_TB_PORTS_ONLY
     // The whole update stage is forced, because not every simulator forces a
-    // bit of a variable. A ROM collar has none.
-    if (CFG.collar[g].port_type != PORT_ROM) begin : g_update
+    // bit of a variable. ROM and CAM collars have none.
+    if (!norepair_collars(CFG)[g]) begin : g_update
       always @(top.update_flip_count) begin
         if (top.update_flip[g]) force dut.g_collar[g].u_collar.g_ram.u_repair.update_q = top.update_flip_value[g];
         else release dut.g_collar[g].u_collar.g_ram.u_repair.update_q;
@@ -257,6 +257,59 @@ module tb_top;
   else
     report_collars($sampled(owned_known) & $sampled(fn_grant_seen),
                    "functional grant while owned");
+
+  // CAM pins of the other collars stay at zero
+  logic [N-1:0] cam_pins_set;
+
+  for (genvar g = 0; g < N; g++) begin : g_cam_terms
+    if (CFG.collar[g].port_type == PORT_CAM) begin : g_cam
+      assign cam_pins_set[g] = 1'b0;
+    end else begin : g_other
+      assign cam_pins_set[g] = (top.mem_req[g].cam != '0 || top.fn_rsp[g].cam != '0) !== 1'b0;
+    end
+  end
+
+  a_cam_pins_idle :
+  assert property (@(posedge clk) disable iff (!top.rst_n) cam_pins_set == '0)
+  else report_collars($sampled(cam_pins_set), "CAM macro or functional pins set on a collar that is not a CAM");
+
+  // A CAM collar writes and searches only, drives nothing on the RAM pins,
+  // passes the search outputs to its client as they come and never grants
+  // a RAM request. Its test operations need the grant as on the RAM pins.
+  for (genvar g = 0; g < N; g++) begin : g_cam_rules
+    if (CFG.collar[g].port_type == PORT_CAM) begin : g_cam
+      logic fn_write;
+      logic fn_search;
+      logic test_op;
+      assign fn_write  = top.fn_req[g].cam.we && top.fn_rsp[g].gnt_a;
+      assign fn_search = top.fn_req[g].cam.se && top.fn_rsp[g].gnt_b;
+      assign test_op   = (top.mem_req[g].cam.we && !fn_write) || (top.mem_req[g].cam.se && !fn_search);
+
+      a_ram_pins_idle :
+      assert property (@(posedge clk) disable iff (!top.rst_n)
+          top.mem_req[g].a == '0 && top.mem_req[g].b == '0 && top.mem_req[g].red == '0)
+      else $error("collar %0d: CAM collar drives its a, b or redundancy pins", g);
+
+      a_search_outputs :
+      assert property (@(posedge clk) disable iff (!top.rst_n) top.fn_rsp[g].cam == top.mem_rsp[g].cam)
+      else $error("collar %0d: functional search outputs differ from the macro's", g);
+
+      a_no_ram_grant :
+      assert property (@(posedge clk) disable iff (!top.rst_n)
+          !(top.fn_req[g].a.req && top.fn_rsp[g].gnt_a && !top.fn_req[g].cam.we) &&
+          !(top.fn_req[g].b.req && top.fn_rsp[g].gnt_b && !top.fn_req[g].cam.se))
+      else $error("collar %0d: RAM request granted on a CAM collar", g);
+
+      a_test_needs_grant :
+      assert property (@(posedge clk) disable iff (!top.rst_n) test_op |-> $past(top.owned[g]) === 1'b1)
+      else $error("collar %0d: CAM test operation without ownership", g);
+
+      a_no_functional_when_owned :
+      assert property (@(posedge clk) disable iff (!top.rst_n)
+          top.owned[g] |-> !(fn_write || fn_search))
+      else $error("collar %0d: functional CAM grant while owned", g);
+    end
+  end
 
   // ==========================================================================
   // Test

@@ -5,6 +5,7 @@
 package tb_top_pkg;
   import sno_pkg::*;
   import sno_tb_pkg::*;
+  import tb_cam_pkg::*;
   import tb_cfg_pkg::*;
   import tb_otp_pkg::*;
 
@@ -28,6 +29,7 @@ package tb_top_pkg;
   `include "tb_signature_tests.svh"
   `include "tb_signature_edge_tests.svh"
   `include "tb_rom_tests.svh"
+  `include "tb_cam_tests.svh"
 
   // ==========================================================================
   // Ports-only builds
@@ -39,7 +41,7 @@ package tb_top_pkg;
     collar_track track;
     sno_repair_t seen;
     track = sb.collars[gidx];
-    if (!track.granted || track.repair_writes != 0 || track.rom) return;
+    if (!track.granted || track.repair_writes != 0 || track.rom || track.cam) return;
     seen         = track.granted_entry;
     seen.applied = 1'b1;
     for (int s = 0; s < int'(CFG.spare_rows); s++) begin
@@ -69,6 +71,15 @@ package tb_top_pkg;
 
   function automatic tb_env create_test(string name);
     case (name)
+      `TB_TEST(cam_mixed)
+      `TB_TEST(cam_por)
+      `TB_TEST(cam_transparent)
+      `TB_TEST(cam_infield)
+      `TB_TEST(cam_client)
+      `TB_TEST(cam_cycles)
+      `TB_TEST(cam_rsp_sl)
+      `TB_TEST(cam_sl_bridge)
+      `TB_TEST(cam_sig_refused)
       `TB_TEST(rom_model)
       `TB_TEST(rom_mixed)
       `TB_TEST(rom_por)

@@ -1,0 +1,3 @@
+-f rtl/builds/sno_top_cam.f
+-f rtl/models/macros.f
+-f dv/tb/tb.f
