@@ -1089,10 +1089,4 @@ class cam_gen;
     done = issued >= list.size();
     return 1'b1;
   endfunction
-
-  // Run of the last issued operation, whose word the invalidate sweep writes
-  function int unsigned current_run();
-    if (issued == 0) return 0;
-    return list[issued-1].run;
-  endfunction
 endclass

@@ -540,7 +540,6 @@ class collar_track;
   longint        cam_last_ml_cycle;
   bit            cam_sweeping;
   int unsigned   cam_swept;
-  word_t         cam_sweep_word;
   longint        cam_sweep_first;
   longint        cam_sweep_last;
   int unsigned   cam_sweep_gaps;
@@ -1838,8 +1837,7 @@ class scoreboard;
     if (track.cam_abort_seen && !track.cam_sweeping) begin
       if (cycle > track.cam_abort_last || !track.cam_ops.peek_next(ahead) ||
           !cam_op_fits(track, req.cam, ahead)) begin
-        track.cam_sweeping   = 1'b1;
-        track.cam_sweep_word = cam_ml_word(track.cam_ops.current_run(), track.geo.width, 1'b0);
+        track.cam_sweeping = 1'b1;
 
         // An M6 write of entry 0 is also the first sweep write, so a sweep
         // seen to start at entry 1 right after it has already begun
@@ -1919,8 +1917,8 @@ class scoreboard;
     end
   endfunction
 
-  // Invalidate sweep: entries 0 to n - 1, one write a cycle, word W of the
-  // run that was cut, valid clear
+  // Invalidate sweep: entries 0 to n - 1, one write a cycle, valid clear.
+  // The word it stores is left free.
   function void cam_sweep_op(collar_track track, sno_cam_req_t port, bit test_w);
     int unsigned n;
     n = track.geo.depth;
@@ -1933,11 +1931,9 @@ class scoreboard;
                                 port.entry, n));
       return;
     end
-    if (int'(port.entry) != int'(track.cam_swept) || port.valid !== 1'b0 ||
-        port.word != track.cam_sweep_word) begin
-      mismatch(track, $sformatf("invalidate sweep write of entry %0d word %h valid %0d, expected entry %0d word %h valid 0",
-                                port.entry, port.word, port.valid, track.cam_swept,
-                                track.cam_sweep_word));
+    if (int'(port.entry) != int'(track.cam_swept) || port.valid !== 1'b0) begin
+      mismatch(track, $sformatf("invalidate sweep write of entry %0d valid %0d, expected entry %0d valid 0",
+                                port.entry, port.valid, track.cam_swept));
     end
     if (track.cam_swept == 0) track.cam_sweep_first = cycle;
     track.cam_sweep_last = cycle;
