@@ -74,6 +74,94 @@ class cam_env extends tb_env;
 endclass
 
 // ============================================================================
+// Model
+// ============================================================================
+
+// The CAM-ML list of the reference model against the one of the core model's
+// package, the expected words against the package function of the design,
+// and CAM-ML run on the core model with and without a stuck match line
+class test_cam_model extends cam_env;
+  virtual function bit uses_design();
+    return 1'b0;
+  endfunction
+
+  function int unsigned run_list(collar_track track, cam_model core);
+    cam_step_t   step;
+    word_t       seen;
+    int unsigned wrong;
+    wrong = 0;
+    track.cam_ops.restart();
+    while (track.cam_ops.next(step)) begin
+      if (step.we) core.write(step.addr, step.word, step.valid);
+      else begin
+        seen = cam_response(core.search(step.key), track.geo.depth);
+        if (seen != sb.cam_good_word(step, track.geo.depth)) wrong++;
+      end
+    end
+    return wrong;
+  endfunction
+
+  virtual task body();
+    collar_track  track;
+    cam_op_t      other [$];
+    cam_step_t    step;
+    cam_model     core;
+    int unsigned  n;
+    int unsigned  w;
+    int unsigned  differ;
+    int unsigned  wrong;
+    int unsigned  cams;
+    cams = 0;
+    for (int g = 0; g < N; g++) begin
+      track = sb.collars[g];
+      if (!track.cam) continue;
+      cams++;
+      n = track.geo.depth;
+      w = track.geo.width;
+      cam_ml_ops(n, w, other);
+      tb_check(track.cam_ops.list.size() == cam_ml_length(n, w) && other.size() == cam_ml_length(n, w),
+               $sformatf("collar %0d: CAM-ML lists of %0d and %0d operations, 20n + 4w + 4 = %0d", g,
+                         track.cam_ops.list.size(), other.size(), cam_ml_length(n, w)));
+      differ = 0;
+      foreach (track.cam_ops.list[i]) begin
+        step = track.cam_ops.list[i];
+        if (i >= other.size()) break;
+        if (step.we == other[i].search || step.addr != other[i].addr ||
+            step.element != other[i].element || step.op_index != other[i].op ||
+            step.run != other[i].run || step.bg != other[i].bg ||
+            (step.we ? (step.word != other[i].word || step.valid != other[i].valid) :
+                       (step.key != other[i].word || step.mode != other[i].mode ||
+                        step.flip != other[i].flip)))
+          differ++;
+        if (!step.we && sb.cam_good_word(step, n) !=
+            word_t'(cam_expect(step.mode, ADDR_W'(step.addr), DEPTH_W'(n))))
+          differ++;
+      end
+      tb_check(differ == 0, $sformatf("collar %0d: %0d CAM-ML operations or expected words differ", g,
+                                      differ));
+
+      // Fault-free core, then a match line stuck high in the middle
+      core = new(n, w);
+      core.randomize_contents();
+      wrong = run_list(track, core);
+      tb_check(wrong == 0, $sformatf("collar %0d: %0d searches of a good CAM wrong", g, wrong));
+      for (int e = 0; e < int'(n); e++) begin
+        word_t word;
+        bit    valid;
+        core.peek(e, word, valid);
+        tb_check(!valid, $sformatf("collar %0d: entry %0d valid after CAM-ML", g, e));
+      end
+      core.add_fault(new(CAM_ML_SA1, n / 2));
+      wrong = run_list(track, core);
+      $display("INFO: collar %0d CAM %0d x %0d: %0d operations, %0d wrong searches with a match line stuck high",
+               g, n, w, track.cam_ops.list.size(), wrong);
+      tb_check(wrong != 0, $sformatf("collar %0d: a stuck match line changed no search", g));
+    end
+    tb_check(cams != 0, "the build has no CAM collar");
+  endtask
+endclass
+
+// ============================================================================
 // Sessions
 // ============================================================================
 

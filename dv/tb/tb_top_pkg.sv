@@ -71,6 +71,7 @@ package tb_top_pkg;
 
   function automatic tb_env create_test(string name);
     case (name)
+      `TB_TEST(cam_model)
       `TB_TEST(cam_mixed)
       `TB_TEST(cam_por)
       `TB_TEST(cam_transparent)
