@@ -106,6 +106,7 @@ class test_cam_model extends cam_env;
     cam_op_t      other [$];
     cam_step_t    step;
     cam_model     core;
+    cam_fault     fault;
     int unsigned  n;
     int unsigned  w;
     int unsigned  differ;
@@ -151,7 +152,8 @@ class test_cam_model extends cam_env;
         core.peek(e, word, valid);
         tb_check(!valid, $sformatf("collar %0d: entry %0d valid after CAM-ML", g, e));
       end
-      core.add_fault(new(CAM_ML_SA1, n / 2));
+      fault = new(CAM_ML_SA1, n / 2);
+      core.add_fault(fault);
       wrong = run_list(track, core);
       $display("INFO: collar %0d CAM %0d x %0d: %0d operations, %0d wrong searches with a match line stuck high",
                g, n, w, track.cam_ops.list.size(), wrong);

@@ -1017,11 +1017,13 @@ class cam_gen;
   function void add_write(int unsigned run, int unsigned element, int unsigned op_index,
                           int unsigned entry, bit complement, bit valid);
     cam_step_t op;
-    op          = '{default: 0};
     op.we       = 1'b1;
     op.addr     = entry;
     op.word     = cam_ml_word(run, width, complement);
     op.valid    = valid;
+    op.mode     = CAM_ALL;
+    op.flip     = 1'b0;
+    op.key      = '0;
     op.element  = element;
     op.op_index = op_index;
     op.run      = run;
@@ -1034,8 +1036,9 @@ class cam_gen;
                            bit complement, sno_cam_mode_e mode, int index, int unsigned at,
                            bit flip = 1'b0);
     cam_step_t op;
-    op          = '{default: 0};
     op.we       = 1'b0;
+    op.word     = '0;
+    op.valid    = 1'b0;
     op.mode     = mode;
     op.addr     = index;
     if ((mode == CAM_LOW && index < 0) || (mode == CAM_HIGH && index >= int'(entries))) begin
