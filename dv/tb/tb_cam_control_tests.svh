@@ -78,7 +78,7 @@ class cam_control_env extends tb_env;
 
   // Cycles from RUN_START to the first CAM operation, for the watchdog aim
   longint       cam_first_offset;
-  int unsigned  cam_lead [3];
+  int           cam_lead [3];
 
   function new();
     super.new();
@@ -612,7 +612,7 @@ class cam_control_env extends tb_env;
     sb.expect_session(session);
     apb_regs.write(hub(HUB_RUN_START), 32'(1 << session.ctrl));
     started  = vif.cycle;
-    fired_at = aim - cam_lead[kind];
+    fired_at = int'(aim) - cam_lead[kind];
     if (kind != CAM_STOP_WATCHDOG) begin
       cam_wait_bus(fired_at, name);
       fired_at = cam_bus.size();
@@ -699,7 +699,7 @@ class cam_control_env extends tb_env;
     tb_check(plan[cut-1].pair == pair && plan[cut-1].element == element,
              $sformatf("%s: cut in run %0d M%0d, aimed at run %0d M%0d", name, plan[cut-1].pair,
                        plan[cut-1].element + 1, pair, element + 1));
-    if (kind != CAM_STOP_WATCHDOG && int'(cut) >= int'(fired_at)) cam_lead[kind] = cut - fired_at + 2;
+    if (kind != CAM_STOP_WATCHDOG && int'(cut) >= int'(fired_at)) cam_lead[kind] = int'(cut) - int'(fired_at) + 2;
     if (kind == CAM_STOP_WATCHDOG) begin
       cam_lead[kind] = cam_lead[kind] + int'(cut) - int'(cam_aim(plan, pair, element));
     end
