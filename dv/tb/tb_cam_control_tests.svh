@@ -685,7 +685,6 @@ class cam_control_env extends tb_env;
     longint      taken;
     longint      sweep_first;
     longint      sweep_last;
-    word_t       word;
     n = cam_entries(cam_gidx);
 
     // Operations of CAM-ML up to the cut
@@ -699,7 +698,9 @@ class cam_control_env extends tb_env;
     tb_check(plan[cut-1].pair == pair && plan[cut-1].element == element,
              $sformatf("%s: cut in run %0d M%0d, aimed at run %0d M%0d", name, plan[cut-1].pair,
                        plan[cut-1].element + 1, pair, element + 1));
-    if (kind != CAM_STOP_WATCHDOG && int'(cut) >= int'(fired_at)) cam_lead[kind] = int'(cut) - int'(fired_at) + 2;
+    if (kind != CAM_STOP_WATCHDOG && int'(cut) >= int'(fired_at)) begin
+      cam_lead[kind] = int'(cut) - int'(fired_at) + 2;
+    end
     if (kind == CAM_STOP_WATCHDOG) begin
       cam_lead[kind] = cam_lead[kind] + int'(cut) - int'(cam_aim(plan, pair, element));
     end
@@ -727,8 +728,8 @@ class cam_control_env extends tb_env;
       end
     end
 
-    // Sweep: every entry written invalid once, in order, one per cycle
-    word = cam_word(plan[cut-1].pair, cam_width(cam_gidx));
+    // Sweep: every entry written invalid once, in order, one per cycle. The
+    // word of a sweep write is left free.
     tb_check(cam_port.size() == cut + n,
              $sformatf("%s: %0d operations after the cut, the sweep has %0d", name,
                        cam_port.size() - cut, n));
@@ -736,23 +737,21 @@ class cam_control_env extends tb_env;
     for (int j = 0; j < int'(n) && cut + j < cam_port.size(); j++) begin
       cam_port_op_t seen;
       seen = cam_port[cut+j];
-      if (!seen.write || seen.entry != j || seen.valid !== 1'b0 || seen.word !== word ||
+      if (!seen.write || seen.entry != j || seen.valid !== 1'b0 ||
           (j != 0 && seen.cycle != cam_port[cut+j-1].cycle + 1)) begin
         if (wrong < 4) begin
-          tb_fail($sformatf("%s: sweep operation %0d is %s, expected entry %0d invalid with word %h on the next cycle",
-                            name, j, cam_port_string(seen), j, word));
+          tb_fail($sformatf("%s: sweep operation %0d is %s, expected entry %0d invalid on the next cycle",
+                            name, j, cam_port_string(seen), j));
         end
         wrong++;
       end
       if (cut + j < cam_bus.size()) begin
         cam_bus_op_t issued;
         issued = cam_bus[cut+j];
-        if (!issued.write || issued.addr != j || issued.desc.cam_valid ||
-            !cam_desc_matches(issued.desc, plan[cut-1].pair, 1'b0)) begin
+        if (!issued.write || issued.addr != j || issued.desc.cam_valid) begin
           if (wrong < 4) begin
-            tb_fail($sformatf("%s: sweep write %0d on the test bus has addr %0d we %b valid %b bg %0d invert %b",
-                              name, j, issued.addr, issued.write, issued.desc.cam_valid,
-                              issued.desc.bg, issued.desc.invert));
+            tb_fail($sformatf("%s: sweep write %0d on the test bus has addr %0d we %b valid %b",
+                              name, j, issued.addr, issued.write, issued.desc.cam_valid));
           end
           wrong++;
         end

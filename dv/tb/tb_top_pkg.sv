@@ -30,6 +30,7 @@ package tb_top_pkg;
   `include "tb_signature_edge_tests.svh"
   `include "tb_rom_tests.svh"
   `include "tb_cam_tests.svh"
+  `include "tb_cam_control_tests.svh"
 
   // ==========================================================================
   // Ports-only builds
@@ -80,6 +81,15 @@ package tb_top_pkg;
       `TB_TEST(cam_rsp_sl)
       `TB_TEST(cam_sl_bridge)
       `TB_TEST(cam_sig_refused)
+      `TB_TEST(cam_diag_stop)
+      `TB_TEST(cam_fifo_overflow)
+      `TB_TEST(cam_pause)
+      `TB_TEST(cam_abort)
+      `TB_TEST(cam_abort_collar)
+      `TB_TEST(cam_watchdog)
+      `TB_TEST(cam_quiesce_timeout)
+      `TB_TEST(cam_core_reset)
+      `TB_TEST(cam_restart)
       `TB_TEST(rom_model)
       `TB_TEST(rom_mixed)
       `TB_TEST(rom_por)
