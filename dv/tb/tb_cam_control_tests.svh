@@ -18,7 +18,7 @@ typedef struct {
   int unsigned   op;
   int unsigned   pair;
   int unsigned   step;
-} cam_step_t;
+} cam_plan_step_t;
 
 typedef struct {
   longint            cycle;
@@ -121,9 +121,9 @@ class cam_control_env extends tb_env;
     return word;
   endfunction
 
-  function cam_step_t cam_write(int unsigned entry, word_t word, bit valid, bit complement,
+  function cam_plan_step_t cam_write(int unsigned entry, word_t word, bit valid, bit complement,
                                 int unsigned element, int unsigned pair);
-    cam_step_t step;
+    cam_plan_step_t step;
     step.write      = 1'b1;
     step.index      = entry;
     step.word       = word;
@@ -139,10 +139,10 @@ class cam_control_env extends tb_env;
   endfunction
 
   // LOW(-1) and HIGH(n) go out as NONE with the loop index in the address
-  function cam_step_t cam_search(sno_cam_mode_e mode, int index, word_t key, bit complement,
+  function cam_plan_step_t cam_search(sno_cam_mode_e mode, int index, word_t key, bit complement,
                                  int unsigned element, int unsigned op, int unsigned pair,
                                  int unsigned step_index, int unsigned n);
-    cam_step_t step;
+    cam_plan_step_t step;
     step.write      = 1'b0;
     step.index      = index < 0 ? 0 : int'(index);
     step.word       = key;
@@ -161,7 +161,7 @@ class cam_control_env extends tb_env;
     return step;
   endfunction
 
-  function void cam_plan(int unsigned n, int unsigned width, ref cam_step_t plan[$]);
+  function void cam_plan(int unsigned n, int unsigned width, ref cam_plan_step_t plan[$]);
     word_t word;
     word_t other;
     plan.delete();
@@ -173,7 +173,7 @@ class cam_control_env extends tb_env;
       for (int i = 0; i < int'(n); i++) plan.push_back(cam_write(i, word, 1'b1, 1'b0, 0, pair));
       plan.push_back(cam_search(CAM_ALL, 0, word, 1'b0, 1, 0, pair, 0, n));
       for (int b = 0; b < int'(width); b++) begin
-        cam_step_t step;
+        cam_plan_step_t step;
         step      = cam_search(CAM_NONE, b, word ^ (word_t'(1) << b), 1'b0, 2, 0, pair, b, n);
         step.flip = 1'b1;
         plan.push_back(step);
@@ -192,7 +192,7 @@ class cam_control_env extends tb_env;
         plan.push_back(cam_search(CAM_LOW, i - 1, other, 1'b1, 4, 2, pair, i, n));
       end
       for (int i = 0; i < int'(n); i++) begin
-        cam_step_t step;
+        cam_plan_step_t step;
         step    = cam_write(i, word, 1'b0, 1'b0, 5, pair);
         step.op = 0;
         plan.push_back(step);
@@ -203,13 +203,13 @@ class cam_control_env extends tb_env;
   endfunction
 
   // First step of an element in a run
-  function int cam_find(cam_step_t plan[$], int unsigned pair, int unsigned element);
+  function int cam_find(cam_plan_step_t plan[$], int unsigned pair, int unsigned element);
     foreach (plan[j]) if (plan[j].pair == pair && plan[j].element == element) return j;
     tb_fail($sformatf("CAM-ML plan has no element M%0d in run %0d", element + 1, pair));
     return 0;
   endfunction
 
-  function int unsigned cam_element_length(cam_step_t plan[$], int unsigned pair,
+  function int unsigned cam_element_length(cam_plan_step_t plan[$], int unsigned pair,
                                            int unsigned element);
     int unsigned count;
     count = 0;
@@ -217,7 +217,7 @@ class cam_control_env extends tb_env;
     return count;
   endfunction
 
-  function string cam_where(cam_step_t plan[$], int index);
+  function string cam_where(cam_plan_step_t plan[$], int index);
     if (index < 0) return "before the first operation";
     if (index >= plan.size()) return $sformatf("after the last of %0d operations", plan.size());
     return $sformatf("operation %0d (run %0d M%0d op %0d step %0d)", index, plan[index].pair,
@@ -379,7 +379,7 @@ class cam_control_env extends tb_env;
   // Checks
   // ==========================================================================
 
-  function bit cam_port_matches(cam_port_op_t seen, cam_step_t step);
+  function bit cam_port_matches(cam_port_op_t seen, cam_plan_step_t step);
     if (seen.write != step.write) return 1'b0;
     if (!step.write) return seen.word === step.word;
     return seen.entry == step.index && seen.word === step.word && seen.valid === step.valid;
@@ -391,7 +391,7 @@ class cam_control_env extends tb_env;
                      seen.cycle);
   endfunction
 
-  function string cam_step_string(cam_step_t step);
+  function string cam_step_string(cam_plan_step_t step);
     if (!step.write) return $sformatf("search key %h", step.word);
     return $sformatf("write entry %0d word %h valid %b", step.index, step.word, step.valid);
   endfunction
@@ -405,7 +405,7 @@ class cam_control_env extends tb_env;
     return desc.bg == BG_SOLID;
   endfunction
 
-  function bit cam_bus_matches(cam_bus_op_t issued, cam_step_t step);
+  function bit cam_bus_matches(cam_bus_op_t issued, cam_plan_step_t step);
     if (issued.write != step.write || issued.addr != int'(step.index)) return 1'b0;
     if (!cam_desc_matches(issued.desc, step.pair, step.complement)) return 1'b0;
     if (step.write) return issued.desc.cam_valid == step.valid;
@@ -413,7 +413,7 @@ class cam_control_env extends tb_env;
   endfunction
 
   // Number of leading operations at the macro port that follow the plan
-  function int unsigned cam_prefix(cam_step_t plan[$]);
+  function int unsigned cam_prefix(cam_plan_step_t plan[$]);
     int unsigned count;
     count = 0;
     while (count < cam_port.size() && count < plan.size() &&
@@ -423,7 +423,7 @@ class cam_control_env extends tb_env;
 
   // Test bus and macro port carry the same operations, and the bus fields
   // follow the plan for the first count of them
-  function void cam_check_bus(string name, cam_step_t plan[$], int unsigned count);
+  function void cam_check_bus(string name, cam_plan_step_t plan[$], int unsigned count);
     int unsigned wrong;
     wrong = 0;
     tb_check(cam_bus.size() == cam_port.size(),
@@ -445,7 +445,7 @@ class cam_control_env extends tb_env;
     tb_check(wrong == 0, $sformatf("%s: %0d test bus operations off the plan", name, wrong));
   endfunction
 
-  function void cam_check_whole(string name, cam_step_t plan[$]);
+  function void cam_check_whole(string name, cam_plan_step_t plan[$]);
     int unsigned count;
     count = cam_prefix(plan);
     if (count < cam_port.size() && count < plan.size()) begin
@@ -537,7 +537,7 @@ class cam_control_env extends tb_env;
   // its first operation
   task cam_clean_run(string name, int unsigned gidx);
     session_cfg  session;
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     longint      started;
     cam_plan(cam_entries(gidx), cam_width(gidx), plan);
     session = cam_session(gidx);
@@ -561,7 +561,7 @@ class cam_control_env extends tb_env;
   // Abort inside CAM-ML
   // ==========================================================================
 
-  function int unsigned cam_aim(cam_step_t plan[$], int unsigned pair, int unsigned element);
+  function int unsigned cam_aim(cam_plan_step_t plan[$], int unsigned pair, int unsigned element);
     return cam_find(plan, pair, element) + cam_element_length(plan, pair, element) / 2;
   endfunction
 
@@ -580,7 +580,7 @@ class cam_control_env extends tb_env;
                       int unsigned element, cam_sweep_event_e sweep_event = CAM_SWEEP_QUIET,
                       int unsigned count = 1);
     session_cfg  session;
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     logic [31:0] saved [4];
     logic [31:0] data;
     int unsigned n;
@@ -674,7 +674,7 @@ class cam_control_env extends tb_env;
     tb_check(vif.quiesce_req[gidx] === 1'b0, $sformatf("%s: quiesce request high after the run", name));
   endtask
 
-  function void cam_check_abort(string name, cam_step_t plan[$], cam_stop_e kind, int unsigned pair,
+  function void cam_check_abort(string name, cam_plan_step_t plan[$], cam_stop_e kind, int unsigned pair,
                                 int unsigned element, cam_sweep_event_e sweep_event,
                                 int unsigned fired_at);
     int unsigned n;
@@ -875,7 +875,7 @@ class cam_control_env extends tb_env;
   // PAUSE from a lost acknowledge at each aim, RESUME when it returns
   task cam_pause_run(string name, int unsigned gidx, int unsigned aims[$]);
     session_cfg  session;
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     logic [31:0] saved [4];
     int unsigned resumes;
     longint      limit;
@@ -911,7 +911,7 @@ class cam_control_env extends tb_env;
 
   // Issue stops within three cycles of each PAUSE and starts again exactly
   // four cycles after its RESUME, and no other cycle is idle
-  function void cam_check_pauses(string name, cam_step_t plan[$], int unsigned expected);
+  function void cam_check_pauses(string name, cam_plan_step_t plan[$], int unsigned expected);
     longint pauses  [$];
     longint resumes [$];
     int     matched;
@@ -946,7 +946,7 @@ class cam_control_env extends tb_env;
 
   // Searches whose pattern holds the entry, which fail on its stuck-low
   // match line
-  function void cam_failing_searches(cam_step_t plan[$], int unsigned entry, int unsigned n,
+  function void cam_failing_searches(cam_plan_step_t plan[$], int unsigned entry, int unsigned n,
                                      ref int unsigned failing[$]);
     bit held;
     failing.delete();
@@ -964,13 +964,13 @@ class cam_control_env extends tb_env;
 
   // Stopped by DIAG_STOP: the resume point names the first operation not
   // issued, nothing moves while stopped, and the collar stays owned
-  task cam_check_stopped(string name, cam_step_t plan[$], int unsigned stop_at,
+  task cam_check_stopped(string name, cam_plan_step_t plan[$], int unsigned stop_at,
                          output int unsigned issued);
     logic [31:0] fails;
     logic [31:0] point;
     logic [31:0] sweep;
     logic [31:0] expected;
-    cam_step_t   next;
+    cam_plan_step_t   next;
     diag_wait_state(apb_regs, cam_ctrl, 2'd2, 4000);
     apb_regs.read(ctrl_reg(cam_ctrl, CTRL_FAIL_COUNT), fails);
     apb_regs.read(ctrl_reg(cam_ctrl, CTRL_RESUME_POINT), point);
@@ -1009,7 +1009,7 @@ endclass
 class test_cam_diag_stop extends cam_control_env;
   virtual task body();
     session_cfg  session;
-    cam_step_t   plan    [$];
+    cam_plan_step_t   plan    [$];
     int unsigned failing [$];
     int unsigned gidx;
     int unsigned issued;
@@ -1060,7 +1060,7 @@ endclass
 class test_cam_fifo_overflow extends cam_control_env;
   virtual task body();
     session_cfg  session;
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     logic [31:0] count;
     logic [31:0] fails;
     logic [31:0] overflow;
@@ -1101,7 +1101,7 @@ endclass
 // the 48-entry CAM, and in M1 and M4 on the 128-entry CAM
 class test_cam_pause extends cam_control_env;
   virtual task body();
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     int unsigned gidx;
     gidx = cam_by_entries(48);
     apb_regs.lock(8'(1 << (gidx / PER_CTRL)));
@@ -1186,7 +1186,7 @@ endclass
 class test_cam_core_reset extends cam_control_env;
   virtual task body();
     session_cfg  session;
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     int unsigned gidx;
     int unsigned issued;
     int unsigned late;
@@ -1239,7 +1239,7 @@ endclass
 class test_cam_restart extends cam_control_env;
   virtual task body();
     session_cfg  session;
-    cam_step_t   plan [$];
+    cam_plan_step_t   plan [$];
     logic [31:0] settings;
     logic [31:0] data;
     int unsigned gidx;
