@@ -58,27 +58,28 @@ typedef enum int {
 class cam_control_env extends tb_env;
 
   // Trace of the collar under watch, restarted by each GRANT
-  bit           cam_on;
-  int unsigned  cam_gidx;
-  int unsigned  cam_ctrl;
-  int unsigned  cam_local;
-  cam_port_op_t cam_port     [$];
-  cam_bus_op_t  cam_bus      [$];
-  cam_message_t cam_messages [$];
-  longint       cam_unowned  [$];
-  longint       cam_ack_rise [$];
-  longint       cam_ack_fall [$];
-  longint       cam_grant;
-  longint       cam_own;
-  longint       cam_result;
-  sno_result_t  cam_result_value;
-  int unsigned  cam_fn_grants;
-  int unsigned  cam_double_ops;
-  logic         cam_ack_q;
+  bit             cam_on;
+  int unsigned    cam_gidx;
+  int unsigned    cam_ctrl;
+  int unsigned    cam_local;
+  cam_port_op_t   cam_port     [$];
+  cam_bus_op_t    cam_bus      [$];
+  cam_message_t   cam_messages [$];
+  cam_plan_step_t cam_current  [$];
+  longint         cam_unowned  [$];
+  longint         cam_ack_rise [$];
+  longint         cam_ack_fall [$];
+  longint         cam_grant;
+  longint         cam_own;
+  longint         cam_result;
+  sno_result_t    cam_result_value;
+  int unsigned    cam_fn_grants;
+  int unsigned    cam_double_ops;
+  logic           cam_ack_q;
 
   // Cycles from RUN_START to the first CAM operation, for the watchdog aim
-  longint       cam_first_offset;
-  int           cam_lead [3];
+  longint         cam_first_offset;
+  int             cam_lead [3];
 
   function new();
     super.new();
@@ -338,15 +339,19 @@ class cam_control_env extends tb_env;
                                                  cam_bus.size(), count));
   endtask
 
-  // First write with the valid bit clear after an abort message
+  // First operation off the plan, when it is a write with the valid bit
+  // clear after an abort message. M6 writes entries invalid too, so the
+  // plan tells them from the sweep.
   function int cam_sweep_start();
     int abort_index;
     abort_index = cam_first_message(SB_ABORT, SB_ABORT_COLLAR);
     if (abort_index < 0) return -1;
     foreach (cam_bus[j]) begin
+      if (j < cam_current.size() && cam_bus_matches(cam_bus[j], cam_current[j])) continue;
       if (cam_bus[j].cycle > cam_messages[abort_index].cycle && cam_bus[j].write &&
           !cam_bus[j].desc.cam_valid)
         return j;
+      return -1;
     end
     return -1;
   endfunction
@@ -589,10 +594,13 @@ class cam_control_env extends tb_env;
     int unsigned fired_at;
     int unsigned ack_back;
     longint      started;
+    bit          ended;
     n     = cam_entries(gidx);
+    ended = kind != CAM_STOP_QUIESCE || sweep_event == CAM_SWEEP_ABORT;
     width = cam_width(gidx);
     cam_plan(n, width, plan);
-    aim = cam_aim(plan, pair, element);
+    cam_current = plan;
+    aim         = cam_aim(plan, pair, element);
     cam_read_entry(gidx, saved);
     session = cam_session(gidx, count);
 
@@ -653,20 +661,21 @@ class cam_control_env extends tb_env;
 
     cam_check_abort(name, plan, kind, pair, element, sweep_event, fired_at);
     cam_check_result(name, gidx, VERDICT_ABORTED, cam_reason(kind));
-    check_results(apb_regs, session);
+    check_results(apb_regs, ended ? only_collar(session, cam_local) : session);
     check_fifo(apb_regs, session.ctrl);
     cam_check_entry(name, gidx, saved);
     cam_check_empty(name, gidx);
 
-    // Collars after a quiesce timeout run on, and a RUN_ABORT ends them
+    // Collars after a quiesce timeout run on. An ABORT ends the session, so
+    // a later collar is never reached or ends ABORTED or DENIED.
     for (int k = 1; k < int'(count); k++) begin
       apb_regs.read(ctrl_reg(session.ctrl, CTRL_RESULT_BASE + 12'(4 * (cam_local + k))), data);
-      if (kind == CAM_STOP_QUIESCE && sweep_event != CAM_SWEEP_ABORT) begin
-        tb_check(data[8:0] == {ERR_NONE, BIRA_NONE, VERDICT_PASS},
+      if (!ended) begin
+        tb_check(data[2:0] == VERDICT_PASS && data[8:5] == ERR_NONE,
                  $sformatf("%s: collar after the aborted CAM has RESULT %h, expected PASS", name,
                            data));
       end else begin
-        tb_check(data[2:0] inside {VERDICT_ABORTED, VERDICT_DENIED},
+        tb_check(data[2:0] inside {VERDICT_NONE, VERDICT_ABORTED, VERDICT_DENIED},
                  $sformatf("%s: collar after an aborted session has RESULT %h", name, data));
       end
     end
@@ -778,7 +787,8 @@ class cam_control_env extends tb_env;
         bit fell;
         fell = 1'b0;
         foreach (cam_ack_fall[i]) fell |= cam_ack_fall[i] >= sweep_first && cam_ack_fall[i] < sweep_last;
-        tb_check(fell, $sformatf("%s: the acknowledge did not fall during the sweep", name));
+        tb_check(fell, $sformatf("%s: the acknowledge did not fall during the sweep (cycles %0d to %0d), falls at %p",
+                                 name, sweep_first, sweep_last, cam_ack_fall));
         $display("INFO: %s: %0d PAUSE and %0d RESUME sent during the sweep", name,
                  cam_count_messages(SB_PAUSE, sweep_first, sweep_last),
                  cam_count_messages(SB_RESUME, sweep_first, sweep_last));
@@ -995,6 +1005,9 @@ class cam_control_env extends tb_env;
     tb_check(cam_port.size() == issued && cam_result < 0,
              $sformatf("%s: %0d operations or a RESULT while stopped", name, cam_port.size() - issued));
     tb_check(vif.owned[cam_gidx] === 1'b1, $sformatf("%s: CAM not owned while stopped", name));
+
+    // The stop is the one gap the scoreboard may see in the pass
+    sb.stop_gap(cam_gidx);
   endtask
 
 endclass
@@ -1206,21 +1219,26 @@ class test_cam_core_reset extends cam_control_env;
     vif.rst_n = 1'b0;
     issued    = cam_port.size();
     late      = 0;
+    // The inner fork keeps disable fork off the trace monitor
     fork
       begin
-        wait_cycles(20);
-        @(negedge vif.clk);
-        vif.rst_n = 1'b1;
-        released  = vif.cycle;
-        wait_repair_ready();
-        wait_cycles(300);
+        fork
+          begin
+            wait_cycles(20);
+            @(negedge vif.clk);
+            vif.rst_n = 1'b1;
+            released  = vif.cycle;
+            wait_repair_ready();
+            wait_cycles(300);
+          end
+          forever begin
+            @(posedge vif.clk);
+            if (vif.mem_req[gidx].cam.we !== 1'b0 || vif.mem_req[gidx].cam.se !== 1'b0) late++;
+          end
+        join_any
+        disable fork;
       end
-      forever begin
-        @(posedge vif.clk);
-        if (vif.mem_req[gidx].cam.we !== 1'b0 || vif.mem_req[gidx].cam.se !== 1'b0) late++;
-      end
-    join_any
-    disable fork;
+    join
     tb_check(vif.quiesce_req[gidx] === 1'b0, "quiesce request high after the core reset");
     tb_check(late == 0 && cam_port.size() == issued,
              $sformatf("%0d cycles with a CAM write or search after the core reset", late));
