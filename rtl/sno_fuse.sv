@@ -78,9 +78,9 @@ module sno_fuse #(
     FUSE_READBACK = 4'd9
   } fuse_state_e;
 
-  // ROM collars have no spares and no chain stage
-  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = (1 << TABLE_AW)'(rom_collars(CFG));
-  localparam logic [NUM_COLLARS-1:0] ROM_COLLARS = ROM_MASK[NUM_COLLARS-1:0];
+  // ROM and CAM collars have no spares and no chain stage
+  localparam logic [(1 << TABLE_AW)-1:0] NO_REPAIR_MASK = (1 << TABLE_AW)'(norepair_collars(CFG));
+  localparam logic [NUM_COLLARS-1:0] NO_REPAIR_COLLARS = NO_REPAIR_MASK[NUM_COLLARS-1:0];
 
   function automatic logic allocated(sno_spare_row_t [MAX_SPARE_ROWS-1:0] rows,
                                      sno_spare_col_t [MAX_SPARE_COLS-1:0] cols);
@@ -171,7 +171,7 @@ module sno_fuse #(
 
   // A record is owed when the entry is repairable with spares in use and
   // differs from the last record in the OTP for that collar
-  assign needs_record = !ROM_MASK[index_q] && (table_rdata_i.status == BIRA_REPAIRABLE) && allocated(
+  assign needs_record = !NO_REPAIR_MASK[index_q] && (table_rdata_i.status == BIRA_REPAIRABLE) && allocated(
       table_rdata_i.rows, table_rdata_i.cols
   ) && (!fused_read_q || (shadow_rdata != {table_rdata_i.cols, table_rdata_i.rows}));
   assign prog_start = (state_q == FUSE_COMPARE) && table_rvalid_i && needs_record && !otp_full;
@@ -349,10 +349,10 @@ module sno_fuse #(
     end
   end
 
-  // A ROM collar is never read back by a session, so only the readbacks of
-  // this unit move its held bit. Its word always matches.
-  assign held_set   = held_set_i & ~ROM_COLLARS;
-  assign held_clear = held_clear_i & ~ROM_COLLARS;
+  // A ROM or CAM collar is never read back by a session, so only the
+  // readbacks of this unit move its held bit. Its word always matches.
+  assign held_set   = held_set_i & ~NO_REPAIR_COLLARS;
+  assign held_clear = held_clear_i & ~NO_REPAIR_COLLARS;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -659,32 +659,32 @@ module sno_fuse #(
       ((held_q & mismatch_q) == '0))
   else $error("a mismatching collar is still marked held");
 
-  // ROM collars
-  a_rom_held_by_readback :
+  // Collars without a repair register
+  a_norepair_held_by_readback :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !readback_done |=> ((held_q ^ $past(
       held_q
-  )) & ROM_COLLARS) == '0)
-  else $error("held bit of a ROM collar changed outside a readback");
+  )) & NO_REPAIR_COLLARS) == '0)
+  else $error("held bit of a collar without repair changed outside a readback");
 
-  a_rom_held_follows_marker :
+  a_norepair_held_follows_marker :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      readback_done |=> (held_q & ROM_COLLARS) == ($past(
+      readback_done |=> (held_q & NO_REPAIR_COLLARS) == ($past(
       chain_error
-  ) ? '0 : ROM_COLLARS))
-  else $error("held bit of a ROM collar does not follow the readback marker");
+  ) ? '0 : NO_REPAIR_COLLARS))
+  else $error("held bit of a collar without repair does not follow the readback marker");
 
-  a_rom_never_named :
+  a_norepair_never_named :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      mismatch_flag_q |-> !ROM_MASK[TABLE_AW'(first_q)])
-  else $error("FUSE_CHAIN names ROM collar %0d", $sampled(first_q));
+      mismatch_flag_q |-> !NO_REPAIR_MASK[TABLE_AW'(first_q)])
+  else $error("FUSE_CHAIN names collar %0d, which has no stage", $sampled(first_q));
 
-  a_rom_owes_no_record :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) prog_start |-> !ROM_MASK[index_q])
-  else $error("record programmed for ROM collar %0d", $sampled(index_q));
+  a_norepair_owes_no_record :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) prog_start |-> !NO_REPAIR_MASK[index_q])
+  else $error("record programmed for collar %0d, which has no repair", $sampled(index_q));
 
-  a_rom_entry_not_loaded :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !ROM_MASK[table_waddr_o])
-  else $error("power-up load wrote the entry of ROM collar %0d", $sampled(table_waddr_o));
+  a_norepair_entry_not_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !NO_REPAIR_MASK[table_waddr_o])
+  else $error("power-up load wrote the entry of collar %0d, which has no repair", $sampled(table_waddr_o));
 `endif
 
 endmodule

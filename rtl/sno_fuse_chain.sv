@@ -40,17 +40,19 @@ module sno_fuse_chain #(
   // Chain stages
   // ==========================================================================
 
-  // A ROM collar has no stage, so the streams carry the words of the other
-  // collars only. Each collar's next lower collar with a stage is a constant
+  // ROM and CAM collars have no stage, so the streams carry the words of the
+  // other collars only. Each collar's next lower collar with a stage is a constant
   // of the build, wrapping to the top one, so the walk down the chain needs
   // no search at run time.
   typedef logic [(1 << TABLE_AW)-1:0][TABLE_AW-1:0] collar_table_t;
+
+  localparam logic [(1 << TABLE_AW)-1:0] NO_REPAIR_MASK = (1 << TABLE_AW)'(norepair_collars(CFG));
 
   function automatic int unsigned top_staged();
     int unsigned top;
     top = 0;
     for (int i = 0; i < int'(NUM_COLLARS); i++) begin
-      if (CFG.collar[i].port_type != PORT_ROM) top = i;
+      if (!NO_REPAIR_MASK[i]) top = i;
     end
     return top;
   endfunction
@@ -61,12 +63,12 @@ module sno_fuse_chain #(
     below = TABLE_AW'(top_staged());
     for (int i = 0; i < (1 << TABLE_AW); i++) begin
       next_down[i] = below;
-      if (i < int'(NUM_COLLARS) && CFG.collar[i].port_type != PORT_ROM) below = TABLE_AW'(i);
+      if (i < int'(NUM_COLLARS) && !NO_REPAIR_MASK[i]) below = TABLE_AW'(i);
     end
     return next_down;
   endfunction
 
-  localparam int unsigned STAGED = NUM_COLLARS - rom_count(CFG);
+  localparam int unsigned STAGED = NUM_COLLARS - rom_count(CFG) - cam_count(CFG);
   localparam int unsigned CHAIN_LEN = STAGED * CHAIN_W;
   localparam logic [TABLE_AW-1:0] TOP_STAGED = TABLE_AW'(top_staged());
   localparam collar_table_t NEXT_DOWN = next_down_table();
@@ -487,11 +489,10 @@ module sno_fuse_chain #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i) chain_capture_o |-> readback_q)
   else $error("chain capture outside a readback");
 
-  // The chain of the build is (N - R) x CHAIN_W stages long, R being the
-  // number of ROM collars. A load shifts it twice and a readback once, each
+  // The chain of the build is (N - R - C) x CHAIN_W stages long, R and C
+  // being the numbers of ROM and CAM collars. A load shifts it twice and a readback once, each
   // with a 16-bit field per pass.
-  localparam int unsigned BUILD_CHAIN_LEN = (NUM_COLLARS - rom_count(CFG)) * CHAIN_W;
-  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = (1 << TABLE_AW)'(rom_collars(CFG));
+  localparam int unsigned BUILD_CHAIN_LEN = (NUM_COLLARS - rom_count(CFG) - cam_count(CFG)) * CHAIN_W;
 
   int unsigned shifts_q;
 
@@ -507,12 +508,12 @@ module sno_fuse_chain #(
   else $error("chain stream of %0d shifts for a chain of %0d stages", shifts_q, BUILD_CHAIN_LEN);
 
   a_fetch_has_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) entry_req_o |-> !ROM_MASK[entry_index_o])
-  else $error("chain fetch of ROM collar %0d", $sampled(entry_index_o));
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) entry_req_o |-> !NO_REPAIR_MASK[entry_index_o])
+  else $error("chain fetch of collar %0d, which has no stage", $sampled(entry_index_o));
 
   a_word_has_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) word_valid_o |-> !ROM_MASK[word_collar_o])
-  else $error("readback word of ROM collar %0d", $sampled(word_collar_o));
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) word_valid_o |-> !NO_REPAIR_MASK[word_collar_o])
+  else $error("readback word of collar %0d, which has no stage", $sampled(word_collar_o));
 
   a_compare_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

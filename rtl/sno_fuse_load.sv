@@ -46,11 +46,14 @@ module sno_fuse_load #(
 
   typedef logic [RECORD_WORDS-1:0][OTP_DATA_W-1:0] copy_t;
 
-  // A record of a ROM collar is bad, as one of a collar at or above N is
+  // A record of a ROM or CAM collar is bad, as is one of a collar at or
+  // above N
   function automatic logic [(1 << GCOLLAR_W)-1:0] repairable_mask();
     logic [(1 << GCOLLAR_W)-1:0] mask;
+    logic [       MAX_COLLARS-1:0] no_repair;
     mask = '0;
-    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = (CFG.collar[i].port_type != PORT_ROM);
+    no_repair = norepair_collars(CFG);
+    for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = !no_repair[i];
     return mask;
   endfunction
 

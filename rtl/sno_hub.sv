@@ -395,9 +395,9 @@ module sno_hub #(
   // Held results
   // ==========================================================================
 
-  // A ROM collar has no update stage, so its RESULT moves neither its held
-  // bit nor its applied flag, whatever it carries.
-  localparam logic [NUM_COLLARS-1:0] ROM_COLLARS = NUM_COLLARS'(rom_collars(CFG));
+  // A ROM or CAM collar has no update stage, so its RESULT moves neither its
+  // held bit nor its applied flag, whatever it carries.
+  localparam logic [NUM_COLLARS-1:0] NO_REPAIR_COLLARS = NUM_COLLARS'(norepair_collars(CFG));
 
   // Only a RESULT with readback set, whose controller compared the update
   // stage with its entry, sets or clears the REPAIR_HELD bit of its collar. A
@@ -442,9 +442,9 @@ module sno_hub #(
       held_lost_q     <= '0;
       applied_event_q <= '0;
     end else begin
-      held_event_q    <= held_event & ~ROM_COLLARS;
-      held_lost_q     <= held_lost & ~ROM_COLLARS;
-      applied_event_q <= applied_event & ~ROM_COLLARS;
+      held_event_q    <= held_event & ~NO_REPAIR_COLLARS;
+      held_lost_q     <= held_lost & ~NO_REPAIR_COLLARS;
+      applied_event_q <= applied_event & ~NO_REPAIR_COLLARS;
     end
   end
 
@@ -583,28 +583,28 @@ module sno_hub #(
       ((held_event | held_lost | applied_event) & unread_result) == '0)
   else $error("held or applied event from a RESULT without a read-back");
 
-  // No readback runs while a controller sends results, so a ROM collar's
-  // REPAIR_HELD bit holds across its RESULT.
-  logic [NUM_COLLARS-1:0] rom_result;
+  // No readback runs while a controller sends results, so the REPAIR_HELD
+  // bit of a ROM or CAM collar holds across its RESULT.
+  logic [NUM_COLLARS-1:0] norepair_result;
 
   always_comb begin
-    rom_result = '0;
+    norepair_result = '0;
     for (int c = 0; c < int'(NUM_CTRL); c++) begin
       for (int k = 0; k < CPC; k++) begin
-        rom_result[c*CPC+k] = ROM_COLLARS[c*CPC+k] && sb_up_i[c].valid && sb_up_ready_o[c] &&
+        norepair_result[c*CPC+k] = NO_REPAIR_COLLARS[c*CPC+k] && sb_up_i[c].valid && sb_up_ready_o[c] &&
             (sb_up_i[c].kind == SB_RESULT) && (sb_up_i[c].collar == COLLAR_W'(k));
       end
     end
   end
 
-  a_rom_result_keeps_held :
+  a_norepair_result_keeps_held :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      rom_result != '0 |=> ##1 ((repair_held ^ $past(
+      norepair_result != '0 |=> ##1 ((repair_held ^ $past(
       repair_held
   )) & $past(
-      rom_result, 2
+      norepair_result, 2
   )) == '0)
-  else $error("RESULT of a ROM collar changed its REPAIR_HELD bit");
+  else $error("RESULT of a collar without repair changed its REPAIR_HELD bit");
 
   a_period_start_locked :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) (period_start & ~lock_apb) == '0)

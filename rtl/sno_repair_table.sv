@@ -50,10 +50,10 @@ module sno_repair_table #(
   // Storage
   // ==========================================================================
 
-  // A ROM collar has no spares, so its entry keeps every spare FREE and
-  // status NONE. A result write to it is dropped here, and only the applied
+  // A ROM or CAM collar has no spares, so its entry keeps every spare FREE
+  // and status NONE. A result write to it is dropped here, and only the applied
   // flag can change.
-  localparam logic [(1 << TABLE_AW)-1:0] ROM_MASK = (1 << TABLE_AW)'(rom_collars(CFG));
+  localparam logic [(1 << TABLE_AW)-1:0] NO_REPAIR_MASK = (1 << TABLE_AW)'(norepair_collars(CFG));
 
   // The RAM holds no reset, so an entry reads as all spares FREE until its
   // first write after reset. The applied flags live in flops beside it, so
@@ -93,7 +93,7 @@ module sno_repair_table #(
 
   assign waddr         = fuse_we_i ? fuse_waddr_i : waddr_i;
   assign wdata         = fuse_we_i ? fuse_wdata_i : wdata_i;
-  assign write_request = (we_i && !ROM_MASK[waddr_i]) || fuse_we_i;
+  assign write_request = (we_i && !NO_REPAIR_MASK[waddr_i]) || fuse_we_i;
   assign we            = write_request && (32'(waddr) < NUM_COLLARS);
 
   sno_ram_1r1w #(
@@ -189,22 +189,22 @@ module sno_repair_table #(
       !we |-> ((applied_q & ~applied_next) == '0))
   else $error("repair table applied flag cleared without a write");
 
-  a_rom_entry_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) we |-> !ROM_MASK[waddr])
-  else $error("repair table entry of ROM collar %0d written", $sampled(waddr));
+  a_norepair_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) we |-> !NO_REPAIR_MASK[waddr])
+  else $error("repair table entry of collar %0d written, which has no repair", $sampled(waddr));
 
-  // Every read of a ROM entry shows spares FREE and status NONE
-  logic read_rom_q;
+  // Every read of a ROM or CAM entry shows spares FREE and status NONE
+  logic read_norepair_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) read_rom_q <= 1'b0;
-    else read_rom_q <= re && ROM_MASK[raddr];
+    if (!rst_n_i) read_norepair_q <= 1'b0;
+    else read_norepair_q <= re && NO_REPAIR_MASK[raddr];
   end
 
-  a_rom_entry_empty :
+  a_norepair_entry_empty :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      read_rom_q |-> (rdata.rows == '0) && (rdata.cols == '0) && (rdata.status == BIRA_NONE))
-  else $error("repair table entry of a ROM collar reads %h", rdata);
+      read_norepair_q |-> (rdata.rows == '0) && (rdata.cols == '0) && (rdata.status == BIRA_NONE))
+  else $error("repair table entry of a collar without repair reads %h", rdata);
 
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) !(we_i && fuse_we_i))

@@ -8,7 +8,7 @@ module cfg_04_port_type;
   function automatic sno_cfg_t case_cfg();
     sno_cfg_t cfg;
     cfg = SNO_CFG_DEFAULT;
-    cfg.collar[0].port_type       = sno_port_type_e'(3'd4);
+    cfg.collar[0].port_type       = sno_port_type_e'(3'd5);
     return cfg;
   endfunction
 
