@@ -23,8 +23,9 @@ record for every table entry that the OTP does not yet hold (program), reads
 the chain back (readback) or shifts the repair table into the collars again
 (reload).
 
-A ROM collar has no spares and no chain stage. The unit skips it in every
-chain stream and never writes a record for it (section "ROM collars").
+ROM and CAM collars have no spares and no chain stage. The unit skips them in
+every chain stream and never writes a record for them (section "Collars
+without repair").
 
 The unit is built from four parts. sno_fuse_load reads and checks records,
 sno_fuse_chain streams, checks and reads back the repair chain,
@@ -121,7 +122,7 @@ is how the loader checks it. The record mark makes a written copy never
 blank.
 
 A copy is good when its CRC remainder is zero, its mark is 0x5A, its collar is
-below N and not a ROM collar, no spare has state 3, and every spare beyond
+below N and not a ROM or CAM collar, no spare has state 3, and every spare beyond
 ``CFG.spare_rows`` and ``CFG.spare_cols`` is FREE. A copy is blank when all
 four words are zero. A slot is blank only when both copies are blank.
 
@@ -159,8 +160,8 @@ Repair chain load
 =================
 
 The chain runs from chain_o through the shift stage of every collar that is
-not a ROM, collar 0 first, and returns on chain_i. With R ROM collars and
-L = (N − R) × CHAIN_W it is L flops long. The unit shifts the stream listed
+not a ROM or CAM, collar 0 first, and returns on chain_i. With R ROM collars,
+C CAM collars and L = (N − R − C) × CHAIN_W it is L flops long. The unit shifts the stream listed
 below, one bit per cycle, with chain_o and chain_shift_o both registered.
 
 ============ ========= ===================================================================
@@ -283,7 +284,7 @@ Programming
 ===========
 
 A program command scans the table from collar 0 to collar N−1. A record is
-owed for a collar that is not a ROM when its entry has status REPAIRABLE, at least one spare of
+owed for a collar that is not a ROM or CAM when its entry has status REPAIRABLE, at least one spare of
 the build that is not FREE, and spares that differ from the last good record
 of that collar (or no record at all). The applied flag and the status are not
 compared. Each owed record goes into the next free slot. The slot number
@@ -316,12 +317,13 @@ A core reset during programming can leave a partly written record. The next
 load reports it as a bad copy or as a FUSE error, and the next program
 command writes the record again if no good copy of it survived.
 
-ROM collars
-===========
+Collars without repair
+======================
 
-A ROM collar has no spares, no repair register and no chain stage, so its
-chain input passes straight to its chain output. The differences listed
-below apply to every ROM collar of a build.
+A ROM or CAM collar has no spares, no repair register and no chain stage, so
+its chain input passes straight to its chain output. Every unit takes these
+collars from the mask ``sno_pkg::norepair_collars(CFG)``. The differences
+listed below apply to every such collar of a build.
 
 =========================== ===================================================
 Item                        Rule
@@ -329,17 +331,17 @@ Item                        Rule
 Table entry                 Every spare FREE and status NONE. A RESULT never
                             writes it and never sets its applied flag. Only a
                             reload sets the applied flag
-Record copy                 Bad when its collar field names a ROM collar
-Program command             Owes no record for a ROM collar
-Chain streams               Carry no word for a ROM collar
-Readback and chain check    A ROM collar counts as a collar whose word matches
+Record copy                 Bad when its collar field names such a collar
+Program command             Owes no record for such a collar
+Chain streams               Carry no word for such a collar
+Readback and chain check    Such a collar counts as one whose word matches
 Held bit                    Set by a readback whose marker returns, cleared by
                             one whose marker does not, kept by a failed load
                             or reload check. RESULTs never change it
-FUSE_CHAIN                  Never names a ROM collar
+FUSE_CHAIN                  Never names such a collar
 =========================== ===================================================
 
-The held bit of a ROM collar, and with it repair_ready_o, therefore follows
+The held bit of a ROM or CAM collar, and with it repair_ready_o, therefore follows
 the power-up load as for a collar whose entry is empty. The stages of the
 chain are found at elaboration from the configuration, and each collar's
 next lower collar with a stage is a constant table of the build.
@@ -396,10 +398,12 @@ Verification
 
 The unit testbench (dv/unit/fuse, top tb_fuse) connects sno_fuse to the real
 repair table, the hub registers and a chain of one sno_collar_repair stage per
-collar that is not a ROM, with ROM collars as plain wires. It runs on the
-default build (dv/unit/fuse/fuse.f) and on the builds ``SNO_CFG_ROM``
-(fuse_rom.f) and ``SNO_CFG_SMALL`` (fuse_small.f), which place ROM collars
-first, last, side by side and between RAM collars. Programming is started through FUSE_CTRL, and the results
+collar that is not a ROM or CAM, with those collars as plain wires. It runs on
+the default build (dv/unit/fuse/fuse.f) and on the builds ``SNO_CFG_ROM``
+(fuse_rom.f), ``SNO_CFG_SMALL`` (fuse_small.f) and ``SNO_CFG_CAM``
+(fuse_cam.f), which place ROM and CAM collars first, last, side by side and
+between RAM collars. The testbench finds these collars from the port types
+itself and not from the package mask. Programming is started through FUSE_CTRL, and the results
 are read back through FUSE_STATUS, FUSE_WARN and INT_STATUS as well as at the
 ports. Its OTP model sets stuck bits per word and can vary its latency. A
 reference model in testbench classes encodes records with a bit-serial CRC and
@@ -461,10 +465,11 @@ random damage           200 power-ups with random records, bit flips, blank copi
 load time               Blank and full OTP, printed and checked against 2 ms
 ======================= =============================================================
 
-The builds with ROM collars run the tests listed below. Besides the checks of
+The builds with ROM or CAM collars run the tests listed below. Besides the checks of
 every load, each load, reload and readback checks the number of bits that
 return and that the marker comes back after exactly L shifts. The reference
-model rejects every copy that names a ROM collar.
+model rejects every copy that names a ROM or CAM collar. In the table, ROM
+stands for both.
 
 ======================= =============================================================
 Test                    Case
@@ -490,4 +495,6 @@ rom random              40 power-ups with random records over every collar,
 The testbench passes in the simulator with seeds 1 to 3 (fuse_unit_1 to
 fuse_unit_3), the last two from a random start state of sno_fuse, on
 ``SNO_CFG_ROM`` with seeds 1 and 2 (fuse_rom_1, and fuse_rom_2 from a random
-start state) and on ``SNO_CFG_SMALL`` with seed 1 (fuse_small_1).
+start state), on ``SNO_CFG_SMALL`` with seed 1 (fuse_small_1) and on
+``SNO_CFG_CAM`` with seeds 1 and 2 (fuse_cam_1, and fuse_cam_2 from a random
+start state).

@@ -26,9 +26,9 @@ that are not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 55 of the 200 tests of the list under
+Tests left out of coverage          make coverage runs 55 of the 202 tests of the list under
                                     Verilator, which count 92.7 % of lines and 94.9 % of
-                                    branches. The 145 marked nocov in dv/tests.list run once
+                                    branches. The 147 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
@@ -64,6 +64,8 @@ Tests left out of coverage          make coverage runs 55 of the 200 tests of th
                                       against the covered tests.
                                     - fuse_small_1 reaches nothing beyond the covered fuse
                                       tests (measured).
+                                    - fuse_cam_1 and fuse_cam_2 run the tests of fuse_rom_1 on
+                                      the CAM sweep build and were not measured.
                                     - The three ROM measurements of dv/fault, on a build of
                                       their own.
 

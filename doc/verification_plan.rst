@@ -514,6 +514,8 @@ ctrl_rom_sessions                   1    X       Controller 0 of the ROM build o
 fuse_rom_1, fuse_rom_2              1, 2 X, fuse Chain of (N − R) × CHAIN_W stages, record copies naming a
                                                  ROM, chain faults, readback, reload, programming, ROM held bits
 fuse_small_1                        1    X       The same on the reduced build
+fuse_cam_1, fuse_cam_2              1, 2 X, fuse The same on the CAM sweep build, CAM collars with no stage, no
+                                                 record owed and held bits set by readbacks only
 top_rom_model                       1    X       Model signatures of the images against the build constants (a
                                                  self-check) and the change of each ROM fault class
 top_rom_small_model                 1    X       The same on the reduced build

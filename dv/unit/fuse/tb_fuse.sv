@@ -251,8 +251,8 @@ module tb_fuse;
 
   assign chain[0] = chain_out;
 
-  // A ROM collar passes the chain straight through, so stage g is the
-  // repair register of the g-th collar that is not a ROM
+  // A ROM or CAM collar passes the chain straight through, so stage g is
+  // the repair register of the g-th collar that has one
   for (genvar g = 0; g < int'(TB_STAGES); g++) begin : g_stage
     sno_red_t red;
 
@@ -277,7 +277,7 @@ module tb_fuse;
   end
 
   for (genvar g = 0; g < int'(TB_COLLARS); g++) begin : g_rom
-    if (is_rom(g)) begin : g_none
+    if (no_repair(g)) begin : g_none
       assign stage_update[g] = '0;
       assign stage_red[g]    = '0;
     end
@@ -473,7 +473,7 @@ module tb_fuse;
         fail($sformatf("%s: table %0d is %h, expected %h", name, i, entry,
                        expect_load.table_entry[i]));
       end
-      if (is_rom(i)) continue;
+      if (no_repair(i)) continue;
       if (!chain_ok) stage = preset_value[i];
       else if (expect_load.fused[i]) stage = expect_load.table_entry[i][CHAIN_W-1:0];
       else stage = '0;

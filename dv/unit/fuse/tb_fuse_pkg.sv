@@ -21,22 +21,33 @@ package tb_fuse_pkg;
   typedef word_t record_t[4];
 
   // ==========================================================================
-  // ROM collars and chain stages
+  // Collars without a repair register and chain stages
   // ==========================================================================
 
+  // Worked out from the port types here rather than taken from the package
+  // mask, so that a wrong mask in the package fails the bench.
   function automatic bit is_rom(int collar);
     return TB_CFG.collar[collar].port_type == PORT_ROM;
   endfunction
 
-  function automatic int unsigned rom_count();
+  function automatic bit is_cam(int collar);
+    return TB_CFG.collar[collar].port_type == PORT_CAM;
+  endfunction
+
+  function automatic bit no_repair(int collar);
+    return is_rom(collar) || is_cam(collar);
+  endfunction
+
+  function automatic int unsigned type_count(bit cam);
     int unsigned count;
     count = 0;
-    for (int i = 0; i < int'(TB_COLLARS); i++) count += is_rom(i);
+    for (int i = 0; i < int'(TB_COLLARS); i++) count += cam ? is_cam(i) : is_rom(i);
     return count;
   endfunction
 
-  localparam int unsigned TB_ROMS = rom_count();
-  localparam int unsigned TB_STAGES = TB_COLLARS - TB_ROMS;
+  localparam int unsigned TB_ROMS = type_count(1'b0);
+  localparam int unsigned TB_CAMS = type_count(1'b1);
+  localparam int unsigned TB_STAGES = TB_COLLARS - TB_ROMS - TB_CAMS;
   localparam int unsigned TB_CHAIN_LEN = TB_STAGES * CHAIN_W;
 
   typedef int stage_list_t[TB_STAGES];
@@ -47,7 +58,7 @@ package tb_fuse_pkg;
     int          position;
     position = 0;
     for (int i = 0; i < int'(TB_COLLARS); i++) begin
-      if (!is_rom(i)) begin
+      if (!no_repair(i)) begin
         list[position] = i;
         position++;
       end
@@ -103,7 +114,7 @@ package tb_fuse_pkg;
     entry.cols[1] = words[2][25:16];
     collar        = int'(words[3][22:16]);
     if (crc != words[3][15:0] || words[3][31:24] != MARK || collar >= int'(TB_COLLARS)) return 0;
-    if (is_rom(collar)) return 0;
+    if (no_repair(collar)) return 0;
     for (int s = 0; s < int'(MAX_SPARE_ROWS); s++) begin
       state = entry.rows[s].state;
       if (state == 2'd3 || (s >= int'(TB_CFG.spare_rows) && state != 2'd0)) return 0;

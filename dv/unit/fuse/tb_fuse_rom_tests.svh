@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_fuse_rom_tests.svh : fuse tests of a build with ROM collars
+// tb_fuse_rom_tests.svh : fuse tests of builds with ROM or CAM collars
 // ============================================================================
 
 localparam int STAGE_FIRST = 0;
@@ -15,17 +15,17 @@ localparam int unsigned ROM_RANDOM_RUNS = 40;
 
 function automatic logic [TB_COLLARS-1:0] rom_bits();
   logic [TB_COLLARS-1:0] bits;
-  for (int i = 0; i < int'(TB_COLLARS); i++) bits[i] = is_rom(i);
+  for (int i = 0; i < int'(TB_COLLARS); i++) bits[i] = no_repair(i);
   return bits;
 endfunction
 
 function automatic int first_rom();
-  for (int i = 0; i < int'(TB_COLLARS); i++) if (is_rom(i)) return i;
+  for (int i = 0; i < int'(TB_COLLARS); i++) if (no_repair(i)) return i;
   return -1;
 endfunction
 
 function automatic int last_rom();
-  for (int i = int'(TB_COLLARS) - 1; i >= 0; i--) if (is_rom(i)) return i;
+  for (int i = int'(TB_COLLARS) - 1; i >= 0; i--) if (no_repair(i)) return i;
   return -1;
 endfunction
 
@@ -60,17 +60,17 @@ task automatic check_stream(string name, bit with_load);
   end
 endtask
 
-// A ROM entry keeps every spare FREE and status NONE, with the applied flag
+// A ROM or CAM entry keeps every spare FREE and status NONE, with the applied flag
 // given
 task automatic check_rom_entries(string name, bit applied);
   sno_repair_t entry;
   sno_repair_t expected;
   for (int i = 0; i < int'(TB_COLLARS); i++) begin
-    if (!is_rom(i)) continue;
+    if (!no_repair(i)) continue;
     read_entry(i, entry);
     expected         = '0;
     expected.applied = applied;
-    if (entry !== expected) fail($sformatf("%s: ROM entry %0d is %h", name, i, entry));
+    if (entry !== expected) fail($sformatf("%s: entry %0d without repair is %h", name, i, entry));
   end
 endtask
 
@@ -78,7 +78,7 @@ task automatic check_rom_held(string name, bit value);
   logic [TB_COLLARS-1:0] roms;
   roms = rom_bits();
   if ((held & roms) !== (value ? roms : '0)) begin
-    fail($sformatf("%s: held %h, ROM bits expected %b", name, held, value));
+    fail($sformatf("%s: held %h, bits without repair expected %b", name, held, value));
   end
 endtask
 
@@ -98,11 +98,11 @@ task automatic test_rom_load();
   load_and_check("rom load blank", image);
   check_stream("rom load blank", 1);
   check_rom_held("rom load blank", 1);
-  $display("test rom load: done, %0d collars, %0d ROM, %0d chain stages", TB_COLLARS, TB_ROMS,
-           TB_CHAIN_LEN);
+  $display("test rom load: done, %0d collars, %0d ROM, %0d CAM, %0d chain stages", TB_COLLARS,
+           TB_ROMS, TB_CAMS, TB_CHAIN_LEN);
 endtask
 
-// A copy naming a ROM collar is bad, whatever its CRC and mark, and the
+// A copy naming a ROM or CAM collar is bad, whatever its CRC and mark, and the
 // slots behind it are still read
 task automatic test_rom_records();
   fuse_image   image;
@@ -177,14 +177,14 @@ task automatic test_rom_readback();
   if (chain_first != GCOLLAR_W'(COLLAR_FIRST)) fail("rom readback: first stage not named");
   check_rom_held("rom readback: first stage flipped", 1);
 
-  // A marker that does not return clears every held bit, ROM included
+  // A marker that does not return clears every held bit, ROM and CAM included
   chain_mode = CHAIN_STUCK1;
   readback_and_check("rom readback: stuck at 1", 1, ERR_CHAIN, cycles);
   check_rom_held("rom readback: stuck at 1", 0);
   chain_mode = CHAIN_GOOD;
 
   // A failed reload keeps them clear, a good one sets them and the applied
-  // flag of every entry, ROM entries included
+  // flag of every entry, ROM and CAM entries included
   broken_link  = STAGE_LAST;
   broken_value = 1'b0;
   reload_and_check("rom reload: broken link", 0, ERR_CHAIN, 0);
@@ -205,7 +205,7 @@ task automatic test_rom_readback();
   $display("test rom readback: done");
 endtask
 
-// Results naming a ROM collar move neither its held bit nor its entry
+// Results naming a ROM or CAM collar move neither its held bit nor its entry
 task automatic test_rom_results();
   int unsigned           cycles;
   logic [TB_COLLARS-1:0] roms;
@@ -218,7 +218,7 @@ task automatic test_rom_results();
   @(negedge clk);
   held_clear = '0;
   @(negedge clk);
-  if (held !== '1 || repair_ready !== 1'b1) fail("rom results: lost result cleared a ROM bit");
+  if (held !== '1 || repair_ready !== 1'b1) fail("rom results: lost result cleared the bit of a collar without repair");
 
   chain_mode = CHAIN_STUCK0;
   readback_and_check("rom results: broken", 1, ERR_CHAIN, cycles);
@@ -235,7 +235,7 @@ task automatic test_rom_results();
   check_rom_held("rom results: readback", 1);
 
   for (int i = 0; i < int'(TB_COLLARS); i++) begin
-    if (!is_rom(i)) continue;
+    if (!no_repair(i)) continue;
     entry = random_entry();
     write_entry(i, entry);
   end
@@ -264,7 +264,7 @@ task automatic test_rom_program();
   foreach (table_now[i]) begin
     table_now[i] = random_entry();
     write_entry(i, table_now[i]);
-    if (is_rom(i)) table_now[i] = '0;
+    if (no_repair(i)) table_now[i] = '0;
   end
   check_rom_entries("rom program: table", 0);
 

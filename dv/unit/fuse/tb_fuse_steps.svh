@@ -71,7 +71,7 @@ endtask
 
 // Held bits and FUSE_CHAIN of a readback, worked out from the update stages
 // and the table entries. The testbench knows when it has broken the chain.
-// A ROM collar has no stage and counts as matching.
+// A ROM or CAM collar has no stage and counts as matching.
 task automatic readback_model(bit broken, output logic [TB_COLLARS-1:0] expected,
                               output logic [31:0] chain_reg);
   sno_repair_t entry;
@@ -82,7 +82,7 @@ task automatic readback_model(bit broken, output logic [TB_COLLARS-1:0] expected
   first = -1;
   for (int i = int'(TB_COLLARS) - 1; i >= 0; i--) begin
     read_entry(i, entry);
-    expected[i] = is_rom(i) || (stage_update[i] === entry[CHAIN_W-1:0]);
+    expected[i] = no_repair(i) || (stage_update[i] === entry[CHAIN_W-1:0]);
     if (!expected[i]) first = i;
   end
   chain_reg = (first < 0) ? 32'h0 : (32'h100 | 32'(first));
@@ -187,7 +187,7 @@ function automatic sno_err_e program_model(fuse_image image, fuse_expect fused, 
     any   = 0;
     for (int s = 0; s < int'(TB_CFG.spare_rows); s++) any |= (entry.rows[s].state != SPARE_FREE);
     for (int s = 0; s < int'(TB_CFG.spare_cols); s++) any |= (entry.cols[s].state != SPARE_FREE);
-    if (is_rom(collar) || entry.status != BIRA_REPAIRABLE || !any) continue;
+    if (no_repair(collar) || entry.status != BIRA_REPAIRABLE || !any) continue;
     if (fused.fused[collar] && {entry.cols, entry.rows} ==
         {fused.table_entry[collar].cols, fused.table_entry[collar].rows}) begin
       continue;
