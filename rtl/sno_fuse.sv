@@ -684,7 +684,7 @@ module sno_fuse #(
 
   a_norepair_entry_not_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) table_we_o |-> !NO_REPAIR_MASK[table_waddr_o])
-  else $error("power-up load wrote the entry of collar %0d, which has no repair", $sampled(table_waddr_o));
+  else $error("power-up load wrote entry %0d, which has no repair", $sampled(table_waddr_o));
 `endif
 
 endmodule

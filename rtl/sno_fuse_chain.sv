@@ -490,9 +490,10 @@ module sno_fuse_chain #(
   else $error("chain capture outside a readback");
 
   // The chain of the build is (N - R - C) x CHAIN_W stages long, R and C
-  // being the numbers of ROM and CAM collars. A load shifts it twice and a readback once, each
-  // with a 16-bit field per pass.
-  localparam int unsigned BUILD_CHAIN_LEN = (NUM_COLLARS - rom_count(CFG) - cam_count(CFG)) * CHAIN_W;
+  // being the numbers of ROM and CAM collars. A load shifts it twice and a
+  // readback once, each with a 16-bit field per pass.
+  localparam int unsigned BUILD_STAGES = NUM_COLLARS - rom_count(CFG) - cam_count(CFG);
+  localparam int unsigned BUILD_CHAIN_LEN = BUILD_STAGES * CHAIN_W;
 
   int unsigned shifts_q;
 

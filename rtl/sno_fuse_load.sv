@@ -50,7 +50,7 @@ module sno_fuse_load #(
   // above N
   function automatic logic [(1 << GCOLLAR_W)-1:0] repairable_mask();
     logic [(1 << GCOLLAR_W)-1:0] mask;
-    logic [       MAX_COLLARS-1:0] no_repair;
+    logic [     MAX_COLLARS-1:0] no_repair;
     mask = '0;
     no_repair = norepair_collars(CFG);
     for (int i = 0; i < int'(NUM_COLLARS); i++) mask[i] = !no_repair[i];
