@@ -392,19 +392,20 @@ SYNTH_CLOCKS  := clk tck
 SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_SDC     := syn/$(SYNTH_TOP).sdc
 
-# The sweep build SNO_CFG_ROM is synthesized too, so the ROM collar and the
-# signature logic at M = 144 are timed.
-SYNTH_SWEEP     := sno_top_rom
-SYNTH_SWEEP_DIR := $(BUILD)/synth/$(SYNTH_SWEEP)
+# The sweep builds SNO_CFG_ROM and SNO_CFG_CAM are synthesized too, so the
+# ROM collar, the signature logic at M = 144 and the CAM collars are timed.
+SYNTH_SWEEPS    ?= sno_top_rom sno_top_cam
+SYNTH_SWEEP_DIRS = $(addprefix $(BUILD)/synth/,$(SYNTH_SWEEPS))
 
-synth: $(SYNTH_DIR)/summary.txt $(SYNTH_SWEEP_DIR)/summary.txt
+synth: $(SYNTH_DIR)/summary.txt $(SYNTH_SWEEP_DIRS:%=%/summary.txt)
 	@echo "synth: $(SYNTH_TOP)"; $(call SYNTH_CHECK,$(SYNTH_DIR),$(SYNTH_CLOCKS))
-	@echo "synth: $(SYNTH_SWEEP)"; $(call SYNTH_CHECK,$(SYNTH_SWEEP_DIR),$(SYNTH_CLOCKS))
+	@$(foreach sweep,$(SYNTH_SWEEPS),echo "synth: $(sweep)"; \
+	  ( $(call SYNTH_CHECK,$(BUILD)/synth/$(sweep),$(SYNTH_CLOCKS)) ) || status=1;) exit $${status:-0}
 
-$(SYNTH_SWEEP_DIR)/summary.txt: rtl/builds/$(SYNTH_SWEEP).f $(SYNTH_SDC) $(RTL_INPUTS) $(RTL_INPUTS_SWEEP) tools/synth.tcl
+$(BUILD)/synth/sno_top_%/summary.txt: rtl/builds/sno_top_%.f $(SYNTH_SDC) $(RTL_INPUTS) $(RTL_INPUTS_SWEEP) tools/synth.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 1; }
-	@echo "synth: $(SYNTH_SWEEP), log in $(@D)/synth.log"
+	@echo "synth: sno_top_$*, log in $(@D)/synth.log"
 	@$(call SYNTH_RUN,$<,$(SYNTH_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(@D)) > $(@D)/synth.log 2>&1 \
 	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "synth: FAILED ($(@D)/synth.log)"; exit 1; }
 

@@ -50,7 +50,9 @@ Synthesis of the Full Build
 16 collars) against the slow-corner libraries. It also synthesizes the ROM
 sweep build (``sno_top_rom``, ``SNO_CFG_ROM``, 2 controllers of 3 collars,
 three of them ROM collars), so that the ROM collar and the signature logic
-at a MISR width of 144 bits are timed. The run fails on negative setup slack,
+at a MISR width of 144 bits are timed, and the CAM sweep build
+(``sno_top_cam``, ``SNO_CFG_CAM``, 2 controllers of 3 collars, three of them
+CAM collars). The run fails on negative setup slack,
 on a figure it cannot read, on a latch or combinational loop, and on a
 constraint that was not applied. The tools and their settings are
 described in ``tools/README.rst``.
@@ -72,6 +74,23 @@ Layout estimate, clk              +207 ps         +637 ps
 Latch, loop or undriven warnings  none            none
 Unconstrained ports or flops      none            none
 ================================  ==============  ==============
+
+The CAM sweep build was first synthesized on the RTL whose collars and
+controllers do not yet hold the CAM data path, so its figures, listed below,
+are a baseline for that work and not those of the finished feature.
+
+================================  ==============
+Figure                            ``sno_top_cam``
+================================  ==============
+Cells                             90,689
+Registers                         20,272
+Cell area, macros included        13,779 um2
+Register file macros              0
+Worst setup slack, clk            +533 ps
+Worst setup slack, tck            +3,903 ps
+Layout estimate, clk              +542 ps
+Latch, loop or undriven warnings  none
+================================  ==============
 
 In release 1.1 the default build had 319,738 cells, 57,298 registers and
 46,716 um2, with +530 ps of setup slack on ``clk`` and a layout estimate of
