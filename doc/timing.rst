@@ -79,9 +79,9 @@ The CAM sweep build was first synthesized on the RTL whose collars and
 controllers do not yet hold the CAM data path, so its figures, listed below,
 are a baseline for that work and not those of the finished feature.
 
-================================  ==============
+================================  ===============
 Figure                            ``sno_top_cam``
-================================  ==============
+================================  ===============
 Cells                             90,689
 Registers                         20,272
 Cell area, macros included        13,779 um2
@@ -90,7 +90,7 @@ Worst setup slack, clk            +533 ps
 Worst setup slack, tck            +3,903 ps
 Layout estimate, clk              +542 ps
 Latch, loop or undriven warnings  none
-================================  ==============
+================================  ===============
 
 In release 1.1 the default build had 319,738 cells, 57,298 registers and
 46,716 um2, with +530 ps of setup slack on ``clk`` and a layout estimate of
