@@ -11,7 +11,7 @@ cam_sl3_cover cover gidx2
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 10
 cover: mode cover
 cover: depth 12
 
