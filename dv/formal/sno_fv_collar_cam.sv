@@ -100,8 +100,7 @@ module sno_fv_collar_cam #(
     logic              plain;
     for (int b = 0; b < int'(DATA_W); b++) begin
       index = 8'(b);
-      intra = desc.intra_k >= 4'd1 && desc.intra_k <= 4'(INTRA_MAX) &&
-          index[3'(desc.intra_k-4'd1)];
+      intra = desc.intra_k >= 4'd1 && desc.intra_k <= 4'(INTRA_MAX) && index[3'(desc.intra_k-4'd1)];
       unique case (desc.bg)
         BG_CHECKER:     plain = desc.row_parity ^ desc.col_parity;
         BG_INV_CHECKER: plain = !(desc.row_parity ^ desc.col_parity);
@@ -130,23 +129,23 @@ module sno_fv_collar_cam #(
     return word;
   endfunction
 
-  logic                named;
-  logic                own_gnt;
-  logic                accepted_write;
-  logic                accepted_search;
-  logic [   AGE_W-1:0] search_age_q;
-  logic [   AGE_W-1:0] wait_q;
-  logic                named_q;
-  logic                past_valid_q;
-  logic                write_q;
-  logic                search_q;
-  sno_tbus_op_t        op_q;
-  logic [ DATA_W-1:0]  key_q;
-  logic [LATENCY+1:0]  search_line_q;
-  logic [ DATA_W-1:0]  return_word_q;
+  logic                       named;
+  logic                       own_gnt;
+  logic                       accepted_write;
+  logic                       accepted_search;
+  logic         [  AGE_W-1:0] search_age_q;
+  logic         [  AGE_W-1:0] wait_q;
+  logic                       named_q;
+  logic                       past_valid_q;
+  logic                       write_q;
+  logic                       search_q;
+  sno_tbus_op_t               op_q;
+  logic         [ DATA_W-1:0] key_q;
+  logic         [LATENCY+1:0] search_line_q;
+  logic         [ DATA_W-1:0] return_word_q;
 
-  assign named           = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(GIDX));
-  assign own_gnt         = tbus_rsp.own_gnt;
+  assign named = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(GIDX));
+  assign own_gnt = tbus_rsp.own_gnt;
   assign accepted_write  = named && own_gnt && tbus_req_i.op.en && tbus_req_i.op.we &&
       !tbus_req_i.op.desc.origin;
   assign accepted_search = named && own_gnt && tbus_req_i.op.en && !tbus_req_i.op.we &&
@@ -165,17 +164,17 @@ module sno_fv_collar_cam #(
       search_line_q <= '0;
       return_word_q <= '0;
     end else begin
-      past_valid_q  <= 1'b1;
+      past_valid_q <= 1'b1;
       search_age_q  <= fn_rsp.gnt_b ? AGE_W'(1) :
                        (search_age_q == '1) ? search_age_q : search_age_q + 1'b1;
-      wait_q        <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
-      named_q       <= named;
-      write_q       <= accepted_write;
-      search_q      <= accepted_search;
-      op_q          <= tbus_req_i.op;
-      key_q         <= (data_pattern(tbus_req_i.op.desc) ^
-                        (tbus_req_i.op.desc.cam_flip ? DATA_W'(1) << tbus_req_i.op.addr : '0)) &
-                       MASK;
+      wait_q <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
+      named_q <= named;
+      write_q <= accepted_write;
+      search_q <= accepted_search;
+      op_q <= tbus_req_i.op;
+      key_q <= (data_pattern(
+          tbus_req_i.op.desc
+      ) ^ (tbus_req_i.op.desc.cam_flip ? DATA_W'(1) << tbus_req_i.op.addr : '0)) & MASK;
       search_line_q <= {search_line_q[LATENCY:0], accepted_search};
       return_word_q <= response_word(mem_rsp_i.cam);
     end
@@ -228,7 +227,9 @@ module sno_fv_collar_cam #(
   test_write_content :
   assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !write_q ||
     (mem_req.cam.entry == op_q.addr[CAM_ADDR_W-1:0] && mem_req.cam.valid == op_q.desc.cam_valid &&
-     mem_req.cam.word == data_pattern(op_q.desc)));
+     mem_req.cam.word == data_pattern(
+      op_q.desc
+  )));
 
   test_search_key :
   assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !search_q ||
@@ -256,7 +257,8 @@ module sno_fv_collar_cam #(
       cover_test_write : cover (write_q && past_valid_q && mem_req.cam.valid);
       cover_flip_search : cover (search_q && past_valid_q && op_q.desc.cam_flip);
       cover_response : cover (tbus_rsp.rvalid && tbus_rsp.rdata[ENTRIES+ENTRY_BITS]);
-      cover_origin_dropped : cover (past_valid_q && own_gnt && named_q && op_q.en &&
+      cover_origin_dropped :
+      cover (past_valid_q && own_gnt && named_q && op_q.en &&
                                     op_q.desc.origin && mem_req.cam == '0);
       cover_functional_both : cover (fn_rsp.gnt_a && fn_rsp.gnt_b);
     end
