@@ -154,6 +154,7 @@ module sno_seq #(
   sno_port_type_e                 port_type_q;
   logic                           rom_q;
   logic                           cam_q;
+  logic                           cam_run_q;
   logic                           scramble_q;
   logic                           pair_na_q;
   logic                           interact_na_q;
@@ -578,6 +579,7 @@ module sno_seq #(
       port_type_q   <= PORT_SP;
       rom_q         <= 1'b0;
       cam_q         <= 1'b0;
+      cam_run_q     <= 1'b0;
       scramble_q    <= 1'b0;
       pair_na_q     <= 1'b0;
       interact_na_q <= 1'b0;
@@ -592,7 +594,8 @@ module sno_seq #(
       next_entry_q  <= start_rom ? ROM_ENTRY : start_entry;
       port_type_q   <= collar_port_type;
       rom_q         <= start_rom;
-      cam_q         <= start_cam && !transparent_i;
+      cam_q         <= start_cam;
+      cam_run_q     <= start_cam && !transparent_i;
       scramble_q    <= scramble_en_i;
       pair_na_q     <= start_pair_na;
       interact_na_q <= 1'b0;
@@ -701,7 +704,7 @@ module sno_seq #(
       op_last_q  <= 1'b0;
       done_q     <= 1'b0;
     end else begin
-      if (cam_q) begin
+      if (cam_run_q) begin
         op_q       <= cam_issue && !collar_start_i ? cam_op : '0;
         op_sweep_q <= cam_issue ? cam_op.addr : '0;
         op_check_q <= cam_check;
@@ -784,15 +787,15 @@ module sno_seq #(
   assign op_first_o       = op_first_q;
   assign op_last_o        = op_last_q;
   assign done_o           = done_q;
-  assign busy_o           = (cam_q ? cam_busy : state_q != SEQ_IDLE && !done_q) || restore_o;
+  assign busy_o           = (cam_run_q ? cam_busy : state_q != SEQ_IDLE && !done_q) || restore_o;
   assign restore_o        = transp_restore || cam_restore;
   assign pair_na_o        = pair_na_q;
   assign interact_na_o    = interact_na_q;
-  assign resume_pair_o    = cam_q ? cam_resume_pair : pair_q;
-  assign resume_element_o = cam_q ? cam_resume_element : element_q;
-  assign resume_repeat_o  = cam_q ? '0 : repeat_q;
-  assign resume_op_o      = cam_q ? cam_resume_op : op_index;
-  assign resume_sweep_o   = cam_q ? cam_resume_sweep : sweep;
+  assign resume_pair_o    = cam_run_q ? cam_resume_pair : pair_q;
+  assign resume_element_o = cam_run_q ? cam_resume_element : element_q;
+  assign resume_repeat_o  = cam_run_q ? '0 : repeat_q;
+  assign resume_op_o      = cam_run_q ? cam_resume_op : op_index;
+  assign resume_sweep_o   = cam_run_q ? cam_resume_sweep : sweep;
 
   // ==========================================================================
   // Assertions
