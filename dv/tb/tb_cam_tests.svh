@@ -456,8 +456,8 @@ class test_cam_sl_bridge extends cam_env;
         if (!track.cam) continue;
         w = track.geo.width;
         b = w / 2 - 1;
-        if (layout == CAM_INTERLEAVED) fault = new(kind, 0, 2 * b + 1, 2 * b + 2, layout);
-        else fault = new(kind, 0, w + b, b + 1, layout);
+        if (layout == CAM_INTERLEAVED) fault = new(kind, 0, 2 * b + 1, 2 * b + 2, w, layout);
+        else fault = new(kind, 0, w + b, b + 1, w, layout);
         track.cam_mem.clear_faults();
         track.cam_mem.add_fault(fault);
       end

@@ -1727,6 +1727,8 @@ class scoreboard;
     track.in_pass           = 1'b0;
     track.stopped           = 1'b0;
     track.cam_due.delete();
+    track.cam_raw_checked   = 0;
+    track.cam_raw_wrong     = 0;
     track.table_entry       = track.granted_entry;
   endfunction
 
