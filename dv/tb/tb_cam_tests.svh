@@ -473,6 +473,14 @@ class test_cam_sl_bridge extends cam_env;
                  track.fails.size(), cam_elements(track));
         tb_check(track.result.verdict == VERDICT_FAIL && track.fails.size() != 0,
                  $sformatf("%s: collar %0d not detected, RESULT %s", what, g, track.result.verdict.name()));
+
+        // The AND bridge needs a word whose bits b and b + 1 differ
+        if (kind == CAM_SL_AND) begin
+          bit alternating;
+          alternating = 1'b0;
+          foreach (track.fails[i]) if (track.fails[i].pair < 2) alternating = 1'b1;
+          tb_check(alternating, $sformatf("%s: collar %0d caught by no search of 0101... or 1010...", what, g));
+        end
       end
     end
     for (int g = 0; g < N; g++) if (sb.collars[g].cam) sb.collars[g].cam_mem.clear_faults();
