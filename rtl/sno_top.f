@@ -32,6 +32,7 @@ rtl/sno_seq_builtin.sv
 rtl/sno_seq_prog.sv
 rtl/sno_addr.sv
 rtl/sno_seq_transp.sv
+rtl/sno_seq_cam.sv
 rtl/sno_seq.sv
 rtl/sno_cmp_fifo.sv
 rtl/sno_misr.sv
@@ -47,5 +48,6 @@ rtl/sno_ctrl_sig.sv
 rtl/sno_ctrl_run.sv
 rtl/sno_ctrl.sv
 rtl/sno_collar_repair.sv
+rtl/sno_collar_cam.sv
 rtl/sno_collar.sv
 rtl/sno_top.sv
