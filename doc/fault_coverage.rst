@@ -821,7 +821,7 @@ Target                              At least 99 % of the 1,000 drawn faults, met
 Misses                              None
 Fault-free CAM sessions             4, every CAM collar passed
 CAM sessions                        792, 2.33 million clk cycles
-Run time                            24 s, 37 CPU-s with the build, under the
+Run time                            27 s, 38 CPU-s with the build, under the
                                     simulator
 =================================== ==============================================
 
