@@ -484,7 +484,6 @@ package tb_cam_pkg;
     n = int'(entries);
     ops.delete();
     for (int run = solid_only ? 2 : 0; run < int'(CAM_RUNS); run++) begin
-      op        = '{default: '0};
       op.run    = run;
       op.bg     = run < 2 ? BG_INTRA : BG_SOLID;
 
