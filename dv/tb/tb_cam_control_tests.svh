@@ -541,9 +541,9 @@ class cam_control_env extends tb_env;
   // A clean run of the collar, which also gives the cycles from RUN_START to
   // its first operation
   task cam_clean_run(string name, int unsigned gidx);
-    session_cfg  session;
-    cam_plan_step_t   plan [$];
-    longint      started;
+    session_cfg     session;
+    cam_plan_step_t plan [$];
+    longint         started;
     cam_plan(cam_entries(gidx), cam_width(gidx), plan);
     session = cam_session(gidx);
     cam_watch(gidx);
@@ -584,17 +584,17 @@ class cam_control_env extends tb_env;
   task cam_abort_case(string name, int unsigned gidx, cam_stop_e kind, int unsigned pair,
                       int unsigned element, cam_sweep_event_e sweep_event = CAM_SWEEP_QUIET,
                       int unsigned count = 1);
-    session_cfg  session;
-    cam_plan_step_t   plan [$];
-    logic [31:0] saved [4];
-    logic [31:0] data;
-    int unsigned n;
-    int unsigned width;
-    int unsigned aim;
-    int unsigned fired_at;
-    int unsigned ack_back;
-    longint      started;
-    bit          ended;
+    session_cfg     session;
+    cam_plan_step_t plan  [$];
+    logic [31:0]    saved [4];
+    logic [31:0]    data;
+    int unsigned    n;
+    int unsigned    width;
+    int unsigned    aim;
+    int unsigned    fired_at;
+    int unsigned    ack_back;
+    longint         started;
+    bit             ended;
     n     = cam_entries(gidx);
     ended = kind != CAM_STOP_QUIESCE || sweep_event == CAM_SWEEP_ABORT;
     width = cam_width(gidx);
@@ -882,20 +882,23 @@ class cam_control_env extends tb_env;
   // Pause and resume
   // ==========================================================================
 
-  // PAUSE from a lost acknowledge at each aim, RESUME when it returns
-  task cam_pause_run(string name, int unsigned gidx, int unsigned aims[$]);
-    session_cfg  session;
-    cam_plan_step_t   plan [$];
-    logic [31:0] saved [4];
-    int unsigned resumes;
-    longint      limit;
+  // PAUSE from a lost acknowledge ahead of each target operation, RESUME
+  // when it returns. The acknowledge falls eight operations ahead, which is
+  // the drop to PAUSE latency of the client and hub plus three operations.
+  task cam_pause_run(string name, int unsigned gidx, int unsigned targets[$]);
+    session_cfg     session;
+    cam_plan_step_t plan   [$];
+    logic [31:0]    saved  [4];
+    int unsigned    landed [$];
+    int unsigned    resumes;
+    longint         limit;
     cam_plan(cam_entries(gidx), cam_width(gidx), plan);
     cam_read_entry(gidx, saved);
     session = cam_session(gidx);
     cam_watch(gidx);
     start_session(apb_regs, session);
-    foreach (aims[i]) begin
-      cam_wait_bus(aims[i], name);
+    foreach (targets[i]) begin
+      cam_wait_bus(targets[i] - 8, name);
       resumes = cam_count_messages(SB_RESUME, 0, vif.cycle + 1000000);
       @(negedge vif.clk);
       client_drop_back[gidx] = 40 + 20 * i;
@@ -912,7 +915,14 @@ class cam_control_env extends tb_env;
 
     cam_check_whole(name, plan);
     cam_check_owned(name);
-    cam_check_pauses(name, plan, aims.size());
+    cam_check_pauses(name, plan, targets.size(), landed);
+    foreach (targets[i]) begin
+      if (i >= landed.size()) break;
+      tb_check(plan[landed[i]].pair == plan[targets[i]].pair &&
+               plan[landed[i]].element == plan[targets[i]].element,
+               $sformatf("%s: pause %0d held issue at %s, aimed at %s", name, i,
+                         cam_where(plan, landed[i]), cam_where(plan, targets[i])));
+    end
     cam_check_result(name, gidx, VERDICT_PASS, ERR_NONE);
     cam_check_entry(name, gidx, saved);
     check_results(apb_regs, session);
@@ -921,7 +931,8 @@ class cam_control_env extends tb_env;
 
   // Issue stops within three cycles of each PAUSE and starts again exactly
   // four cycles after its RESUME, and no other cycle is idle
-  function void cam_check_pauses(string name, cam_plan_step_t plan[$], int unsigned expected);
+  function void cam_check_pauses(string name, cam_plan_step_t plan[$], int unsigned expected,
+                                 ref int unsigned landed[$]);
     longint pauses  [$];
     longint resumes [$];
     int     matched;
@@ -944,6 +955,7 @@ class cam_control_env extends tb_env;
                $sformatf("%s: idle cycles %0d to %0d before %s, not explained by a PAUSE and RESUME",
                          name, cam_bus[j-1].cycle + 1, cam_bus[j].cycle - 1, cam_where(plan, j)));
       if (matched >= 0) begin
+        landed.push_back(j);
         $display("INFO: %s: PAUSE at %0d held issue from %s until %0d, RESUME at %0d", name,
                  pauses[matched], cam_where(plan, j), cam_bus[j].cycle, resumes[matched]);
       end
@@ -976,11 +988,11 @@ class cam_control_env extends tb_env;
   // issued, nothing moves while stopped, and the collar stays owned
   task cam_check_stopped(string name, cam_plan_step_t plan[$], int unsigned stop_at,
                          output int unsigned issued);
-    logic [31:0] fails;
-    logic [31:0] point;
-    logic [31:0] sweep;
-    logic [31:0] expected;
-    cam_plan_step_t   next;
+    logic [31:0]    fails;
+    logic [31:0]    point;
+    logic [31:0]    sweep;
+    logic [31:0]    expected;
+    cam_plan_step_t next;
     diag_wait_state(apb_regs, cam_ctrl, 2'd2, 4000);
     apb_regs.read(ctrl_reg(cam_ctrl, CTRL_FAIL_COUNT), fails);
     apb_regs.read(ctrl_reg(cam_ctrl, CTRL_RESUME_POINT), point);
@@ -1021,14 +1033,14 @@ endclass
 // operation, and the records match the model
 class test_cam_diag_stop extends cam_control_env;
   virtual task body();
-    session_cfg  session;
-    cam_plan_step_t   plan    [$];
-    int unsigned failing [$];
-    int unsigned gidx;
-    int unsigned issued;
-    int unsigned entry;
-    int unsigned fifth;
-    longint      stopped_at;
+    session_cfg     session;
+    cam_plan_step_t plan    [$];
+    int unsigned    failing [$];
+    int unsigned    gidx;
+    int unsigned    issued;
+    int unsigned    entry;
+    int unsigned    fifth;
+    longint         stopped_at;
     gidx  = cam_by_entries(48);
     entry = 20;
     cam_plan(48, cam_width(gidx), plan);
@@ -1072,13 +1084,13 @@ endclass
 // A stuck search line fails far more searches than the FIFO holds
 class test_cam_fifo_overflow extends cam_control_env;
   virtual task body();
-    session_cfg  session;
-    cam_plan_step_t   plan [$];
-    logic [31:0] count;
-    logic [31:0] fails;
-    logic [31:0] overflow;
-    logic [31:0] pops;
-    int unsigned gidx;
+    session_cfg     session;
+    cam_plan_step_t plan [$];
+    logic [31:0]    count;
+    logic [31:0]    fails;
+    logic [31:0]    overflow;
+    logic [31:0]    pops;
+    int unsigned    gidx;
     gidx = cam_by_entries(128);
     cam_plan(128, cam_width(gidx), plan);
     apb_regs.lock(8'(1 << (gidx / PER_CTRL)));
@@ -1111,20 +1123,21 @@ class test_cam_fifo_overflow extends cam_control_env;
 endclass
 
 // PAUSE and RESUME in M3 of 1010..., M4 of zeros and M5 and M6 of ones on
-// the 48-entry CAM, and in M1 and M4 on the 128-entry CAM
+// the 48-entry CAM, and in M1 and M4 on the 128-entry CAM, with issue held
+// ahead of each operation index of a step
 class test_cam_pause extends cam_control_env;
   virtual task body();
-    cam_plan_step_t   plan [$];
-    int unsigned gidx;
+    cam_plan_step_t plan [$];
+    int unsigned    gidx;
     gidx = cam_by_entries(48);
     apb_regs.lock(8'(1 << (gidx / PER_CTRL)));
     cam_plan(48, cam_width(gidx), plan);
-    cam_pause_run("48 entries", gidx, '{cam_find(plan, 1, 2) + 3, cam_aim(plan, 2, 3),
-                                         cam_aim(plan, 3, 4), cam_aim(plan, 3, 5)});
+    cam_pause_run("48 entries", gidx, '{cam_find(plan, 1, 2) + 4, cam_aim(plan, 2, 3) + 1,
+                                         cam_aim(plan, 3, 4) + 2, cam_aim(plan, 3, 5) + 1});
     gidx = cam_by_entries(128);
     apb_regs.lock(8'(1 << (gidx / PER_CTRL)));
     cam_plan(128, cam_width(gidx), plan);
-    cam_pause_run("128 entries", gidx, '{cam_aim(plan, 0, 0), cam_aim(plan, 2, 3)});
+    cam_pause_run("128 entries", gidx, '{cam_aim(plan, 0, 0), cam_aim(plan, 2, 3) + 2});
   endtask
 endclass
 
@@ -1198,12 +1211,12 @@ endclass
 // next session, which passes
 class test_cam_core_reset extends cam_control_env;
   virtual task body();
-    session_cfg  session;
-    cam_plan_step_t   plan [$];
-    int unsigned gidx;
-    int unsigned issued;
-    int unsigned late;
-    longint      released;
+    session_cfg     session;
+    cam_plan_step_t plan [$];
+    int unsigned    gidx;
+    int unsigned    issued;
+    int unsigned    late;
+    longint         released;
     gidx = cam_by_entries(48);
     cam_plan(48, cam_width(gidx), plan);
     apb_regs.lock(8'(1 << (gidx / PER_CTRL)));
@@ -1256,12 +1269,12 @@ endclass
 // from DIAG_STOP is a plain resume and every search goes out once
 class test_cam_restart extends cam_control_env;
   virtual task body();
-    session_cfg  session;
-    cam_plan_step_t   plan [$];
-    logic [31:0] settings;
-    logic [31:0] data;
-    int unsigned gidx;
-    int unsigned issued;
+    session_cfg     session;
+    cam_plan_step_t plan [$];
+    logic [31:0]    settings;
+    logic [31:0]    data;
+    int unsigned    gidx;
+    int unsigned    issued;
     gidx = cam_by_entries(48);
     cam_plan(48, cam_width(gidx), plan);
     apb_regs.lock(8'(1 << (gidx / PER_CTRL)));
