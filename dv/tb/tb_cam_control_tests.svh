@@ -593,7 +593,6 @@ class cam_control_env extends tb_env;
     int unsigned    aim;
     int unsigned    fired_at;
     int unsigned    ack_back;
-    longint         started;
     bit             ended;
     n     = cam_entries(gidx);
     ended = kind != CAM_STOP_QUIESCE || sweep_event == CAM_SWEEP_ABORT;
@@ -619,7 +618,6 @@ class cam_control_env extends tb_env;
     configure(apb_regs, session);
     sb.expect_session(session);
     apb_regs.write(hub(HUB_RUN_START), 32'(1 << session.ctrl));
-    started  = vif.cycle;
     fired_at = int'(aim) - cam_lead[kind];
     if (kind != CAM_STOP_WATCHDOG) begin
       cam_wait_bus(fired_at, name);
