@@ -625,8 +625,8 @@ class cam_control_env extends tb_env;
       if (kind == CAM_STOP_RUN_ABORT) begin
         apb_regs.write(hub(HUB_RUN_ABORT), 32'(1 << session.ctrl));
       end else begin
-        // The acknowledge comes back in the middle of the sweep for
-        // CAM_SWEEP_ACK_BACK, which the hub must no longer answer with RESUME
+        // For CAM_SWEEP_ACK_BACK the acknowledge returns long after the
+        // timeout of 64 cycles, in the middle of the sweep
         ack_back = sweep_event == CAM_SWEEP_ACK_BACK ? 64 + 12 + n / 2 : 0;
         @(negedge vif.clk);
         client_drop_back[gidx] = ack_back;
