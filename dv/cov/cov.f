@@ -12,4 +12,5 @@ dv/cov/cov_bira.sv
 dv/cov/cov_fuse.sv
 dv/cov/cov_transp.sv
 dv/cov/cov_sig.sv
+dv/cov/cov_cam.sv
 dv/cov/cov_bind.sv
