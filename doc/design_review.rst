@@ -310,10 +310,10 @@ CR-01 high     A 128 × 144 CAM at SL 2 with the match lines checked   The colla
                second stage would make the alignment SL + 2, outside
                the comparator's range.
 CR-02 medium   Each key bit drives a true and a complement search     CAM-ML first runs M1 to M3 with 0101… and 1010…,       top_cam_sl_bridge,
-               line, interleaved. An AND bridge between the           which catches every AND and OR bridge of adjacent      cam_fault_detection
-               complement line of bit b and the true line of bit      search lines. CAM-ML costs 20n + 4w + 4 operations and
-               b + 1 changes a match line only in an entry storing 1  the target is 20n + 4w + 32 cycles.
-               in bit b and 0 in bit b + 1. With solid words only, no
+               line, interleaved. An AND bridge between the           which catches every AND and OR bridge of adjacent      cam_model_check,
+               complement line of bit b and the true line of bit      search lines in the interleaved layout. CAM-ML costs   cam_fault_detection
+               b + 1 changes a match line only in an entry storing 1  20n + 4w + 4 operations and the target is
+               in bit b and 0 in bit b + 1. With solid words only, no 20n + 4w + 32 cycles.
                search of M1 to M6 sees it, so half of the adjacent
                search-line bridges escape.
 CR-03 medium   A core reset in M4 of a 48-entry CAM leaves test words The specification states the reset case: content       top_cam_core_reset

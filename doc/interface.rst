@@ -2210,7 +2210,8 @@ CAM-ML
 CAM-ML runs over four background words W in the order 0101…, 1010…, all
 zeros and all ones, with C the complement of W and e_b the word with only
 bit b set. Its elements are listed below. LOW(−1) and HIGH(n) are issued as
-NONE.
+NONE with the index i of their step in ``addr`` (0 in M5, n − 1 in M4 and
+M6).
 
 ======= ============================================================ =============
 Element Operations                                                   Words
@@ -2260,7 +2261,8 @@ DIAG_STOP counts CAM records. When a record makes FAIL_COUNT equal to
 DIAG_STOP, the controller stops after the failing search and the operations
 already issued, and RESUME continues with the next operation. RESUME_POINT
 holds the pair (word), element, repeat 0 and operation of that operation,
-and RESUME_ADDR its entry or bit index. A resume with the restart enable set
+and RESUME_ADDR the index of its step (the entry i of an M1, M4, M5 or M6
+step, the bit b of an M3 search, 0 for M2). A resume with the restart enable set
 acts as a plain resume. The repeat-read filter does not apply, so every
 search is issued once.
 
@@ -2273,6 +2275,10 @@ continues with the next operation.
 An ABORT, an ABORT_COLLAR (QUIESCE_TIMEOUT included) or a watchdog ABORT
 ends CAM-ML at the next operation. The sequencer then issues the invalidate
 sweep: a write with cam_valid 0 to every entry, 0 to n − 1, one per cycle.
+The sweep writes carry element 6, operation 0 and the pair of the word being
+run, and their word is not specified. An abort taken before the first
+operation of CAM-ML also runs the sweep, and one taken after its last
+operation runs none, because CAM-ML has then left every entry invalid.
 The sweep ignores PAUSE, RESUME and a second abort, as the restore sweep of
 section 16.7 does. The controller drains the collar and sends the RESULT
 with verdict ABORTED and the reason of the first abort taken. The sweep adds
