@@ -625,29 +625,45 @@ module sno_seq #(
   logic [OPIDX_W-1:0] cam_resume_op;
   logic [ ADDR_W-1:0] cam_resume_sweep;
 
-  sno_seq_cam #(
-      .op_t(op_t)
-  ) u_cam (
-      .clk_i           (clk_i),
-      .rst_n_i         (rst_n_i),
-      .start_i         (collar_start_i),
-      .run_i           (start_cam && !transparent_i),
-      .entries_m1_i    (CAM_SIZE[collar_i].entries_m1),
-      .width_m1_i      (CAM_SIZE[collar_i].width_m1),
-      .hold_i          (hold_i),
-      .abort_i         (abort_i),
-      .issue_o         (cam_issue),
-      .op_o            (cam_op),
-      .check_o         (cam_check),
-      .busy_o          (cam_busy),
-      .done_o          (cam_done),
-      .sweeping_o      (cam_sweeping),
-      .restore_o       (cam_restore),
-      .resume_pair_o   (cam_resume_pair),
-      .resume_element_o(cam_resume_element),
-      .resume_op_o     (cam_resume_op),
-      .resume_sweep_o  (cam_resume_sweep)
-  );
+  // A controller without CAM collars keeps no CAM-ML state, so its proofs
+  // and netlist are those of a RAM and ROM sequencer.
+  if (CAM_LOCAL != '0) begin : g_cam
+    sno_seq_cam #(
+        .op_t(op_t)
+    ) u_cam (
+        .clk_i           (clk_i),
+        .rst_n_i         (rst_n_i),
+        .start_i         (collar_start_i),
+        .run_i           (start_cam && !transparent_i),
+        .entries_m1_i    (CAM_SIZE[collar_i].entries_m1),
+        .width_m1_i      (CAM_SIZE[collar_i].width_m1),
+        .hold_i          (hold_i),
+        .abort_i         (abort_i),
+        .issue_o         (cam_issue),
+        .op_o            (cam_op),
+        .check_o         (cam_check),
+        .busy_o          (cam_busy),
+        .done_o          (cam_done),
+        .sweeping_o      (cam_sweeping),
+        .restore_o       (cam_restore),
+        .resume_pair_o   (cam_resume_pair),
+        .resume_element_o(cam_resume_element),
+        .resume_op_o     (cam_resume_op),
+        .resume_sweep_o  (cam_resume_sweep)
+    );
+  end else begin : g_no_cam
+    assign cam_issue          = 1'b0;
+    assign cam_op             = '0;
+    assign cam_check          = 1'b0;
+    assign cam_busy           = 1'b0;
+    assign cam_done           = 1'b0;
+    assign cam_sweeping       = 1'b0;
+    assign cam_restore        = 1'b0;
+    assign cam_resume_pair    = '0;
+    assign cam_resume_element = '0;
+    assign cam_resume_op      = '0;
+    assign cam_resume_sweep   = '0;
+  end
 
   // ==========================================================================
   // Issued operation
