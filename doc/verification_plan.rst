@@ -560,10 +560,75 @@ top_rom_result_hub                  1    X       ROM RESULTs (FAIL, transparent 
 rom_fault_model                     1    X       The fault model of tb_rom_fault against the images and layouts
 rom_fault_detection                 1    sno_top 1,000 ROM faults drawn before the run (section 17.5 classes)
 rom_content_check                   1    sno_top 1,000 corruptions of one word of a loaded table
-cam_model_check                     1    X       The CAM core model: CAM-ML on good CAMs, every fault class,
-                                                 the search-line bridges with and without the alternating words
-cam_fault_detection                 1    sno_top 1,000 CAM faults drawn before the run (section 18.5 classes)
 =================================== ==== ======= =============================================================
+
+CAM match-line test
+-------------------
+
+The CAM tests run on the sweep build ``SNO_CFG_CAM`` (CAM collars of 16 × 8
+at SL 1, 48 × 9 at SL 3 and 128 × 144 at SL 2 bes   ide a single-port, a
+dual-port and a ROM collar). The macro model of a    CAM collar is built on the
+CAM core model of dv/tb/tb_cam_pkg.sv, which lays    the search lines out
+interleaved and injects every fault classof sect    ion 18.5. The reference
+model lists the operations of CAM-ML and the expe   cted response word of
+every search, and the scoreboard checks each oper   ation at the macro port in
+order, each response word on the test busat S4+S    L, each record with its
+CAM flag, the RESULT fields and the unchanged rep   air table entry. Unit
+tests of the collar, sequencer, comparator and fu   se unit run CAM collars on
+their own benches.
+
+=================================== ==== ========== =============================================================
+Test                                Seed Start      Checks
+=================================== ==== ========== =============================================================
+collar_cam                          1    X          Five CAM collars (16 × 8 SL 1 to 128 × 144 SL 2, 17 and 100
+                                                    entries): functional writes and searches, drain before
+                                                    own_gnt, CAM-ML through the test bus against cam_expect,
+                                                    random test traffic
+collar_cam_rinit                    6    sno_collar The same tests from random state
+seq_cam                             1    X          CAM-ML streams on the three geometries against the algorithm
+                                                    table and a CAM model, 20n + 4w + 4 operations with no gap
+seq_cam_abort                       2    X          Holds, restart and repeat settings, aborts at every phase with
+                                                    the invalidate sweep, transparent sessions
+seq_cam_rand                        3    sno_seq    60 random runs from random state
+cmp_cam                             1    X          Expected words of every pattern at the first and last entry,
+                                                    wrong match lines, address, hit and multi-hit, records over
+                                                    the response width, CAM-ML in issue order, FIFO overflow
+cmp_cam_rinit                       7    sno_cmp    The same tests from random state
+cam_model_check                     1    X          The CAM core model: CAM-ML on good CAMs, every fault class,
+                                                    the search-line bridges with and without the alternating words
+top_cam_model                       1    X          The reference list of CAM-ML against the core model and the
+                                                    expected words against the package
+top_cam_mixed                       1    X          A normal session over RAM, ROM and CAM collars with March
+                                                    pairs: CAM-ML on each CAM, RESULT PASS with BIRA NONE
+top_cam_por                         1    X          Power-on run with the CAM collars
+top_cam_transparent                 1    X          Transparent session: pair_na, no operation at a CAM macro
+top_cam_infield                     1    X          The same for an in-field run
+top_cam_client                      1    X          Functional writes and searches through runs, the client held
+                                                    off while owned and finding an empty CAM after each run
+top_cam_cycles                      1    X          Grant to result of the 128 × 144 CAM at SL 2 against
+                                                    20n + 4w + 32, no idle cycle
+top_cam_rsp_sl                      1    X          Wrong match lines, address, hit and multi-hit at SL 1, 2 and 3,
+                                                    multi-hit in bit 136 of the 128-entry CAM
+top_cam_sl_bridge                   1    X          AND and OR bridges of the complement line of bit b and the
+                                                    true line of bit b + 1 on every CAM, both layouts
+top_cam_sig_refused                 1    X          A normal session naming SIGNATURE beside the CAMs refused at
+                                                    START, nothing at a CAM macro
+top_cam_diag_stop                   1    X          DIAG_STOP on CAM records, RESUME_POINT and RESUME_ADDR, RESUME
+                                                    with the next operation
+top_cam_fifo_overflow               1    X          A stuck search line: FAIL_COUNT = FIFO_COUNT + POP_COUNT +
+                                                    OVERFLOW_COUNT, the first records against the model
+top_cam_pause                       1    X          PAUSE and RESUME inside CAM-ML, issue stopped and resumed
+top_cam_abort                       1    X          RUN_ABORT in M1, M4 and M6: the invalidate sweep entry by
+                                                    entry within n + 8 cycles, then ABORTED, an empty CAM
+top_cam_abort_collar                1    X          The same for ABORT_COLLAR
+top_cam_watchdog                    1    X          The same for the watchdog
+top_cam_quiesce_timeout             1    X          The same for a quiesce timeout
+top_cam_core_reset                  1    X          Core reset in M4 of the 48-entry CAM: no sweep, the next
+                                                    session passes
+top_cam_restart                     1    X          Restart-from-address acts as a plain resume, the repeat-read
+                                                    filter issues each search once
+cam_fault_detection                 1    sno_top    1,000 CAM faults drawn before the run (section 18.5 classes)
+=================================== ==== ========== =============================================================
 
 tb_fault
 --------
