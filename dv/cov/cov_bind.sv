@@ -194,15 +194,12 @@ bind sno_ctrl_regs cov_sig_regs u_cov_sig_regs (
     .reg_rsp_o      (reg_rsp_o)
 );
 
-// CAM-ML binds read the sequencer's and run control's own state, which
-// their ports do not show.
 bind sno_seq cov_cam_seq u_cov_cam_seq (
     .clk_i         (clk_i),
     .rst_n_i       (rst_n_i),
     .collar_start_i(collar_start_i),
     .transparent_i (transparent_i),
-    .cam_i         (cam_q),
-    .cam_run_i     (cam_run_q),
+    .port_type_i   (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].port_type),
     .entries_i     (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].depth),
     .width_i       (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].width),
     .latency_i     (CFG.collar[int'(IDX)*int'(CFG.collars_per_ctrl)+int'(collar_i)].latency),
@@ -212,6 +209,8 @@ bind sno_seq cov_cam_seq u_cov_cam_seq (
     .op_o          (op_o)
 );
 
+// The record names the collar, whose entries place the fields of the
+// response word
 bind sno_cmp cov_cam_cmp u_cov_cam_cmp (
     .clk_i       (clk_i),
     .rst_n_i     (rst_n_i),
@@ -221,20 +220,15 @@ bind sno_cmp cov_cam_cmp u_cov_cam_cmp (
 );
 
 bind sno_ctrl_run cov_cam_run u_cov_cam_run (
-    .clk_i          (clk_i),
-    .rst_n_i        (rst_n_i),
-    .cam_i          (cam_i),
-    .transparent_i  (transparent_i),
-    .collar_start_o (collar_start_o),
-    .stop_hit_i     (stop_hit_i),
-    .stop_active_i  (stop_q),
-    .resume_i       (resume_i),
-    .stopped_i      (stopped),
-    .seq_abort_o    (seq_abort_o),
-    .restore_i      (restore_i),
-    .abort_i        (abort_q),
-    .abort_reason_i (abort_reason_q),
-    .collar_abort_i (collar_abort_q),
-    .result_we_o    (result_we_o),
-    .result_o       (result_o)
+    .clk_i         (clk_i),
+    .rst_n_i       (rst_n_i),
+    .cam_i         (cam_i),
+    .collar_start_o(collar_start_o),
+    .stop_hit_i    (stop_hit_i),
+    .resume_i      (resume_i),
+    .stopped_o     (stopped_o),
+    .seq_abort_o   (seq_abort_o),
+    .restore_i     (restore_i),
+    .result_we_o   (result_we_o),
+    .result_o      (result_o)
 );

@@ -9,19 +9,18 @@
 module cov_cam_seq
   import sno_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_n_i,
-    input logic                       collar_start_i,
-    input logic                       transparent_i,
-    input logic                       cam_i,
-    input logic                       cam_run_i,
-    input logic       [  DEPTH_W-1:0] entries_i,
-    input logic       [  WIDTH_W-1:0] width_i,
-    input logic       [    LAT_W-1:0] latency_i,
-    input logic                       hold_i,
-    input logic                       abort_i,
-    input logic                       pair_na_o,
-    input sno_seq_op_t                op_o
+    input logic                         clk_i,
+    input logic                         rst_n_i,
+    input logic                         collar_start_i,
+    input logic                         transparent_i,
+    input sno_port_type_e               port_type_i,
+    input logic           [DEPTH_W-1:0] entries_i,
+    input logic           [WIDTH_W-1:0] width_i,
+    input logic           [  LAT_W-1:0] latency_i,
+    input logic                         hold_i,
+    input logic                         abort_i,
+    input logic                         pair_na_o,
+    input sno_seq_op_t                  op_o
 );
 
   typedef enum logic [1:0] {
@@ -39,6 +38,7 @@ module cov_cam_seq
   localparam logic [ELEM_W-1:0] SWEEP_ELEMENT = ELEM_W'(6);
   localparam logic [ELEM_W-1:0] M3 = ELEM_W'(2);
 
+  logic                cam;
   logic                cam_op;
   logic                run_op;
   logic                sweep_op;
@@ -47,15 +47,16 @@ module cov_cam_seq
   logic                in_sweep_q;
   logic                hold_q;
   logic                start_q;
-  logic [DEPTH_W-1:0]  sweep_count_q;
-  logic [DEPTH_W-1:0]  sweep_next_q;
+  logic [DEPTH_W-1:0] sweep_count_q;
+  logic [DEPTH_W-1:0] sweep_next_q;
   logic                sweep_ordered_q;
-  logic [DEPTH_W-1:0]  last_entry;
-  logic [WIDTH_W-1:0]  last_bit;
+  logic [DEPTH_W-1:0] last_entry;
+  logic [WIDTH_W-1:0] last_bit;
   spot_e               entry_spot;
   spot_e               bit_spot;
 
-  assign cam_op     = rst_n_i && op_o.valid && cam_run_i;
+  assign cam        = port_type_i == PORT_CAM;
+  assign cam_op     = rst_n_i && op_o.valid && cam && !transparent_i;
   assign run_op     = cam_op && op_o.element != SWEEP_ELEMENT;
   assign sweep_op   = cam_op && op_o.element == SWEEP_ELEMENT;
   assign search     = run_op && !op_o.we;
@@ -190,7 +191,7 @@ module cov_cam_seq
       cam_sweep.sample(sweep_ordered_q && DEPTH_W'(op_o.addr) == sweep_next_q &&
                        sweep_count_q == last_entry);
     end
-    if (rst_n_i && start_q && cam_i && transparent_i) cam_transparent.sample(pair_na_o);
+    if (rst_n_i && start_q && cam && transparent_i) cam_transparent.sample(pair_na_o);
   end
 
   final begin
@@ -270,60 +271,34 @@ module cov_cam_run
     input logic        clk_i,
     input logic        rst_n_i,
     input logic        cam_i,
-    input logic        transparent_i,
     input logic        collar_start_o,
     input logic        stop_hit_i,
-    input logic        stop_active_i,
     input logic        resume_i,
-    input logic        stopped_i,
+    input logic        stopped_o,
     input logic        seq_abort_o,
     input logic        restore_i,
-    input logic        abort_i,
-    input sno_err_e    abort_reason_i,
-    input logic        collar_abort_i,
     input logic        result_we_o,
     input sno_result_t result_o
 );
 
-  typedef enum logic [1:0] {
-    ABORT_RUN,
-    ABORT_COLLAR,
-    ABORT_WATCHDOG,
-    ABORT_OTHER
-  } abort_e;
-
-  logic   aborted_q;
-  logic   swept_q;
-  logic   restore_q;
-  abort_e kind;
-  abort_e kind_q;
-
-  // A collar abort taken first keeps its reason, as in the controller
-  always_comb begin
-    if (collar_abort_i) kind = ABORT_COLLAR;
-    else if (abort_i && abort_reason_i == ERR_WATCHDOG) kind = ABORT_WATCHDOG;
-    else if (abort_i && abort_reason_i == ERR_ABORTED) kind = ABORT_RUN;
-    else kind = ABORT_OTHER;
-  end
+  logic stop_taken_q;
+  logic aborted_q;
+  logic swept_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      aborted_q <= 1'b0;
-      swept_q   <= 1'b0;
-      restore_q <= 1'b0;
-      kind_q    <= ABORT_OTHER;
+      stop_taken_q <= 1'b0;
+      aborted_q    <= 1'b0;
+      swept_q      <= 1'b0;
+    end else if (collar_start_o) begin
+      stop_taken_q <= 1'b0;
+      aborted_q    <= 1'b0;
+      swept_q      <= 1'b0;
     end else begin
-      restore_q <= restore_i;
-      if (collar_start_o) begin
-        aborted_q <= 1'b0;
-        swept_q   <= 1'b0;
-      end else begin
-        if (seq_abort_o && cam_i && !transparent_i && !aborted_q) begin
-          aborted_q <= 1'b1;
-          kind_q    <= kind;
-        end
-        if (aborted_q && restore_i) swept_q <= 1'b1;
-      end
+      if (cam_i && stop_hit_i) stop_taken_q <= 1'b1;
+      if (resume_i && stopped_o) stop_taken_q <= 1'b0;
+      if (cam_i && seq_abort_o) aborted_q <= 1'b1;
+      if (aborted_q && restore_i) swept_q <= 1'b1;
     end
   end
 
@@ -335,10 +310,11 @@ module cov_cam_run
     cp_diag: coverpoint resumed {bins stopped = {1'b0}; bins resumed = {1'b1};}
   endgroup
 
-  // Counted when the sweep of an aborted run ends
-  covergroup cg_cam_abort with function sample (abort_e taken);
-    cp_kind: coverpoint taken {
-      bins abort = {ABORT_RUN}; bins abort_collar = {ABORT_COLLAR}; bins watchdog = {ABORT_WATCHDOG};
+  // The RESULT carries the reason of the first abort taken. The scheduler
+  // sends ABORT_COLLAR only for a quiesce timeout.
+  covergroup cg_cam_abort with function sample (sno_err_e reason);
+    cp_kind: coverpoint reason {
+      bins abort = {ERR_ABORTED}; bins abort_collar = {ERR_QUIESCE_TIMEOUT}; bins watchdog = {ERR_WATCHDOG};
     }
   endgroup
 
@@ -352,12 +328,14 @@ module cov_cam_run
   cg_cam_abort  cam_abort = new();
   cg_cam_result cam_result = new();
 
-  // The stop counts once, when it is first taken
+  // An abort counts at its RESULT, and only after the invalidate sweep ran
   always_ff @(posedge clk_i) begin
-    if (rst_n_i && cam_i && stop_hit_i && !stop_active_i) cam_diag.sample(1'b0);
-    if (rst_n_i && cam_i && resume_i && stopped_i) cam_diag.sample(1'b1);
-    if (rst_n_i && aborted_q && swept_q && restore_q && !restore_i) cam_abort.sample(kind_q);
-    if (rst_n_i && cam_i && result_we_o && !result_o.transparent) cam_result.sample(result_o.verdict);
+    if (rst_n_i && cam_i && stop_hit_i && !stop_taken_q) cam_diag.sample(1'b0);
+    if (rst_n_i && cam_i && resume_i && stopped_o) cam_diag.sample(1'b1);
+    if (rst_n_i && cam_i && result_we_o && !result_o.transparent) begin
+      cam_result.sample(result_o.verdict);
+      if (result_o.verdict == VERDICT_ABORTED && swept_q) cam_abort.sample(result_o.error);
+    end
   end
 
   final begin
