@@ -174,14 +174,15 @@ def test_for(unit, tests):
     return "-"
 
 
-def changed_lines(path, revision):
+def changed_lines(path, revision, ignore_space=False):
     tracked = subprocess.run(["git", "ls-files", "--error-unmatch", str(path)],
                              capture_output=True).returncode == 0
     if not tracked:
         return None
     # Hunks of the working tree against the revision, new side only
+    options = ["-w"] if ignore_space else []
     diff = subprocess.run(
-        ["git", "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", str(path)],
+        ["git", "diff", "--no-color", "--no-ext-diff", "-U0", *options, revision, "--", str(path)],
         capture_output=True, text=True, check=True,
     ).stdout
     lines = set()
@@ -219,6 +220,8 @@ def main():
     parser.add_argument("--exclude", action="append", default=[], help="file to leave out")
     parser.add_argument("--since", metavar="REVISION",
                         help="draw only lines added or changed since this revision")
+    parser.add_argument("--ignore-space", action="store_true",
+                        help="with --since, leave out lines changed in white space only")
     parser.add_argument("--table", type=Path, default=TABLE, help="table to append to")
     parser.add_argument("--pool", action="store_true",
                         help="print the candidate counts and leave the table alone")
@@ -255,7 +258,7 @@ def main():
     for path in sorted(Path("rtl").glob("*.sv")):
         if path.name.endswith("_pkg.sv") or str(path) in args.exclude:
             continue
-        changed = changed_lines(path, args.since) if args.since else None
+        changed = changed_lines(path, args.since, args.ignore_space) if args.since else None
         for number, text, kind, operators in candidates(path):
             if (str(path), text.strip()) in taken:
                 continue
