@@ -1,0 +1,67 @@
+# ============================================================================
+# M54.eqy : CAM step counter reset value in the sequencer
+# ============================================================================
+
+# Registers start from their reset values, on controller 1 of the CAM build,
+# which holds two CAM collars. The step counter is left unmatched with the
+# CAM state and the run flag that guard its reads, and with the nets that
+# decode it, because every collar start loads it before either guard can
+# open. The March, transparent and program blocks are the same on both
+# sides and are kept as black boxes.
+
+[gold]
+read_slang -D SYNTHESIS -G CFG=sno_pkg::SNO_CFG_CAM -G IDX=1 --keep-hierarchy gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_seq_builtin.sv gold/rtl/sno_seq_prog.sv gold/rtl/sno_addr.sv gold/rtl/sno_seq_transp.sv gold/rtl/sno_seq_cam.sv gold/rtl/sno_seq.sv --top sno_seq
+prep -top sno_seq
+async2sync
+sim -clock clk_i -resetn rst_n_i -rstlen 1 -n 1 -w
+blackbox sno_seq_prog* sno_addr* sno_seq_transp*
+flatten
+memory_map
+
+[gate]
+read_slang -D SYNTHESIS -G CFG=sno_pkg::SNO_CFG_CAM -G IDX=1 --keep-hierarchy gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_bg.sv gate/rtl/sno_seq_builtin.sv gate/rtl/sno_seq_prog.sv gate/rtl/sno_addr.sv gate/rtl/sno_seq_transp.sv gate/rtl/sno_seq_cam.sv gate/rtl/sno_seq.sv --top sno_seq
+prep -top sno_seq
+async2sync
+sim -clock clk_i -resetn rst_n_i -rstlen 1 -n 1 -w
+blackbox sno_seq_prog* sno_addr* sno_seq_transp*
+flatten
+memory_map
+
+[match *]
+gold-nomatch u_cam.step_q
+gold-nomatch u_cam.state_q
+gold-nomatch cam_run_q
+gold-nomatch u_cam.issue
+gold-nomatch u_cam.sweep_issue
+gold-nomatch u_cam.working
+gold-nomatch u_cam.issue_o
+gold-nomatch u_cam.busy_o
+gold-nomatch u_cam.done_o
+gold-nomatch u_cam.sweeping_o
+gold-nomatch u_cam.restore_o
+gold-nomatch cam_issue
+gold-nomatch cam_busy
+gold-nomatch cam_done
+gold-nomatch cam_sweeping
+gold-nomatch cam_restore
+gold-nomatch u_cam.element_end
+gold-nomatch u_cam.run_end
+gold-nomatch u_cam.final_op
+gold-nomatch u_cam.is_write
+gold-nomatch u_cam.complement
+gold-nomatch u_cam.mode
+gold-nomatch u_cam.address
+gold-nomatch u_cam.op_o
+gold-nomatch u_cam.check_o
+gold-nomatch u_cam.resume_op_o
+gold-nomatch cam_op
+gold-nomatch cam_check
+gold-nomatch cam_resume_op
+
+[strategy sat]
+use sat
+depth 1
+
+[strategy pdr]
+use sby
+engine abc pdr
