@@ -3,11 +3,13 @@
 # ============================================================================
 
 # Registers start from their reset values, on controller 1 of the CAM build,
-# which holds two CAM collars. The step counter is left unmatched with the
-# CAM state and the run flag that guard its reads, and with the nets that
-# decode it, because every collar start loads it before either guard can
-# open. The March, transparent and program blocks are the same on both
-# sides and are kept as black boxes.
+# which holds two CAM collars. Every collar start loads the step counter, and
+# until then the CAM state is idle and the run flag clear. The counter is
+# left unmatched with that state, the flag and the nets decoded from them.
+
+# The March, transparent and program blocks are the same on both sides and
+# are kept as black boxes. They are made black boxes after sim, because sim
+# stops at a black box.
 
 [gold]
 read_slang -D SYNTHESIS -G CFG=sno_pkg::SNO_CFG_CAM -G IDX=1 --keep-hierarchy gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_seq_builtin.sv gold/rtl/sno_seq_prog.sv gold/rtl/sno_addr.sv gold/rtl/sno_seq_transp.sv gold/rtl/sno_seq_cam.sv gold/rtl/sno_seq.sv --top sno_seq
