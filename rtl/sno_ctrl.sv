@@ -686,6 +686,65 @@ module sno_ctrl
                    fail_valid && fail_rec.cam |=> !bira_fail_valid_q)
   else $error("sno_ctrl: CAM record passed to BIRA");
 
+  // No CAM operation in a transparent session
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   tbus_req_o.op.en && collar_cam[collar] |-> !transparent)
+  else $error("sno_ctrl: CAM collar sent an operation in a transparent session");
+
+  // CAM-ML cut before its last operation must be followed on the bus by one
+  // invalidating write of each entry, in order, before the RESULT. The count
+  // restarts on any other operation, so M6 writes never add up to a sweep.
+  typedef logic [MAX_COLLARS_PER_CTRL-1:0][DEPTH_W-1:0] cam_entries_t;
+
+  function automatic cam_entries_t cam_entries_table();
+    cam_entries_t table_value;
+    int unsigned  global_index;
+    table_value = '0;
+    for (int unsigned index = 0; index < int'(CFG.collars_per_ctrl); index++) begin
+      global_index = IDX * int'(CFG.collars_per_ctrl) + index;
+      if (global_index < MAX_COLLARS && CAM_COLLARS[global_index]) begin
+        table_value[index] = CFG.collar[global_index].depth;
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam cam_entries_t CAM_ENTRIES = cam_entries_table();
+
+  logic               cam_started_q;
+  logic               cam_ended_q;
+  logic [DEPTH_W-1:0] cam_swept_q;
+  logic               cam_invalidate;
+
+  assign cam_invalidate = tbus_req_o.op.en && tbus_req_o.op.we && !tbus_req_o.op.desc.cam_valid;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cam_started_q <= 1'b0;
+      cam_ended_q   <= 1'b0;
+      cam_swept_q   <= '0;
+    end else if (collar_start) begin
+      cam_started_q <= collar_cam[collar] && !transparent;
+      cam_ended_q   <= 1'b0;
+      cam_swept_q   <= '0;
+    end else if (result_we) begin
+      cam_started_q <= 1'b0;
+    end else if (tbus_req_o.op.en) begin
+      if (issue_q.last) cam_ended_q <= 1'b1;
+      if (cam_invalidate && tbus_req_o.op.addr == ADDR_W'(cam_swept_q) &&
+          cam_swept_q < CAM_ENTRIES[collar]) begin
+        cam_swept_q <= cam_swept_q + 1'b1;
+      end else begin
+        cam_swept_q <= DEPTH_W'(cam_invalidate && tbus_req_o.op.addr == '0);
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   result_we && cam_started_q && !cam_ended_q |->
+                   result.verdict == VERDICT_ABORTED && cam_swept_q == CAM_ENTRIES[collar])
+  else $error("sno_ctrl: CAM RESULT after a cut CAM-ML without a whole invalidate sweep");
+
   // Reads only on the test bus while a signature pass is open
   logic bus_sig_open_q;
 
