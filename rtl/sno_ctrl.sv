@@ -687,6 +687,7 @@ module sno_ctrl
   else $error("sno_ctrl: CAM record passed to BIRA");
 
   // No CAM operation in a transparent session
+  cam_transparent_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    tbus_req_o.op.en && collar_cam[collar] |-> !transparent)
   else $error("sno_ctrl: CAM collar sent an operation in a transparent session");
@@ -740,6 +741,7 @@ module sno_ctrl
     end
   end
 
+  cam_sweep_before_result :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
                    result_we && cam_started_q && !cam_ended_q |->
                    result.verdict == VERDICT_ABORTED && cam_swept_q == CAM_ENTRIES[collar])

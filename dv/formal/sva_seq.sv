@@ -5,19 +5,19 @@
 module sno_sva_seq #(
     parameter type op_t = sno_pkg::sno_seq_op_t
 ) (
-    input logic                        clk_i,
-    input logic                        rst_n_i,
-    input logic                        collar_start_i,
-    input logic [  sno_pkg::LAT_W-1:0] collar_latency,
-    input op_t                         op_o,
-    input logic                        start_cam,
-    input logic [sno_pkg::DEPTH_W-1:0] cam_entries,
-    input logic                        transparent_i,
-    input logic                        abort_i,
-    input logic                        busy_o,
-    input logic                        done_o,
-    input logic                        pair_na_o,
-    input logic                        restore_o
+    input logic                           clk_i,
+    input logic                           rst_n_i,
+    input logic                           collar_start_i,
+    input logic [     sno_pkg::LAT_W-1:0] collar_latency,
+    input op_t                            op_o,
+    input logic                           start_cam,
+    input logic [sno_pkg::CAM_ADDR_W-1:0] cam_entries_m1,
+    input logic                           transparent_i,
+    input logic                           abort_i,
+    input logic                           busy_o,
+    input logic                           done_o,
+    input logic                           pair_na_o,
+    input logic                           restore_o
 );
 
   import sno_pkg::*;
@@ -107,7 +107,7 @@ module sno_sva_seq #(
       cam_transp_q  <= start_cam && transparent_i;
       cam_last_q    <= 1'b0;
       cam_aborted_q <= 1'b0;
-      cam_entries_q <= cam_entries;
+      cam_entries_q <= DEPTH_W'(cam_entries_m1) + 1'b1;
       cam_swept_q   <= '0;
     end else begin
       if (op_o.valid && op_o.last) cam_last_q <= 1'b1;
@@ -153,7 +153,7 @@ bind sno_seq sno_sva_seq #(
     .collar_latency(collar_latency),
     .op_o          (op_o),
     .start_cam     (start_cam),
-    .cam_entries   (DEPTH_W'(CAM_SIZE[collar_i].entries_m1) + DEPTH_W'(1)),
+    .cam_entries_m1(CAM_SIZE[collar_i].entries_m1),
     .transparent_i (transparent_i),
     .abort_i       (abort_i),
     .busy_o        (busy_o),
