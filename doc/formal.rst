@@ -17,10 +17,10 @@ reaches least often: the order of grants and pops, exclusive ownership of a
 macro or a controller, fail records that are never lost or duplicated, and
 progress within a bound. Each proof wraps one RTL unit in a module under
 dv/formal (``sno_fv_*.sv``) that builds a reduced ``sno_cfg_t`` with
-``collar_entry()`` and ``perm_identity()``, constrains the inputs to what
-the interface specification allows, and holds the properties. The RTL is
-read with SYNTHESIS defined, so its own assertion section is left out of
-the proofs.
+``collar_entry()``, ``cam_entry()`` and ``perm_identity()``, constrains the
+inputs to what the interface specification allows, and holds the
+properties. The RTL is read with SYNTHESIS defined, so its own assertion
+section is left out of the proofs.
 
 SymbiYosys takes immediate assertions and clocked ``assert property`` of a
 single expression only, so every property is written in that form in the
@@ -41,12 +41,14 @@ under build/formal, with one directory and one log per task, and prints one
 line per task. A task passes only when SymbiYosys reports PASS. A timeout
 (FORMAL_TIMEOUT, 900 s), a tool error or an undecided proof fails it. A task
 named in dv/formal/xfail.list is a known failure, which is printed but not
-counted. There are 29 tasks. In the last run, the formal stage of ``make
-ci`` on two cores with nothing else running, all of them passed in 167 s
-(321 CPU seconds), the longest being seq.rl2 at 51 s. The task times given
-below were taken earlier, on a machine loaded well past its cores. The
-comparator proof reads the MISR unit as well, and the scheduler proof leaves
-the period timer's inputs free.
+counted. There are 39 tasks, 10 of them for the CAM feature. In the last
+run, ``make formal JOBS=2`` on a machine of 8 cores that other work kept at
+a load of 10 to 12, all of them passed in 444 s, with 857 s of task time.
+The longest task was seq.rl2 at 141 s, and the CAM tasks took 6 s to 42 s
+(seq_cam.cover). Every task stays far below the timeout. The task times
+given below are those of this run, so they are longer than on an idle
+machine. The comparator proof reads the MISR unit as well, and the
+scheduler proof leaves the period timer's inputs free.
 
 The engines are used as listed below.
 
@@ -75,7 +77,11 @@ cmp          sno_cmp        One controller of three SP collars, 8 bits wide, at
                             changes, pops and clears are free. The sig task
                             holds the collar while the comparator is busy and
                             leaves signature reads unchecked, as the
-                            controller and the sequencer do.
+                            controller and the sequencer do. The cam tasks
+                            take CAM collars of 16 x 8 at SL 1, 17 x 8 at SL 2
+                            and 20 x 9 at SL 3, hold the collar while the
+                            comparator is busy and answer every search at SL
+                            with a free response word.
 cmp_fifo     sno_cmp_fifo   4 entries of 8 bits. Pushes, pops and clears are
                             free. One pushed record, picked freely, is
                             followed through the FIFO.
@@ -90,6 +96,12 @@ collar       sno_collar     8-bit collars, one task each: SP at RL 1, SP at
                             writes, which it must drop. It has no cover task,
                             because it reaches none of the write and repair
                             covers.
+collar_cam   sno_collar     CAM collars of 16 x 8 at SL 1, 17 x 8 at SL 2 and
+                            16 x 9 at SL 3, one task each, beside an SP
+                            collar. Test bus, functional requests, macro
+                            search outputs and chain strobes are free, so
+                            pair, origin and repair operations and operations
+                            sent before own_gnt are all tried.
 seq          sno_seq        One controller of three 8-bit collars of 4 words
                             (SP at RL 1, 2P at RL 2, DP at RL 3) and a ROM of
                             4 words at RL 2, one task per read latency, so the
@@ -100,6 +112,13 @@ seq          sno_seq        One controller of three 8-bit collars of 4 words
                             the SIG_EXPECT valid bit, hold and abort are
                             free. No user program, no scrambling, no
                             restart, one read per group.
+seq_cam      sno_seq        One controller of a CAM of 16 x 8 at SL 1 and an SP
+                            collar of 4 words. Up to two MATS+ pairs with a
+                            solid background, written while the sequencer is
+                            idle. Collar start, session type, hold, abort and
+                            restart are free, but a collar starts only while
+                            the sequencer is idle and never with an abort or
+                            a restart, and only the CAM runs transparent.
 access_arb   sno_access_arb Two controllers. Each source holds its request
                             until ready and then waits for its response. The
                             core takes a request within 2 cycles and answers
@@ -128,110 +147,138 @@ Results
 The result of every property in the last run is listed below. A task holds
 several properties, so the run time is that of the whole task. The collar
 properties run in five tasks, one per collar type, and the seq properties
-in three, one per read latency. Their time is the longest of those tasks,
+in three, one per read latency. The collar_cam properties run in three
+tasks, one per search latency. Their time is the longest of those tasks,
 and the collar ROM rows give the time of the ROM task alone. The cmp
-signature properties run in the sig task. For a bounded proof the depth is
-the number of cycles checked from reset. The times are those of an earlier
-make formal run with two tasks at a time on a machine loaded well beyond
-its 8 cores, so they are longer than on an idle machine.
+signature properties run in the sig task and the CAM record properties in
+the cam task. The seq_cam properties are proved by PDR in the prove task
+and also checked to 30 cycles by the bmc task, which took 24 s. For a
+bounded proof the depth is the number of cycles checked from reset.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
 ============================ ============== =========== =========== ====== ========= ========
-counts_balance               sno_cmp        3 x 8 bit   k-induction pass   \-        15
-fifo_count_in_range          sno_cmp        3 x 8 bit   k-induction pass   \-        15
-fail_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        15
-fifo_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        15
-overflow_count_exact         sno_cmp        3 x 8 bit   k-induction pass   \-        15
-pop_count_exact              sno_cmp        3 x 8 bit   k-induction pass   \-        15
-empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-        15
-record_at_read_stage         sno_cmp        3 x 8 bit   k-induction pass   \-        15
-compare_record_at_pass_end   sno_cmp        3 x 8 bit   k-induction pass   \-        15
-signature_read_records_once  sno_cmp        3 x 8 bit   k-induction pass   \-        15
-count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        6
-tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        6
-pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        6
-test_op_needs_grant          sno_collar     5 collars   k-induction pass   \-        16
-owned_op_was_accepted        sno_collar     5 collars   k-induction pass   \-        16
-no_functional_while_owned    sno_collar     5 collars   k-induction pass   \-        16
-functional_passes_through    sno_collar     5 collars   k-induction pass   \-        16
-functional_granted_when_free sno_collar     5 collars   k-induction pass   \-        16
-grant_after_drain            sno_collar     5 collars   k-induction pass   \-        16
-grant_only_when_named        sno_collar     5 collars   k-induction pass   \-        16
-grant_within_latency         sno_collar     5 collars   k-induction pass   \-        16
-test_read_at_macro           sno_collar     5 collars   k-induction pass   \-        16
-read_returns_on_time         sno_collar     5 collars   k-induction pass   \-        16
-read_data_returned           sno_collar     5 collars   k-induction pass   \-        16
-port_use_by_type             sno_collar     5 collars   k-induction pass   \-        16
-test_write_enables           sno_collar     5 collars   k-induction pass   \-        16
-pair_write_enables           sno_collar     5 collars   k-induction pass   \-        16
-test_enables_only_on_writes  sno_collar     5 collars   k-induction pass   \-        16
-no_write_without_bus_write   sno_collar     5 collars   k-induction pass   \-        16
-repair_pins_need_grant       sno_collar     5 collars   k-induction pass   \-        16
-repair_quiet_unless_owned    sno_collar     5 collars   k-induction pass   \-        16
-repair_read_back             sno_collar     5 collars   k-induction pass   \-        16
-test_write_data              sno_collar     5 collars   k-induction pass   \-        16
-pair_write_data              sno_collar     5 collars   k-induction pass   \-        16
-origin_register              sno_collar     5 collars   k-induction pass   \-        16
-rom_macro_read_only          sno_collar     ROM, RL 2   k-induction pass   \-        12
-rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-        12
-rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        12
-origin_write_spaced          sno_seq        4 x 4 words bmc3        pass   34        286
-pair_never_origin            sno_seq        4 x 4 words bmc3        pass   34        286
-signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        286
-rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        286
-signature_pass_read_only     sno_seq        4 x 4 words bmc3        pass   34        286
-cut_pass_issues_nothing      sno_seq        4 x 4 words bmc3        pass   34        286
-single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        5
-one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        5
-response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        5
-owner_only_forwarded         sno_access_arb 2 ctrl      pdr         pass   \-        5
-run_only_owned               sno_access_arb 2 ctrl      pdr         pass   \-        5
-lock_taken_only_by_force     sno_access_arb 2 ctrl      pdr         pass   \-        5
-absent_locks_free            sno_access_arb 2 ctrl      pdr         pass   \-        5
-access_answered_in_time      sno_access_arb 2 ctrl      pdr         pass   \-        5
-jtag_served_in_time          sno_access_arb 2 ctrl      pdr         pass   \-        5
-apb_served_in_time           sno_access_arb 2 ctrl      pdr         pass   \-        5
-idle_grants_at_once          sno_access_arb 2 ctrl      pdr         pass   \-        5
-answer_passed_on             sno_access_arb 2 ctrl      pdr         pass   \-        5
-no_replay_executed           sno_net_node   node 0 of 2 pdr         pass   \-        14
-no_uncached_resend_executed  sno_net_node   node 0 of 2 pdr         pass   \-        14
-one_execution_per_packet     sno_net_node   node 0 of 2 pdr         pass   \-        14
-executed_well_formed         sno_net_node   node 0 of 2 pdr         pass   \-        14
-executed_as_sent             sno_net_node   node 0 of 2 pdr         pass   \-        14
-weight_sum_matches_grants    sno_sched      2 x 2       pdr         pass   \-        101
-weight_within_budget         sno_sched      2 x 2       pdr         pass   \-        101
-granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        101
-result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        101
-answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        101
-no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        pass   20        14
-grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        52
-repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        100
-spares_within_build          sno_bira       2/1, F = 4  bmc         pass   18        100
-old_spares_kept              sno_bira       2/1, F = 4  bmc         pass   18        100
-failed_entry_unchanged       sno_bira       2/1, F = 4  bmc         pass   18        100
-status_in_entry              sno_bira       2/1, F = 4  bmc         pass   18        100
+counts_balance               sno_cmp        3 x 8 bit   k-induction pass   \-        6
+fifo_count_in_range          sno_cmp        3 x 8 bit   k-induction pass   \-        6
+fail_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        6
+fifo_count_exact             sno_cmp        3 x 8 bit   k-induction pass   \-        6
+overflow_count_exact         sno_cmp        3 x 8 bit   k-induction pass   \-        6
+pop_count_exact              sno_cmp        3 x 8 bit   k-induction pass   \-        6
+empty_pop_removes_nothing    sno_cmp        3 x 8 bit   k-induction pass   \-        6
+record_at_read_stage         sno_cmp        3 x 8 bit   k-induction pass   \-        10
+compare_record_at_pass_end   sno_cmp        3 x 8 bit   k-induction pass   \-        10
+signature_read_records_once  sno_cmp        3 x 8 bit   k-induction pass   \-        10
+count_follows_model          sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        3
+tracked_inside               sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        3
+pops_in_order                sno_cmp_fifo   4 x 8 bit   pdr         pass   \-        3
+test_op_needs_grant          sno_collar     5 collars   k-induction pass   \-        9
+owned_op_was_accepted        sno_collar     5 collars   k-induction pass   \-        9
+no_functional_while_owned    sno_collar     5 collars   k-induction pass   \-        9
+functional_passes_through    sno_collar     5 collars   k-induction pass   \-        9
+functional_granted_when_free sno_collar     5 collars   k-induction pass   \-        9
+grant_after_drain            sno_collar     5 collars   k-induction pass   \-        9
+grant_only_when_named        sno_collar     5 collars   k-induction pass   \-        9
+grant_within_latency         sno_collar     5 collars   k-induction pass   \-        9
+test_read_at_macro           sno_collar     5 collars   k-induction pass   \-        9
+read_returns_on_time         sno_collar     5 collars   k-induction pass   \-        9
+read_data_returned           sno_collar     5 collars   k-induction pass   \-        9
+port_use_by_type             sno_collar     5 collars   k-induction pass   \-        9
+test_write_enables           sno_collar     5 collars   k-induction pass   \-        9
+pair_write_enables           sno_collar     5 collars   k-induction pass   \-        9
+test_enables_only_on_writes  sno_collar     5 collars   k-induction pass   \-        9
+no_write_without_bus_write   sno_collar     5 collars   k-induction pass   \-        9
+repair_pins_need_grant       sno_collar     5 collars   k-induction pass   \-        9
+repair_quiet_unless_owned    sno_collar     5 collars   k-induction pass   \-        9
+repair_read_back             sno_collar     5 collars   k-induction pass   \-        9
+test_write_data              sno_collar     5 collars   k-induction pass   \-        9
+pair_write_data              sno_collar     5 collars   k-induction pass   \-        9
+origin_register              sno_collar     5 collars   k-induction pass   \-        9
+rom_macro_read_only          sno_collar     ROM, RL 2   k-induction pass   \-        5
+rom_functional_write_refused sno_collar     ROM, RL 2   k-induction pass   \-        5
+rom_chain_passes_by          sno_collar     ROM, RL 2   k-induction pass   \-        5
+origin_write_spaced          sno_seq        4 x 4 words bmc3        pass   34        141
+pair_never_origin            sno_seq        4 x 4 words bmc3        pass   34        141
+signature_read_only          sno_seq        4 x 4 words bmc3        pass   34        141
+rom_never_written            sno_seq        4 x 4 words bmc3        pass   34        141
+signature_pass_read_only     sno_seq        4 x 4 words bmc3        pass   34        141
+cut_pass_issues_nothing      sno_seq        4 x 4 words bmc3        pass   34        141
+single_grant                 sno_access_arb 2 ctrl      pdr         pass   \-        2
+one_access_at_a_time         sno_access_arb 2 ctrl      pdr         pass   \-        2
+response_to_open_source      sno_access_arb 2 ctrl      pdr         pass   \-        2
+owner_only_forwarded         sno_access_arb 2 ctrl      pdr         pass   \-        2
+run_only_owned               sno_access_arb 2 ctrl      pdr         pass   \-        2
+lock_taken_only_by_force     sno_access_arb 2 ctrl      pdr         pass   \-        2
+absent_locks_free            sno_access_arb 2 ctrl      pdr         pass   \-        2
+access_answered_in_time      sno_access_arb 2 ctrl      pdr         pass   \-        2
+jtag_served_in_time          sno_access_arb 2 ctrl      pdr         pass   \-        2
+apb_served_in_time           sno_access_arb 2 ctrl      pdr         pass   \-        2
+idle_grants_at_once          sno_access_arb 2 ctrl      pdr         pass   \-        2
+answer_passed_on             sno_access_arb 2 ctrl      pdr         pass   \-        2
+no_replay_executed           sno_net_node   node 0 of 2 pdr         pass   \-        6
+no_uncached_resend_executed  sno_net_node   node 0 of 2 pdr         pass   \-        6
+one_execution_per_packet     sno_net_node   node 0 of 2 pdr         pass   \-        6
+executed_well_formed         sno_net_node   node 0 of 2 pdr         pass   \-        6
+executed_as_sent             sno_net_node   node 0 of 2 pdr         pass   \-        6
+weight_sum_matches_grants    sno_sched      2 x 2       pdr         pass   \-        39
+weight_within_budget         sno_sched      2 x 2       pdr         pass   \-        39
+granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        39
+result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        39
+answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        39
+no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        pass   20        6
+grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        25
+repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        39
+spares_within_build          sno_bira       2/1, F = 4  bmc         pass   18        39
+old_spares_kept              sno_bira       2/1, F = 4  bmc         pass   18        39
+failed_entry_unchanged       sno_bira       2/1, F = 4  bmc         pass   18        39
+status_in_entry              sno_bira       2/1, F = 4  bmc         pass   18        39
+cam_ports_only               sno_collar     3 CAMs      k-induction pass   \-        6
+test_op_needs_grant          sno_collar     3 CAMs      k-induction pass   \-        6
+owned_op_was_accepted        sno_collar     3 CAMs      k-induction pass   \-        6
+no_functional_while_owned    sno_collar     3 CAMs      k-induction pass   \-        6
+functional_granted_when_free sno_collar     3 CAMs      k-induction pass   \-        6
+functional_passes_through    sno_collar     3 CAMs      k-induction pass   \-        6
+functional_response          sno_collar     3 CAMs      k-induction pass   \-        6
+grant_after_drain            sno_collar     3 CAMs      k-induction pass   \-        6
+grant_within_latency         sno_collar     3 CAMs      k-induction pass   \-        6
+test_write_content           sno_collar     3 CAMs      k-induction pass   \-        6
+test_search_key              sno_collar     3 CAMs      k-induction pass   \-        6
+response_on_time             sno_collar     3 CAMs      k-induction pass   \-        6
+response_data                sno_collar     3 CAMs      k-induction pass   \-        6
+chain_passes_by              sno_collar     3 CAMs      k-induction pass   \-        6
+cam_write_or_search          sno_seq        CAM 16 x 8  pdr         pass   \-        20
+cam_transparent_quiet        sno_seq        CAM 16 x 8  pdr         pass   \-        20
+cam_transparent_na           sno_seq        CAM 16 x 8  pdr         pass   \-        20
+cam_normal_applicable        sno_seq        CAM 16 x 8  pdr         pass   \-        20
+sweep_in_order               sno_seq        CAM 16 x 8  pdr         pass   \-        20
+sweep_whole_before_done      sno_seq        CAM 16 x 8  pdr         pass   \-        20
+sweep_flagged                sno_seq        CAM 16 x 8  pdr         pass   \-        20
+search_records_once          sno_cmp        3 CAMs      k-induction pass   \-        19
+search_record_fields         sno_cmp        3 CAMs      k-induction pass   \-        19
 ============================ ============== =========== =========== ====== ========= ========
 
 The cover tasks are listed below with the time of their last run. Every
 cover statement was reached.
 
-========== ============ ====== ========
-Proof      Task         Result Time (s)
-========== ============ ====== ========
-access_arb cover        pass   4
-bira       cover        pass   7
-cmp        cover        pass   61
-cmp        sig_cover    pass   12
-cmp_fifo   cover        pass   2
-collar     dp_rl3_cover pass   16
-collar     sp_rl1_cover pass   12
-collar     sp_rl3_cover pass   16
-collar     tp_rl2_cover pass   15
-seq        cover        pass   202
-net_node   cover        pass   6
-sched      cover        pass   16
-========== ============ ====== ========
+========== ============= ====== ========
+Proof      Task          Result Time (s)
+========== ============= ====== ========
+access_arb cover         pass   2
+bira       cover         pass   3
+cmp        cover         pass   34
+cmp        sig_cover     pass   7
+cmp        cam_cover     pass   15
+cmp_fifo   cover         pass   1
+collar     dp_rl3_cover  pass   9
+collar     sp_rl1_cover  pass   7
+collar     sp_rl3_cover  pass   8
+collar     tp_rl2_cover  pass   8
+collar_cam cam_sl1_cover pass   6
+collar_cam cam_sl3_cover pass   7
+seq        cover         pass   107
+seq_cam    cover         pass   42
+net_node   cover         pass   3
+sched      cover         pass   8
+========== ============= ====== ========
 
 Simulation counterparts
 =======================
@@ -245,7 +292,8 @@ File              Bound to       Properties
 ================= ============== ===========================================================
 sva_cmp_fifo.sv   sno_cmp_fifo   Counts, empty pop and pop order against a reference queue
 sva_collar.sv     sno_collar     Every collar property but no_write_without_bus_write
-sva_seq.sv        sno_seq        origin_write_spaced and pair_never_origin
+sva_seq.sv        sno_seq        origin_write_spaced, pair_never_origin and the seq_cam
+                                 properties but cam_write_or_search
 sva_access_arb.sv sno_access_arb Order, lock and step-by-step service properties
 sva_net_node.sv   sno_net_node   Every node property
 sva_sched.sv      sno_sched      Weight sum, release, answers and the message order
@@ -274,6 +322,13 @@ cut_pass_issues_nothing     sno_seq        a_signature_cut_quiet
 record_at_read_stage        sno_cmp        record_at_read_stage
 compare_record_at_pass_end  sno_cmp        compare_record_at_pass_end
 signature_read_records_once sno_cmp        signature_read_records_once
+cam_ports_only              sno_collar     cam_macro_ports_only
+owned_op_was_accepted (CAM) sno_collar     cam_write_from_bus,
+                                           cam_search_from_bus
+test_op_needs_grant (CAM)   sno_collar_cam test_op_needs_grant
+cam_write_or_search         sno_seq        a_cam_write_or_search
+search_records_once         sno_cmp        cam_search_records_once
+search_record_fields        sno_cmp        cam_search_record_fields
 =========================== ============== ===========================
 
 The sno_cmp assertions are written once per read latency, in the generate
@@ -292,7 +347,7 @@ Transparent March
 
 The rule that an origin-relative write never reaches the macro before the
 origin read of its address has landed is proved in two parts. The seq proof
-checks at the sequencer's output, to the bound given in section 9, that
+checks at the sequencer's output, to the bound given in section 10, that
 every origin-relative write, of a test pass or of the restore sweep, comes
 RL + 1 cycles or more after the last origin read, and that this read was of
 the same address. Holds and aborts
@@ -402,6 +457,95 @@ cover_record_after_cut    A record of a signature read after a pass was cut by
                           the start of the next
 ========================= ======================================================
 
+CAM match-line test
+===================
+
+Four rules of the CAM feature are proved at 16 entries, each in the unit
+that makes it hold, and each is also asserted in simulation. The rules, the
+proof tasks and the concurrent assertions are listed below.
+
+=========================== ========================= =============================================
+Rule                        Proof (task)              Simulation
+=========================== ========================= =============================================
+A CAM collar receives only  collar_cam (cam_sl1 to    sno_collar cam_macro_ports_only,
+writes and searches at its  cam_sl3): cam_ports_only, cam_write_from_bus, cam_search_from_bus,
+macro                       owned_op_was_accepted,    sno_collar_cam test_op_needs_grant,
+                            test_op_needs_grant.      sno_seq a_cam_write_or_search, and the
+                            seq_cam (bmc, prove):     CAM operation assertion of sno_ctrl
+                            cam_write_or_search
+In a transparent session a  seq_cam (bmc, prove):     sva_seq cam_transparent_quiet_a,
+CAM collar receives no      cam_transparent_quiet,    cam_transparent_na_a,
+operation                   cam_transparent_na,       cam_normal_applicable_a, sno_ctrl
+                            cam_normal_applicable     cam_transparent_quiet
+After an abort every entry  seq_cam (bmc, prove):     sva_seq cam_sweep_in_order_a,
+is written invalid exactly  sweep_in_order,           cam_sweep_whole_before_done_a,
+once before the RESULT      sweep_whole_before_done,  cam_sweep_flagged_a, sno_ctrl
+                            sweep_flagged             cam_sweep_before_result
+Each failing search makes   cmp (cam):                sno_cmp cam_search_records_once,
+exactly one record          search_records_once,      cam_search_record_fields
+                            search_record_fields
+=========================== ========================= =============================================
+
+The collar proof leaves the test bus, the functional port and the macro's
+search outputs free. It shows that ports a and b and the redundancy pins
+stay at zero, that an owned collar writes or searches its macro only in the
+cycle after it accepted a test write or search from the bus, and that
+without own_gnt only granted functional requests reach the macro. Pair,
+origin and repair operations are sent as well and are dropped. The seq
+proof shows that every operation the sequencer issues for a CAM is a write
+or a checked search, with no pair, signature, port B, origin or
+transparent bit, and that BIRA is never told of it.
+
+The sequencer decides applicability when the collar starts. In a
+transparent session a CAM collar gets no operation and ends with pair_na
+set, and in a normal session pair_na is never set for it. The controller
+assertion cam_transparent_quiet checks the same at the test bus in the
+top-level tests.
+
+The sweep is proved at the sequencer's output. An abort taken before the
+last CAM-ML operation has left the sequencer is followed only by
+invalidating writes (cam_valid 0) to entries 0, 1 and so on, one per
+operation, with restore and busy high and done low until all 16 have been
+issued. done is raised only after the sixteenth, so no entry is skipped or
+written twice. The RESULT is sent by the controller after the drain, which
+is not part of any proof. The assertion cam_sweep_before_result of sno_ctrl
+closes that gap in simulation. It counts the trailing run of invalidating
+writes of entries 0, 1 and so on at the test bus and requires, at the
+RESULT of a CAM-ML run cut before its last operation, verdict ABORTED and a
+run of exactly n. Any other operation restarts the count, so the
+interleaved writes of M6 never reach n. It runs in top_cam_abort,
+top_cam_abort_collar and top_cam_watchdog. The sequencer's own assertions
+in sva_seq.sv run in the sequencer unit tests, seq_cam, seq_cam_abort and
+seq_cam_rand among them.
+
+The cam task of the cmp proof follows each search from issue with its
+pattern and index, builds the good CAM's word with ``cam_expect``, and
+compares it with the free response word over ``cmp_width``. A record comes
+exactly three cycles after a wrong response (RL + 5 after the issue), never
+otherwise, with cam set, row the index of the search and col 0. The
+simulation form in sno_cmp keeps its own delay line of the issued searches,
+apart from the comparator's expected-data path, and checks every CAM
+search in the cmp_cam and top_cam tests.
+
+Each assertion was shown to fail by planting one fault in a scratch copy of
+the RTL and running the tests and proof tasks named below. The copies were
+discarded afterwards.
+
+============================== ============================================ ==========================
+Fault                          Tests failed, by the assertion               Proof failed
+============================== ============================================ ==========================
+CAM collar drives port a with  collar_cam (cam_macro_ports_only)            collar_cam cam_sl1,
+its test operations                                                         cam_ports_only
+CAM-ML run in a transparent    top_cam_transparent (cam_transparent_quiet), seq_cam bmc,
+session                        seq_cam and seq_cam_rand                     cam_transparent_quiet
+                               (cam_transparent_quiet_a)
+Sweep stops one entry short    top_cam_abort (cam_sweep_before_result),     seq_cam bmc,
+                               seq_cam_abort (cam_sweep_in_order_a,         sweep_whole_before_done
+                               cam_sweep_whole_before_done_a)
+Failing search at index 0 not  cmp_cam (cam_search_records_once)            cmp cam,
+recorded                                                                    search_records_once
+============================== ============================================ ==========================
+
 Counterexample
 ==============
 
@@ -436,13 +580,16 @@ Limits
 ======
 
 The proofs run at the sizes of section 3 and say nothing beyond them. The
-comparator proof covers the fail accounting but not the syndrome, so the
-rule that a fail is recorded exactly when the read data differs is left to
-simulation. The BIRA proof is bounded at 18 cycles, which holds maps of up
-to about five fails, and its rows are limited to four. The scheduler
-progress bound is checked to 28 cycles only, and the time an admission
-waits for its answer is not proved, because it grows with the grants held
-by the other controller.
+CAM proofs cover 16 to 20 entries and 8 or 9 bits, and larger CAMs, other
+widths and the controller between the sequencer and the collar are left to
+the assertions of section 8 in simulation. The comparator proof covers the
+fail accounting but not the syndrome, so the rule that a fail is recorded
+exactly when the read data differs is left to simulation, except for CAM
+searches, where the cam task proves it. The BIRA proof is bounded at 18
+cycles, which holds maps of up to about five fails, and its rows are
+limited to four. The scheduler progress bound is checked to 28 cycles only,
+and the time an admission waits for its answer is not proved, because it
+grows with the grants held by the other controller.
 
 The seq proof is bounded at 34 cycles from reset on collars of 4 words,
 below MIN_DEPTH. The first origin read of a test pass can come at cycle 18,
@@ -451,8 +598,8 @@ pass and the first address of the second at RL 1, the first three addresses
 at RL 3, and the first writes of a restore sweep after an abort early in
 the test pass, but not a whole sweep. March C-, March SS, user programs,
 scrambling, restarts, more than two pairs and longer collars are left to
-simulation, where sva_seq.sv checks both properties in every sequencer unit
-test. The same bound holds a whole ROM pass of 8 reads, whose last read can
+simulation, where sva_seq.sv checks both origin properties in every
+sequencer unit test. The same bound holds a whole ROM pass of 8 reads, whose last read can
 come at cycle 12, and signature reads of the second pair. Signature passes
 on collars of MIN_DEPTH words or more are checked by the sequencer's
 assertions in simulation. An unbounded proof by PDR did not close within 8
