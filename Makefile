@@ -441,7 +441,7 @@ endef
 
 # Outside CI. The full build is past 40,000 cells, so layout runs on two
 # parts under the same SDC and layout configuration: the reduced build of
-# syn/sno_top_small.sv (1 controller of 2 collars, every array in flops) and
+# syn/sno_top_small.sv (1 controller of 4 collars, every array in flops) and
 # the hub of the default build alone, whose repair table and fuse shadow are
 # register file macros. A run fails on an unrouted net, a router DRC
 # violation, negative setup or hold slack at either corner, or a routed

@@ -526,17 +526,20 @@ package sno_pkg;
   endfunction
 
   // Reduced build for layout and gate-level simulation: the deepest
-  // single-port and the widest dual-port memory of controller 1, and a ROM
+  // single-port and the widest dual-port memory of controller 1, a ROM and a
+  // CAM. The CAM stays narrower than the dual-port memory, so M and the ROM
+  // constant do not change.
   function automatic sno_cfg_t small_cfg();
     sno_cfg_t cfg;
     cfg                  = default_cfg();
     cfg.num_ctrl         = 4'd1;
-    cfg.collars_per_ctrl = 5'd3;
+    cfg.collars_per_ctrl = 5'd4;
     for (int i = 0; i < int'(MAX_COLLARS); i++) cfg.collar[i] = '0;
     cfg.collar[0] = default_collar(1, 0);
     cfg.collar[1] = default_collar(1, 1);
     cfg.collar[2] =
         rom_entry(1024, 32, 2, 8, perm_swap(0, 2), 1'b1, sno_rom_pkg::SNO_TOP_SMALL_SIG_D1024_W32);
+    cfg.collar[3] = cam_entry(64, 32, 2, 2);
     return cfg;
   endfunction
 

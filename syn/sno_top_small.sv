@@ -1,5 +1,5 @@
 // ============================================================================
-// sno_top_small.sv : one controller of two collars for layout
+// sno_top_small.sv : one controller of four collars for layout
 // ============================================================================
 
 // The full build is past the cell count that the layout flow takes in one

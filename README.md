@@ -132,7 +132,8 @@ their versions, are listed in tools/README.rst.
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
 the full default build and the ROM and CAM sweep builds. `make pnr` lays out two
 parts of the design, the reduced build of syn/sno_top_small.sv (1
-controller of 3 collars, one of them a ROM, configuration SNO_CFG_SMALL)
+controller of 4 collars, one of them a ROM and one a CAM, configuration
+SNO_CFG_SMALL)
 and the hub of the default build alone, which holds the register file macros, and
 proves each routed netlist equal to its RTL. `make gate` runs a top-level
 session with checks at the ports only on the RTL of the reduced build and
