@@ -21,7 +21,8 @@ class test_gate_session extends tb_env;
     // MATS+ over JTAG
     for (int k = 0; k < PER_CTRL; k++) begin
       rows = sb.collars[k].geo.rows;
-      if (sb.collars[k].rom) sb.collars[k].mem.flip_cell(rows / 3 + k, 5 + 7 * k);
+      if (sb.collars[k].cam) add_cam_cell(k, CAM_CELL_SA0, 1, 5 + 7 * k);
+      else if (sb.collars[k].rom) sb.collars[k].mem.flip_cell(rows / 3 + k, 5 + 7 * k);
       else sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA1 : FAULT_SA0, rows / 3 + k, 5 + 7 * k));
     end
     jtag_regs.lock(8'h01);
@@ -38,7 +39,8 @@ class test_gate_session extends tb_env;
     // March C- over APB
     for (int k = 0; k < PER_CTRL; k++) begin
       rows = sb.collars[k].geo.rows;
-      if (sb.collars[k].rom) sb.collars[k].mem.flip_cell(2 * rows / 3 + k, 40 + 3 * k);
+      if (sb.collars[k].cam) add_cam_cell(k, CAM_CELL_SA1, 2, 40 + 3 * k);
+      else if (sb.collars[k].rom) sb.collars[k].mem.flip_cell(2 * rows / 3 + k, 40 + 3 * k);
       else sb.collars[k].mem.add_fault(fault_at(k % 2 == 1 ? FAULT_SA0 : FAULT_SA1, 2 * rows / 3 + k,
                                                 40 + 3 * k));
     end
@@ -56,4 +58,16 @@ class test_gate_session extends tb_env;
 
     port_check_outputs("after the sessions");
   endtask
+
+  // A CAM collar runs CAM-ML in every session, so it takes a stuck cell in
+  // place of the RAM fault. The bit is folded into the word width.
+  function void add_cam_cell(int unsigned local_index, cam_fault_kind_e kind, int unsigned third,
+                             int unsigned bit_index);
+    cam_fault    fault;
+    int unsigned entries;
+    entries = sb.collars[local_index].geo.depth;
+    fault   = new(kind, third * entries / 3 + local_index,
+                  bit_index % sb.collars[local_index].geo.width);
+    sb.collars[local_index].cam_mem.add_fault(fault);
+  endfunction
 endclass
