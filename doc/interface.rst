@@ -2030,7 +2030,8 @@ A wrong constant therefore fails every session that admits the collar.
 
 The reduced build for layout and gate-level simulation (``SNO_CFG_SMALL``)
 has a third collar, a ROM of 1,024 words of 32 bits at RL 2 with mux 8, so
-synthesis, layout and the gate-level run cover a ROM collar.
+synthesis, layout and the gate-level run cover a ROM collar. Its fourth
+collar is a CAM, which section 18.10 describes.
 
 CAM match-line test
 ===================
@@ -2353,3 +2354,10 @@ Controller Collar Type  Words/entries Bits  RL or SL
 
 The ROM collar takes the test image of the ROM sweep build, and its
 constant comes from rtl/builds/sno_top_cam.roms.
+
+The reduced build for layout and gate-level simulation (``SNO_CFG_SMALL``)
+has a CAM of 64 entries of 32 bits at SL 2 as its fourth collar
+(``cam_entry(64, 32, 2, 2)``), so synthesis, layout and the gate-level run
+cover a CAM collar. The CAM is narrower than the widest collar of the build,
+so M and the ROM constant of its third collar are those of the build with
+three collars.
