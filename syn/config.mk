@@ -37,11 +37,14 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ============================================================================
 
-# About 3,900 port bits set the die edge more than the cell area does.
+# About 11,100 port bits set the die edge more than the cell area does. At
+# every second track of the edge they would need nearly twice the perimeter,
+# so the pins are placed on every track.
 export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================
 # Timing repair and reports
