@@ -52,63 +52,74 @@ sweep build (``sno_top_rom``, ``SNO_CFG_ROM``, 2 controllers of 3 collars,
 three of them ROM collars), so that the ROM collar and the signature logic
 at a MISR width of 144 bits are timed, and the CAM sweep build
 (``sno_top_cam``, ``SNO_CFG_CAM``, 2 controllers of 3 collars, three of them
-CAM collars). The run fails on negative setup slack,
-on a figure it cannot read, on a latch or combinational loop, and on a
-constraint that was not applied. The tools and their settings are
-described in ``tools/README.rst``.
+CAM collars), so that the CAM collars and the CAM-ML logic of the
+controllers are timed. The run fails on negative setup slack, on a figure
+it cannot read, on a latch or combinational loop, and on a constraint that
+was not applied. The tools and their settings are described in
+``tools/README.rst``.
 
-The figures of the last ``make synth`` run, on the RTL with the signature
-test, are given below. The run took 91 s with ``SYNTH_THREADS=3`` for both
-builds.
+The figures of the last ``make synth`` run, on the RTL with the CAM
+match-line test, are given below. The three builds took 200 s in all with
+``SYNTH_THREADS=4``.
 
-================================  ==============  ==============
-Figure                            ``sno_top``     ``sno_top_rom``
-================================  ==============  ==============
-Cells                             360,130         85,375
-Registers                         67,946          19,745
-Cell area, macros included        52,565 um2      13,137 um2
-Register file macros              4 (917 um2)     0
-Worst setup slack, clk            +339 ps         +466 ps
-Worst setup slack, tck            +3,901 ps       +3,903 ps
-Layout estimate, clk              +207 ps         +637 ps
-Latch, loop or undriven warnings  none            none
-Unconstrained ports or flops      none            none
-================================  ==============  ==============
+================================  ==============  ===============  ===============
+Figure                            ``sno_top``     ``sno_top_rom``  ``sno_top_cam``
+================================  ==============  ===============  ===============
+Cells                             388,437         87,838           88,537
+Registers                         68,160          19,746           19,872
+Cell area, macros included        54,720 um2      13,306 um2       13,497 um2
+Register file macros              4 (917 um2)     0                0
+Worst setup slack, clk            +407 ps         +647 ps          +613 ps
+Worst setup slack, tck            +3,901 ps       +3,903 ps        +3,903 ps
+Layout estimate, clk              +7 ps           +727 ps          +438 ps
+Latch, loop or undriven warnings  none            none             none
+Unconstrained ports or flops      none            none             none
+================================  ==============  ===============  ===============
 
-The CAM sweep build was first synthesized on the RTL whose collars and
-controllers do not yet hold the CAM data path, so its figures, listed below,
-are a baseline for that work and not those of the finished feature.
+The release 1.2 figures of the same target are listed below with the change
+to the present RTL.
 
-================================  ===============
-Figure                            ``sno_top_cam``
-================================  ===============
-Cells                             90,689
-Registers                         20,272
-Cell area, macros included        13,779 um2
-Register file macros              0
-Worst setup slack, clk            +533 ps
-Worst setup slack, tck            +3,903 ps
-Layout estimate, clk              +542 ps
-Latch, loop or undriven warnings  none
-================================  ===============
+==========================  ===============  ============  ========
+Figure                      Build            Release 1.2   Change
+==========================  ===============  ============  ========
+Cells                       ``sno_top``      360,130       +28,307
+Worst setup slack, clk      ``sno_top``      +339 ps       +68 ps
+Layout estimate, clk        ``sno_top``      +207 ps       -200 ps
+Cells                       ``sno_top_rom``  85,375        +2,463
+Worst setup slack, clk      ``sno_top_rom``  +466 ps       +181 ps
+Layout estimate, clk        ``sno_top_rom``  +637 ps       +90 ps
+Cells                       ``sno_top_cam``  90,689        -2,152
+Worst setup slack, clk      ``sno_top_cam``  +533 ps       +80 ps
+Layout estimate, clk        ``sno_top_cam``  +542 ps       -104 ps
+==========================  ===============  ============  ========
 
-In release 1.1 the default build had 319,738 cells, 57,298 registers and
-46,716 um2, with +530 ps of setup slack on ``clk`` and a layout estimate of
-+16 ps.
+The ``sno_top_cam`` figures of release 1.2 were taken on RTL whose collars
+and controllers did not yet hold the CAM data path. The default build has
+no CAM collar, so synthesis removes the CAM logic of its collars and
+controllers, but its ports grew. Every collar
+port now carries the ``cam`` fields of ``sno_mem_req_t`` and
+``sno_fn_rsp_t`` (298 and 137 bits), which a RAM collar holds at zero.
+Synthesis drives each constant output bit through a buffer of its own from
+one tie cell, so 64 collars add about 27,800 buffers, which is nearly all
+of the growth. The ROM build gains the same 435 buffers for each of its
+six collars.
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The worst such path runs from the next pair entry of a sequencer
-(``u_seq.next_entry_q``) through the element lookup to the read map of the
-first element in the transparent sequencer (``u_transp.first_map_q``). The
+(``u_seq.next_entry_q``) through the element lookup to the first word and
+read map of the first element in the transparent sequencer
+(``u_transp.first_word_q`` and ``first_map_q``), in all three builds. The
 layout estimate also counts a clock tree, port buffers and wire loads by
-area. Its worst path runs from the operation register of a collar
-(``g_collar[61].u_collar.op_q``) through the background expander and the
-origin-relative write data to a macro request port (``mem_req_o``), which has
-an output delay of 900 ps. Over the last five runs this estimate lay between
-13 ps and 262 ps, and it fell below 20 ps with the smaller program store,
-which is far from this path. This path is therefore the first one to watch
-in layout. In the ROM build the sequencer path above leads both by ideal clocks and
-in the layout estimate, at +637 ps.
+area. In the default and CAM builds its worst path runs from the operation
+register of a collar (``g_collar[54].u_collar.op_q`` and
+``g_collar[4].u_collar.op_q``) through the background expander to a macro
+request port (``mem_req_o``), which has an output delay of 900 ps. In the
+default build this estimate fell to +7 ps, below the range of 13 ps to
+262 ps of the earlier runs. The layout of the reduced build holds the same
+path in each of its RAM collars and meets it by more than 900 ps (section
+3), so this path stays the one to watch when the full build is laid out.
+In the ROM build the estimate's worst path runs from a functional port
+(``fn_req_i``) to a macro port.
 
 Cells per Unit
 --------------
@@ -118,50 +129,55 @@ The cells of each unit are counted in a run of ``make synth`` with
 Every module counts in its own unit, and helper modules such as ``sno_bg``,
 ``sno_addr`` and the RAM wrapper count in the unit that instantiates them.
 The run keeps buffers at every module boundary and loses the constant
-folding across modules, so its total is 17 % above the flat netlist of the
-same RTL, and more than half of the cells of ``sno_top`` itself are such
-buffers. Release 1.1 (``bf0f405``) was counted in the same way, because the
-figures given for it before were taken from its flat netlist.
+folding across modules, so its total is 16 % above the flat netlist of the
+same RTL, and most of the cells of ``sno_top`` itself are such buffers.
+Release 1.2 (``106c8cf``) was synthesized again in the same way, and its
+figures agree with those given for it before.
 
-The cells of each unit in the ``SYNTH_HIERARCHY=units`` runs of release 1.1
-and of the current RTL are listed below. The modules of each run's cell
-report (``cells.rpt``) were summed into these units outside the make
-targets, so no target prints this table. The flat ``make synth`` netlists
-have 319,738 and 360,130 cells.
+The cells of each unit in the ``SYNTH_HIERARCHY=units`` runs of the
+default build of release 1.2 and of the current RTL are listed below. The
+modules of each run's cell report (``cells.rpt``) were summed into these
+units outside the make targets, so no target prints this table. The flat
+``make synth`` netlists have 360,130 and 388,437 cells.
 
 =============================  ===================  ===================  ========
-Unit                           1.1                  Now                  Change
+Unit                           1.2                  Now                  Change
 =============================  ===================  ===================  ========
-Collars (64)                   117,977              118,206              +229
-Collar repair registers        29,469               29,443               -26
-Comparator                     26,856               23,732               -3,124
-Signature compare              0                    7,746                +7,746
-MISR                           2,906                2,935                +29
-Fail FIFO                      30,056               28,493               -1,563
-Sequencer                      11,250               11,849               +599
-Transparent sequencer          2,439                3,844                +1,405
-Program store                  9,715                9,003                -712
-Controller registers           26,763               26,037               -726
-SIG_EXPECT table               0                    34,011               +34,011
-Run control                    8,101                8,367                +266
-Controller result              2,481                2,556                +75
-BIRA                           7,621                7,650                +29
-Controller node and rest       9,224                10,110               +886
-Scheduler                      5,197                5,057                -140
-Period timer                   410                  411                  +1
-Hub registers                  799                  806                  +7
-Fuse and repair table          6,344                6,269                -75
-Access, network and rest       84,100               83,780               -320
-Total                          381,708              420,305              +38,597
+Collars (64)                   118,206              118,391              +185
+Collar repair registers        29,443               29,945               +502
+Comparator                     23,732               23,659               -73
+Signature compare              7,746                7,702                -44
+MISR                           2,935                2,930                -5
+Fail FIFO                      28,493               30,170               +1,677
+Sequencer                      11,849               11,623               -226
+Transparent sequencer          3,844                2,483                -1,361
+Program store                  9,003                9,208                +205
+Controller registers           26,037               28,085               +2,048
+SIG_EXPECT table               34,011               34,248               +237
+Run control                    8,367                8,218                -149
+Controller result              2,556                2,539                -17
+BIRA                           7,650                7,577                -73
+Controller node and rest       10,110               9,838                -272
+Scheduler                      5,057                4,980                -77
+Period timer                   411                  414                  +3
+Hub registers                  806                  857                  +51
+Fuse and repair table          6,269                6,233                -36
+Access, network and rest       83,780               111,109              +27,329
+Total                          420,305              450,209              +29,904
 =============================  ===================  ===================  ========
 
-Most of the growth is in the SIG_EXPECT table, which holds 16 entries of
-144 bits per controller in flops (9,216 registers over the build), with its
-read multiplexer. Part of the comparator moved into the signature compare
-(``sno_cmp_sig``), which also holds the predicted signature and the SIG_PRED
-and SIG_SEEN words. The default build has no ROM collar, so the ROM logic of
-the collar and the comparator's constant table are removed in synthesis,
-and the collars grew by 229 cells only.
+The growth in the access, network and rest unit is the buffers of the
+constant ``cam`` output bits at the top level. The fail record gained the
+cam bit, so each fail FIFO word has 62 bits. The controller registers, which
+read the records out, grew by 2,048 cells. Every other unit changed by
+fewer than 1,400 cells. The largest of these changes is in the transparent
+sequencer, whose source is unchanged, so it comes from the optimization of
+the sequencer around it.
+
+The three CAM collars of the CAM build take 53 cells (16 entries of 8 bits
+at SL 1), 194 cells (48 of 9 bits at SL 3) and 348 cells (128 of 144 bits
+at SL 2) in the same kind of run. Most of them are the registers of the
+response word.
 
 Memory Arrays
 -------------
@@ -183,7 +199,7 @@ Array                              Words x bits   Bits   Mapping
 =================================  =============  =====  ====================
 Repair table (``u_hub.u_table``)   64 x 79        5,056  2 macros side by side
 Fuse shadow (``u_hub.u_fuse``)     64 x 76        4,864  2 macros side by side
-Fail FIFO, each controller         32 x 61        1,952  flops
+Fail FIFO, each controller         32 x 62        1,984  flops
 SIG_EXPECT table, each controller  16 x 144       2,304  flops, 5 words
 =================================  =============  =====  ====================
 
@@ -201,33 +217,34 @@ Worst Core Clock Paths
 The ten endpoints with the least setup slack on ``clk`` in the last
 ``make synth`` run of the default build are listed below. They are the
 registered first element of the next pass in the transparent sequencer
-(``u_seq.u_transp.first_map_q`` and ``first_word_q``). The path starts at the
-next pair entry (``u_seq.next_entry_q``) and runs through the built-in
+(``u_seq.u_transp.first_word_q`` and ``first_map_q``). The path starts at
+the next pair entry (``u_seq.next_entry_q``) and runs through the built-in
 element table, the read map of a prediction pass and the pause skip
 (``rtl/sno_seq_transp.sv``). It meets the clock.
 
 =====  ==============================================  ===========
 Rank   Endpoint                                        Slack (ps)
 =====  ==============================================  ===========
-1      ``g_ctrl[1]`` ``u_transp.first_map_q[1]``       +338.8
-2      ``g_ctrl[1]`` ``u_transp.first_map_q[2]``       +350.0
-3      ``g_ctrl[1]`` ``u_transp.first_map_q[5]``       +376.8
-4      ``g_ctrl[1]`` ``u_transp.first_word_q[22]``     +378.2
-5      ``g_ctrl[1]`` ``u_transp.first_map_q[4]``       +384.2
-6      ``g_ctrl[1]`` ``u_transp.first_word_q[21]``     +385.3
-7      ``g_ctrl[3]`` ``u_transp.first_map_q[0]``       +388.5
-8      ``g_ctrl[1]`` ``u_transp.first_map_q[0]``       +392.8
-9      ``g_ctrl[1]`` ``u_transp.first_map_q[8]``       +402.7
-10     ``g_ctrl[1]`` ``u_transp.first_map_q[6]``       +402.7
+1      ``g_ctrl[1]`` ``u_transp.first_word_q[21]``     +406.9
+2      ``g_ctrl[1]`` ``u_transp.first_word_q[22]``     +426.6
+3      ``g_ctrl[1]`` ``u_transp.first_map_q[0]``       +430.9
+4      ``g_ctrl[1]`` ``u_transp.first_map_q[6]``       +450.6
+5      ``g_ctrl[1]`` ``u_transp.first_map_q[8]``       +450.6
+6      ``g_ctrl[1]`` ``u_transp.first_map_q[13]``      +453.1
+7      ``g_ctrl[1]`` ``u_transp.first_map_q[12]``      +453.5
+8      ``g_ctrl[1]`` ``u_transp.first_map_q[7]``       +464.7
+9      ``g_ctrl[1]`` ``u_transp.first_map_q[4]``       +465.2
+10     ``g_ctrl[1]`` ``u_transp.first_map_q[18]``      +468.3
 =====  ==============================================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 2,079 nets of the default build are over the slew limit and
-18 over the capacitance limit of the libraries (586 and 3 in the ROM
-build). The largest is the synchronized core reset, which is
-left unbuffered before placement. The layout flow buffers these nets.
+Before layout, 1,948 nets of the default build are over the slew limit and
+28 over the capacitance limit of the libraries (523 and 2 in the ROM build,
+562 and 2 in the CAM build). The largest is the synchronized core reset,
+which is left unbuffered before placement. The layout flow buffers these
+nets.
 
 Layout
 ======
@@ -248,18 +265,21 @@ Hub of the default build  ``pnr-sno_hub``         repair table and fuse shadow
 
 ``syn/sno_top_small.sv`` instantiates ``sno_top`` with the configuration
 below. Its first two collars are the deepest single-port and the widest
-dual-port memory of controller 1 of the default build, and the third is a
-ROM collar with its expected signature, so the ROM collar and the
-signature logic (a MISR of 128 bits) are laid out too.
+dual-port memory of controller 1 of the default build. The third is a ROM
+collar with its expected signature, so the ROM collar and the signature
+logic (a MISR of 128 bits) are laid out too, and the fourth is a CAM
+collar. The CAM is narrower than the dual-port memory, so the MISR width
+and the ROM constant are those of the build with three collars.
 
 ======================  ==============================================
 Parameter               Value
 ======================  ==============================================
 ``num_ctrl``            1
-``collars_per_ctrl``    3
+``collars_per_ctrl``    4
 ``collar[0]``           ``default_collar(1, 0)``: SP, 16,384 x 64, RL 2
 ``collar[1]``           ``default_collar(1, 1)``: DP, 4,096 x 128, RL 2
 ``collar[2]``           ROM, 1,024 x 32, RL 2
+``collar[3]``           ``cam_entry(64, 32, 2, 2)``: CAM, 64 x 32, SL 2
 Other fields            as ``SNO_CFG_DEFAULT``
 ======================  ==============================================
 
@@ -274,33 +294,43 @@ joined to the grid on M4 and M5. The routed netlist is then proved equal to
 the RTL. A run fails on an unrouted net, a router DRC violation, negative
 setup or hold slack at either corner, or a failed proof.
 
+The reduced build has 11,126 port bits, because every collar port carries
+the ``cam`` fields. Pins on every second track of the die edge at 40 %
+utilization left 6,096 places, so ``syn/config.mk`` places them on every
+track (``PLACE_PINS_ARGS``), which gives about 12,200.
+
 The results of the last ``make pnr`` run are given below. It was made on
-the RTL with the signature test, with ``JOBS=3`` and ``SYNTH_THREADS=3``,
-and the whole target took 127 s for both parts, proofs included. The layout estimate of ``make synth`` named the
-collar's origin-relative write data to the macro port as its worst path, and
-the reduced build holds that path in both of its RAM collars. It meets the
-clock with the margin listed.
+the RTL with the CAM match-line test, one part after the other, and took
+245 s for the reduced build (6 cores) and 127 s for the hub (5 cores),
+proofs included. The layout estimate of ``make synth`` named the collar's
+write data to the macro port as its worst path, and the reduced build
+holds that path in both of its RAM collars. It meets the clock with the
+margin listed.
 
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +874.9 ps           +1,150.5 ps
-Worst hold slack, WC            +56.3 ps            +27.2 ps
-Worst setup slack, BC           +1,036.4 ps         +1,659.2 ps
-Worst hold slack, BC            +24.3 ps            +15.6 ps
-Cells after synthesis           49,130              17,456
-Standard cells after layout     58,447              22,406
+Worst setup slack, WC           +940.4 ps           +1,143.4 ps
+Worst hold slack, WC            +58.2 ps            +31.0 ps
+Worst setup slack, BC           +1,069.9 ps         +1,656.4 ps
+Worst hold slack, BC            +25.6 ps            +16.1 ps
+Cells after synthesis           54,001              17,456
+Standard cells after layout     64,334              22,553
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  8,269 um2           4,099 um2
-Core utilization                43%                 43%
+Area after layout, with macros  8,860 um2           4,109 um2
+Core utilization                43%                 44%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
 Antenna violations              0                   0
 Equivalence                     proved              proved, 4 boxes
 ==============================  ==================  ==================
 
-In release 1.1 the reduced build had two
-collars and 43,991 cells after synthesis, and the hub 17,379.
+In release 1.2 the reduced build had three collars and 49,130 cells after
+synthesis, with +874.9 ps of setup slack at WC and +24.3 ps of hold slack
+at BC, and the hub had 17,456 cells. Of the 54,001 cells of the reduced
+build, 4,270 are buffers that drive constant output bits from one tie cell,
+such as the ``cam`` fields of the RAM and ROM collars and the data bits
+above the width of each collar.
 
 Equivalence
 -----------
@@ -326,16 +356,23 @@ with the ASAP7 cell models and without timing, and every register starts at
 X. The testbench holds both resets for 20 core cycles and, eight core cycles
 after their release, fails on any unknown bit of an output port. The
 session then reads IDCODE, ``HUB_ID`` and ``CONFIG``, starts MATS+ over JTAG
-and March C- over APB on all three collars, and checks the results, BIRA
+and March C- over APB on all four collars, and checks the results, BIRA
 allocations, table entries, REPAIR_HELD, fail records, counters and the
-signature of the ROM collar against the reference model. Before each session
-a stuck-at cell is injected in each RAM collar and a cell of the ROM image
-is flipped, because a stuck-at fault could match the value the ROM holds. The same test runs in
-``make test`` on the RTL as ``top_gate_session_ports``.
+signature of the ROM collar against the reference model. The CAM collar
+runs CAM-ML (1,412 operations) in both sessions, and every write and search
+at its macro port is checked against the CAM model.
 
-The results of the last ``make gate`` run, on the RTL with the signature
-test, are given below. The whole target took 62 s with the synthesis of
-the netlist.
+Before each session a fault is added to every collar. Each RAM collar gets
+a stuck-at cell and the ROM image gets a flipped cell, because a stuck-at
+fault could match the value the ROM holds. The CAM gets a cell stuck at 0
+(entry 24, bit 26) before MATS+ and a cell stuck at 1 (entry 45, bit 17)
+before March C-, so its RESULT is FAIL with 156 and then 332 CAM records.
+The same test runs in ``make test`` on the RTL as
+``top_gate_session_ports``.
+
+The results of the last ``make gate`` run, on the RTL with the CAM
+match-line test, are given below. The whole target took 107 s with the
+synthesis of the netlist.
 
 ====================================  ============  ============
 Check                                 RTL           Netlist
@@ -343,7 +380,8 @@ Check                                 RTL           Netlist
 Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
 ROM collar fails its signature        pass          pass
-Wall time of the run                  7 s           46 s
+CAM collar fails CAM-ML               pass          pass
+Wall time of the run                  16 s          71 s
 ====================================  ============  ============
 
 Open Items
