@@ -601,9 +601,11 @@ module tb_cmp_sig_bench #(
     @(posedge rst_n);
     idle(2);
 
-    // Every collar of the controller
+    // Every collar of the controller. A CAM collar runs CAM-ML alone and
+    // never a signature pass, so it is left out.
     clear_all();
     for (int unsigned index = 0; index < COLLARS; index++) begin
+      if (geometry(index).port_type == PORT_CAM) continue;
       if (geometry(index).port_type == PORT_ROM) test_rom(index);
       else begin
         test_ram(index);
