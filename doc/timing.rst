@@ -59,8 +59,8 @@ was not applied. The tools and their settings are described in
 ``tools/README.rst``.
 
 The figures of the last ``make synth`` run, on the RTL with the CAM
-match-line test, are given below. The three builds took 200 s in all with
-``SYNTH_THREADS=4``.
+match-line test, are given below. The three builds took 357 s in all with
+``SYNTH_THREADS=3``, beside a layout run.
 
 ================================  ==============  ===============  ===============
 Figure                            ``sno_top``     ``sno_top_rom``  ``sno_top_cam``
@@ -143,41 +143,42 @@ units outside the make targets, so no target prints this table. The flat
 =============================  ===================  ===================  ========
 Unit                           1.2                  Now                  Change
 =============================  ===================  ===================  ========
-Collars (64)                   118,206              118,391              +185
-Collar repair registers        29,443               29,945               +502
-Comparator                     23,732               23,659               -73
-Signature compare              7,746                7,702                -44
-MISR                           2,935                2,930                -5
-Fail FIFO                      28,493               30,170               +1,677
-Sequencer                      11,849               11,623               -226
-Transparent sequencer          3,844                2,483                -1,361
-Program store                  9,003                9,208                +205
-Controller registers           26,037               28,085               +2,048
-SIG_EXPECT table               34,011               34,248               +237
-Run control                    8,367                8,218                -149
-Controller result              2,556                2,539                -17
-BIRA                           7,650                7,577                -73
-Controller node and rest       10,110               9,838                -272
-Scheduler                      5,057                4,980                -77
+Collars (64)                   118,206              118,604              +398
+Collar repair registers        29,443               29,355               -88
+Comparator                     23,732               23,593               -139
+Signature compare              7,746                7,674                -72
+MISR                           2,935                2,928                -7
+Fail FIFO                      28,493               30,230               +1,737
+Sequencer                      11,849               11,446               -403
+Transparent sequencer          3,844                2,487                -1,357
+Program store                  9,003                9,475                +472
+Controller registers           26,037               27,493               +1,456
+SIG_EXPECT table               34,011               34,035               +24
+Run control                    8,367                8,192                -175
+Controller result              2,556                2,495                -61
+BIRA                           7,650                7,600                -50
+Controller node and rest       10,110               9,888                -222
+Scheduler                      5,057                4,950                -107
 Period timer                   411                  414                  +3
-Hub registers                  806                  857                  +51
-Fuse and repair table          6,269                6,233                -36
-Access, network and rest       83,780               111,109              +27,329
-Total                          420,305              450,209              +29,904
+Hub registers                  806                  822                  +16
+Fuse and repair table          6,269                6,312                +43
+Access, network and rest       83,780               111,352              +27,572
+Total                          420,305              449,345              +29,040
 =============================  ===================  ===================  ========
 
 The growth in the access, network and rest unit is the buffers of the
 constant ``cam`` output bits at the top level. The fail record gained the
-cam bit, so each fail FIFO word has 62 bits. The controller registers, which
-read the records out, grew by 2,048 cells. Every other unit changed by
-fewer than 1,400 cells. The largest of these changes is in the transparent
-sequencer, whose source is unchanged, so it comes from the optimization of
-the sequencer around it.
+cam bit, so each fail FIFO word has 62 bits. The controller registers,
+which read the records out, grew by 1,456 cells. Every other unit changed
+by fewer than 1,400 cells. The units count also moves between runs of
+nearly the same RTL. A run made before the CAM-ML unit of the sequencer was
+limited to controllers with CAM collars gave 450,209 cells, and in it the
+collar repair registers, whose source did not change, had 29,945.
 
 The three CAM collars of the CAM build take 53 cells (16 entries of 8 bits
 at SL 1), 194 cells (48 of 9 bits at SL 3) and 348 cells (128 of 144 bits
-at SL 2) in the same kind of run. Most of them are the registers of the
-response word.
+at SL 2) in the same kind of run. About half of these cells are
+registers, and most of the registers hold the response word.
 
 Memory Arrays
 -------------
@@ -301,23 +302,23 @@ track (``PLACE_PINS_ARGS``), which gives about 12,200.
 
 The results of the last ``make pnr`` run are given below. It was made on
 the RTL with the CAM match-line test, one part after the other, and took
-245 s for the reduced build (6 cores) and 127 s for the hub (5 cores),
-proofs included. The layout estimate of ``make synth`` named the collar's
-write data to the macro port as its worst path, and the reduced build
-holds that path in both of its RAM collars. It meets the clock with the
-margin listed.
+384 s for the reduced build and 77 s for the hub on 4 cores
+(``NUM_CORES=4``), proofs included. The layout estimate of ``make synth``
+named the collar's write data to the macro port as its worst path, and the
+reduced build holds that path in both of its RAM collars. It meets the
+clock with the margin listed.
 
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +940.4 ps           +1,143.4 ps
-Worst hold slack, WC            +58.2 ps            +31.0 ps
-Worst setup slack, BC           +1,069.9 ps         +1,656.4 ps
-Worst hold slack, BC            +25.6 ps            +16.1 ps
+Worst setup slack, WC           +932.1 ps           +1,143.4 ps
+Worst hold slack, WC            +56.0 ps            +31.0 ps
+Worst setup slack, BC           +1,054.5 ps         +1,656.4 ps
+Worst hold slack, BC            +24.3 ps            +16.1 ps
 Cells after synthesis           54,001              17,456
-Standard cells after layout     64,334              22,553
+Standard cells after layout     64,239              22,553
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  8,860 um2           4,109 um2
+Area after layout, with macros  8,861 um2           4,109 um2
 Core utilization                43%                 44%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
@@ -371,7 +372,7 @@ The same test runs in ``make test`` on the RTL as
 ``top_gate_session_ports``.
 
 The results of the last ``make gate`` run, on the RTL with the CAM
-match-line test, are given below. The whole target took 107 s with the
+match-line test, are given below. The whole target took 94 s with the
 synthesis of the netlist.
 
 ====================================  ============  ============
@@ -381,7 +382,7 @@ Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
 ROM collar fails its signature        pass          pass
 CAM collar fails CAM-ML               pass          pass
-Wall time of the run                  16 s          71 s
+Wall time of the run                  16 s          63 s
 ====================================  ============  ============
 
 Open Items
