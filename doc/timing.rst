@@ -96,13 +96,12 @@ Layout estimate, clk        ``sno_top_cam``  +542 ps       -104 ps
 The ``sno_top_cam`` figures of release 1.2 were taken on RTL whose collars
 and controllers did not yet hold the CAM data path. The default build has
 no CAM collar, so synthesis removes the CAM logic of its collars and
-controllers, but its ports grew. Every collar
-port now carries the ``cam`` fields of ``sno_mem_req_t`` and
-``sno_fn_rsp_t`` (298 and 137 bits), which a RAM collar holds at zero.
-Synthesis drives each constant output bit through a buffer of its own from
-one tie cell, so 64 collars add about 27,800 buffers, which is nearly all
-of the growth. The ROM build gains the same 435 buffers for each of its
-six collars.
+controllers, but its ports grew. Every collar port now carries the ``cam``
+fields of ``sno_mem_req_t`` and ``sno_fn_rsp_t`` (298 and 137 bits), which
+a RAM collar holds at zero. Synthesis drives each constant output bit
+through a buffer of its own from one tie cell, so 64 collars add about
+27,800 buffers, which is nearly all of the growth. The ROM build, with six
+collars, grew by 2,463 cells for the same reason.
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The worst such path runs from the next pair entry of a sequencer
@@ -367,7 +366,7 @@ Before each session a fault is added to every collar. Each RAM collar gets
 a stuck-at cell and the ROM image gets a flipped cell, because a stuck-at
 fault could match the value the ROM holds. The CAM gets a cell stuck at 0
 (entry 24, bit 26) before MATS+ and a cell stuck at 1 (entry 45, bit 17)
-before March C-, so its RESULT is FAIL with 156 and then 332 CAM records.
+before March C-, so its RESULT is FAIL in both sessions.
 The same test runs in ``make test`` on the RTL as
 ``top_gate_session_ports``.
 
