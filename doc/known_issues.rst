@@ -7,15 +7,16 @@ Known Issues
 Features not built
 ==================
 
-Every feature of sections 1 to 17 of the interface specification is built
+Every feature of sections 1 to 18 of the interface specification is built
 and tested at the top level, transparent March and in-field runs (section
-16) and the ROM and register-file signature test (section 17) included.
-Their closure steps were run on the present RTL: the fault-detection
-measurements, the cover points, the proofs, the planted faults, synthesis
-of the default and the ROM build, layout of the reduced build with its ROM
-collar and of the hub, and the gate-level run. What those runs do not reach
-is listed below. The CAM match-line test, neighborhood-pattern-sensitive
-algorithms and shared-bus collars are not built.
+16), the ROM and register-file signature test (section 17) and the CAM
+match-line test (section 18) included. Their closure steps were run on the
+present RTL: the fault-detection measurements, the cover points, the
+proofs, the planted faults, synthesis of the default, ROM and CAM builds,
+layout of the reduced build with its ROM and CAM collars and of the hub,
+and the gate-level run. What those runs do not reach is listed below.
+Neighborhood-pattern-sensitive algorithms and shared-bus collars are not
+built.
 
 Failing tests and missed targets
 ================================
@@ -144,7 +145,7 @@ tools. None of them gives a wrong verdict, corrupts data or hangs.
 =================================== ==========================================================
 Weakness                            Detail
 =================================== ==========================================================
-Layout of the full build            make pnr lays out a reduced build (1 controller of 3
+Layout of the full build            make pnr lays out a reduced build (1 controller of 4
                                     collars) and the hub alone, because the full build is far
                                     past 40,000 cells. No layout has more than one ring node.
 BIRA after a restart at the top     top_diag_restart_bira checks ALLOC after a restart against
@@ -207,11 +208,21 @@ Transparent start latency           A transparent collar issues its first operat
                                     later after the collar start than a normal session does,
                                     because the first element of each pass is registered for
                                     timing. The cycle counts keep 13 cycles of the 32 allowed.
-Layout estimate                     The layout estimate of make synth moves between +13 ps and
-                                    +262 ps from run to run. Its worst path runs through the
-                                    origin-relative write data of a collar to its macro port.
+Layout estimate                     The layout estimate of make synth moved between +13 ps and
+                                    +262 ps from run to run in release 1.2, and gave +7 ps on
+                                    the default build of the present RTL. Its worst path runs
+                                    from the request register of a collar to its macro port.
                                     The layout of the reduced build, which holds that path,
-                                    meets the clock with +874.9 ps.
+                                    meets the clock with +932.1 ps (make pnr).
+CAM fields on every collar port     The CAM fields of the macro and functional port structs
+                                    (298 request and 137 response bits) are on the ports of
+                                    every collar, because sno_top takes one struct type for
+                                    all of them. A RAM or ROM collar holds them at zero, and
+                                    synthesis drives each constant output bit of sno_top
+                                    through a buffer of its own, which adds about 27,800
+                                    cells to the default build (make synth, doc/timing.rst)
+                                    and no logic. The reduced build has 11,126 port bits,
+                                    and layout places its pins on every track.
 Period counters                     Saturation of PERIOD_STARTED and PERIOD_SKIPPED is tested
                                     in the scheduler unit test with forced counters, not at
                                     the top level.
@@ -282,4 +293,34 @@ Two-port tables in the testbench    The functional client writes on port a only,
                                     a two-port collar is loaded into the macro model directly
                                     (top_sig_not_valid) rather than through the functional
                                     port.
+CAM proofs                          The CAM proofs run at 16 to 20 entries and 8 or 9 bits.
+                                    That the invalidate sweep ends before the ABORTED RESULT
+                                    is proved for the sequencer up to its done output. The
+                                    controller's part, that the RESULT follows the whole
+                                    sweep, is an assertion of sno_ctrl checked by the
+                                    top_cam abort tests only. The sequencer's bound checker
+                                    (sva_seq.sv) runs in the sequencer unit tests, not in the
+                                    top-level tests.
+Second abort and PAUSE in the sweep The hub passes no second RUN_ABORT or watchdog ABORT to a
+                                    controller that is already aborting, so the rule that the
+                                    invalidate sweep ignores a second abort is reached at the
+                                    top level only for a RUN_ABORT after an ABORT_COLLAR. The
+                                    top_cam abort tests check that a quiesce acknowledge
+                                    lost during the sweep leaves the sweep without a gap, but
+                                    they print rather than check the PAUSE and RESUME
+                                    messages of that window. seq_cam_abort checks hold,
+                                    restart and a second abort during the sweep at the unit.
+Search-line bridges in the split    CAM-ML catches every AND and OR bridge of adjacent search
+layout                              lines in the interleaved layout of the macro, which the
+                                    fault measurement uses. The CAM core model also offers a
+                                    split layout (all true lines, then all complement lines).
+                                    There, at an odd width, the AND bridge of true line w − 1
+                                    and complement line 0 escapes, because both alternating
+                                    words hold the same value in their first and last bits
+                                    (cam_model_check expects this one escape, and
+                                    doc/fault_coverage.rst says so).
+Word of the invalidate sweep        The specification leaves the word of a sweep write free,
+                                    and the sequencer writes the word of the run. The tests
+                                    check the valid bit, the entry order and one write per
+                                    cycle only.
 =================================== ==========================================================
