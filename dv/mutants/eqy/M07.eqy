@@ -6,7 +6,7 @@
 # unmatched with the valid bit and the decode that guard its first read.
 
 [gold]
-read_slang -D SYNTHESIS gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_seq_builtin.sv gold/rtl/sno_seq_prog.sv gold/rtl/sno_addr.sv gold/rtl/sno_seq.sv --top sno_seq
+read_slang -D SYNTHESIS gold/rtl/sno_rom_pkg.sv gold/rtl/sno_pkg.sv gold/rtl/sno_bg.sv gold/rtl/sno_seq_builtin.sv gold/rtl/sno_seq_prog.sv gold/rtl/sno_addr.sv gold/rtl/sno_seq_transp.sv gold/rtl/sno_seq_cam.sv gold/rtl/sno_seq.sv --top sno_seq
 prep -top sno_seq
 flatten
 async2sync
@@ -14,7 +14,7 @@ sim -clock clk_i -resetn rst_n_i -rstlen 1 -n 1 -w
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_bg.sv gate/rtl/sno_seq_builtin.sv gate/rtl/sno_seq_prog.sv gate/rtl/sno_addr.sv gate/rtl/sno_seq.sv --top sno_seq
+read_slang -D SYNTHESIS gate/rtl/sno_rom_pkg.sv gate/rtl/sno_pkg.sv gate/rtl/sno_bg.sv gate/rtl/sno_seq_builtin.sv gate/rtl/sno_seq_prog.sv gate/rtl/sno_addr.sv gate/rtl/sno_seq_transp.sv gate/rtl/sno_seq_cam.sv gate/rtl/sno_seq.sv --top sno_seq
 prep -top sno_seq
 flatten
 async2sync
