@@ -184,8 +184,8 @@ Mutant proofs                       M26 is proved equivalent on the default and 
                                     M46 is proved on the ROM build only, and M50 on the
                                     SIG_EXPECT table alone, without the register layer.
                                     make mutant-proofs fails on M07 (the reset value of
-                                    next_entry_q in the sequencer). Its proof read no
-                                    transparent or CAM-ML file until now. With them it runs,
+                                    next_entry_q in the sequencer). Its proof reads the
+                                    transparent and CAM-ML files of the sequencer and runs,
                                     but the readers of the register that it leaves unmatched
                                     have moved into the transparent sequencer since release
                                     1.1, and eqy finds the partitions of entry_q, state_q and
