@@ -27,9 +27,9 @@ that are not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 55 of the 202 tests of the list under
-                                    Verilator, which count 92.7 % of lines and 94.9 % of
-                                    branches. The 147 marked nocov in dv/tests.list run once
+Tests left out of coverage          make coverage runs 64 of the 230 tests of the list under
+                                    Verilator, which count 91.8 % of lines and 94.7 % of
+                                    branches. The 166 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
@@ -65,8 +65,21 @@ Tests left out of coverage          make coverage runs 55 of the 202 tests of th
                                       against the covered tests.
                                     - fuse_small_1 reaches nothing beyond the covered fuse
                                       tests (measured).
-                                    - fuse_cam_1 and fuse_cam_2 run the tests of fuse_rom_1 on
-                                      the CAM sweep build and were not measured.
+                                    - 15 of the 19 top_cam tests of the CAM sweep build,
+                                      collar_cam, collar_cam_rinit, fuse_cam_1 and
+                                      fuse_cam_2. In a trial with every CAM test but
+                                      collar_cam_rinit and fuse_cam_2 under coverage, only
+                                      top_cam_abort and top_cam_watchdog reached a point of
+                                      their own, and the 17 tests now left out together
+                                      reached nothing beyond top_cam_diag_stop,
+                                      top_cam_abort, top_cam_abort_collar, top_cam_watchdog
+                                      and the other covered tests. Those four run under
+                                      coverage because the stop, RESUME and abort cover
+                                      points of a CAM collar are reached only by the
+                                      controller of a top-level CAM build. Their build took
+                                      119 s on four cores and the four tests 30 s.
+                                      collar_cam_rinit and fuse_cam_2 repeat collar_cam and
+                                      fuse_cam_1 from random state and were not measured.
                                     - The three ROM measurements of dv/fault, on a build of
                                       their own.
 

@@ -1040,10 +1040,10 @@ Content check                  FAIL for each of 1,000           make test       
 CAM fault detection            At least 99 % of 1,000 faults    make test                    1,000 of 1,000 (100.00 %), every
                                drawn before the run, an entry   (cam_fault_detection)        record equal to the model's
                                fault named by a record
-Line and branch coverage       90 % of rtl/ each                make coverage                92.7 % of lines, 94.9 % of
-                                                                                             branches over 55 of the 200
+Line and branch coverage       90 % of rtl/ each                make coverage                91.8 % of lines, 94.7 % of
+                                                                                             branches over 64 of the 230
                                                                                              tests
-Cover points                   Every bin hit or excluded        make coverage                241 of 244 hit, 3 excluded,
+Cover points                   Every bin hit or excluded        make coverage                292 of 296 hit, 4 excluded,
                                                                                              none missed
 ============================== ================================ ============================ ==================================
 
@@ -1101,6 +1101,26 @@ cg_sig_session       sno_ctrl_run       Each DONE of a session refused for SIGNA
                                         normal or in-field
 cg_sig_stop          sno_ctrl_run       A stop on the nth fail while a ROM collar runs 1
 cg_sig_expect        sno_ctrl_regs      Each answer to a SIG_EXPECT write              3
+cg_cam_element       sno_seq            Each CAM-ML operation, by element and          18
+                                        background word
+cg_cam_pattern       sno_seq            Each search of M2, M4, M5 or M6 at entry 0 or  14
+                                        n − 1, by pattern
+cg_cam_key_bit       sno_seq            Each M3 search at key bit 0 or w − 1           2
+cg_cam_latency       sno_seq            The first operation of each CAM-ML run, by SL  3
+cg_cam_hold          sno_seq            A hold inside CAM-ML or inside its invalidate  2
+                                        sweep
+cg_cam_sweep         sno_seq            The last write of an invalidate sweep that     1
+                                        wrote entries 0 to n − 1 once, in order
+cg_cam_transparent   sno_seq            A CAM collar start in a transparent session,   1
+                                        with pair_na
+cg_cam_fail          sno_cmp            Each CAM fail record, by the field that holds  3
+                                        its wrong bits
+cg_cam_diag          sno_ctrl_run       A stop on the nth fail and a RESUME while a    2
+                                        CAM collar runs
+cg_cam_abort         sno_ctrl_run       Each ABORTED RESULT of a CAM collar after its  3
+                                        sweep, by the reason it carries
+cg_cam_result        sno_ctrl_run       Each RESULT of a CAM collar in a normal        3
+                                        session, by verdict
 ==================== ================== ============================================== ====
 
 A crossing in cg_ctrl_down is a message that the controller receives after
@@ -1136,28 +1156,49 @@ excluded because the hub never sends it, which the scheduler proof holds.
 The overflowed outcome of a controller result is excluded because BIRA can
 overflow only on a build whose fail list is shorter than 2·R·C, and every
 top-level build has exactly 2·R·C entries. bira_unit checks that outcome on
-its own build.
+its own build. The ALL pattern at the last entry is excluded because CAM-ML
+searches for ALL only in M2, at entry 0, and that search expects every
+entry to match.
 
-``make coverage`` is part of ``make ci`` and runs 55 of the 200 tests: the
-unit tests but those of the collar and transparent comparator testbenches,
-six unit tests that reach nothing the others miss and tb_model_check, the
-ROM sessions of ctrl_rom_sessions, 25 tests of the default top-level build
-and top_rom_small_client on the reduced build. ``make ci`` runs the 145
-tests marked ``nocov`` once in the simulator (``make test-rest``), so every
-test of the list runs once per CI run, and ``make test`` runs the whole list
-in the simulator outside CI. A top-level test runs several times slower
+``make coverage`` is part of ``make ci`` and runs 64 of the 230 tests: the
+unit tests but those of the collar and transparent comparator testbenches
+and of the fuse unit on the small and CAM builds, six unit tests that reach
+nothing the others miss and the model checks, the ROM sessions of
+ctrl_rom_sessions, 20 tests of the default top-level build, four of the CAM
+sweep build and top_rom_small_client on the reduced build. ``make ci`` runs
+the 166 tests marked ``nocov`` once in the simulator (``make test-rest``),
+so every test of the list runs once per CI run, and ``make test`` runs the
+whole list in the simulator outside CI. A top-level test runs several times slower
 under Verilator with coverage than in the simulator, because Verilator
 evaluates every collar in every cycle, and each Verilator build of a
 testbench costs minutes of CPU time. The covered set is therefore the one
 that met the targets of section 6 at release 1.1, less the tests that
 reached no line, branch or bin that the rest miss (``make cov-unique``
 lists the points that only the named tests reach), with the three signature
-tests that alone reach some signature cover point or branch. doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
+tests that alone reach some signature cover point or branch and the four
+CAM tests above. doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
 taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
 mask kind of each pair, the transparent verdicts and pair_na, each refusal
 cause, periods started and skipped, and each skip cause.
+
+The cover points of the CAM match-line test (dv/cov/cov_cam.sv) count
+every element of CAM-ML with each background word it runs, the ALL, NONE,
+LOW and HIGH patterns at entry 0 and n − 1, the first and last key bit of
+M3, the search latencies 1, 2 and 3, a PAUSE inside CAM-ML, pair_na of a
+CAM collar in a transparent session, and failing searches whose wrong bits
+lie only in the match lines, only in the encoded address or only in the
+multi-hit bit. At the controller they count a stop on the nth fail and the
+RESUME after it, the PASS, FAIL and ABORTED verdicts, and an ABORTED
+RESULT after the invalidate sweep for each abort kind. The kind is read
+from the reason of the RESULT: ABORTED for ABORT, WATCHDOG for the
+watchdog and QUIESCE_TIMEOUT for ABORT_COLLAR, which the scheduler sends
+only on a quiesce timeout. The controller points are reached only in a
+top-level CAM build, so top_cam_diag_stop, top_cam_abort,
+top_cam_abort_collar and top_cam_watchdog run under coverage on their own
+Verilator build of tb_top. The other CAM cover points are reached by the
+sequencer and comparator unit tests of the CAM build.
 
 The cover points of the signature test (dv/cov/cov_sig.sv) count ROM passes
 and SIGNATURE pairs by port type and RL, a hold (PAUSE) and an abort inside
