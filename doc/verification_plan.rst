@@ -1176,7 +1176,7 @@ that met the targets of section 6 at release 1.1, less the tests that
 reached no line, branch or bin that the rest miss (``make cov-unique``
 lists the points that only the named tests reach), with the three signature
 tests that alone reach some signature cover point or branch and the four
-CAM tests above. doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
+CAM tests named below. doc/known_issues.rst lists the other tests with their reasons. The cover points of transparent runs and the
 period timer (dv/cov/cov_transp.sv) count the pass in which an abort is
 taken (before the first pass, prediction, test with its sweep, between
 pairs), the port type and read latency of each transparent collar, the flip
