@@ -197,24 +197,22 @@ package sno_pkg;
     return ctrl * int'(cfg.collars_per_ctrl) + local_index;
   endfunction
 
-  // ROM collars of a build, bit i for collar i
-  function automatic logic [MAX_COLLARS-1:0] rom_collars(sno_cfg_t cfg);
+  // Collars of one port type in a build, bit i for collar i
+  function automatic logic [MAX_COLLARS-1:0] type_collars(sno_cfg_t cfg, sno_port_type_e port_type);
     logic [MAX_COLLARS-1:0] mask;
     mask = '0;
     for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
-      mask[i] = cfg.collar[i].port_type == PORT_ROM;
+      mask[i] = cfg.collar[i].port_type == port_type;
     end
     return mask;
   endfunction
 
-  // CAM collars of a build, bit i for collar i
+  function automatic logic [MAX_COLLARS-1:0] rom_collars(sno_cfg_t cfg);
+    return type_collars(cfg, PORT_ROM);
+  endfunction
+
   function automatic logic [MAX_COLLARS-1:0] cam_collars(sno_cfg_t cfg);
-    logic [MAX_COLLARS-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl); i++) begin
-      mask[i] = cfg.collar[i].port_type == PORT_CAM;
-    end
-    return mask;
+    return type_collars(cfg, PORT_CAM);
   endfunction
 
   // Collars without a repair register (ROM and CAM), bit i for collar i. The
@@ -225,22 +223,19 @@ package sno_pkg;
     return rom_collars(cfg) | cam_collars(cfg);
   endfunction
 
-  function automatic int unsigned rom_count(sno_cfg_t cfg);
-    logic [MAX_COLLARS-1:0] mask;
+  function automatic int unsigned mask_count(logic [MAX_COLLARS-1:0] mask);
     int unsigned count;
-    mask  = rom_collars(cfg);
     count = 0;
     for (int i = 0; i < int'(MAX_COLLARS); i++) count += int'(mask[i]);
     return count;
   endfunction
 
+  function automatic int unsigned rom_count(sno_cfg_t cfg);
+    return mask_count(rom_collars(cfg));
+  endfunction
+
   function automatic int unsigned cam_count(sno_cfg_t cfg);
-    logic [MAX_COLLARS-1:0] mask;
-    int unsigned count;
-    mask  = cam_collars(cfg);
-    count = 0;
-    for (int i = 0; i < int'(MAX_COLLARS); i++) count += int'(mask[i]);
-    return count;
+    return mask_count(cam_collars(cfg));
   endfunction
 
   // ==========================================================================
