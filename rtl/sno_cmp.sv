@@ -776,58 +776,62 @@ module sno_cmp #(
     ));
   end
 
-  // A checked CAM search records exactly when its response differs from the
-  // good CAM's word over the response width, and nothing else of a CAM
-  // records. The searches are followed here apart from the record path.
-  localparam int unsigned SEARCH_LEN = MAX_LATENCY + 5;
+  // A controller without CAM collars carries none of this, so its simulation
+  // does not pay for a CAM decode every cycle.
+  if (HAS_CAM) begin : g_cam_check
+    // A checked CAM search records exactly when its response differs from the
+    // good CAM's word over the response width, and nothing else of a CAM
+    // records. The searches are followed here apart from the record path.
+    localparam int unsigned SEARCH_LEN = MAX_LATENCY + 5;
 
-  typedef struct packed {
-    logic                checked;
-    sno_cam_mode_e       mode;
-    logic [ADDR_W-1:0]   index;
-    logic [COLLAR_W-1:0] collar;
-  } search_t;
+    typedef struct packed {
+      logic                checked;
+      sno_cam_mode_e       mode;
+      logic [ADDR_W-1:0]   index;
+      logic [COLLAR_W-1:0] collar;
+    } search_t;
 
-  search_t [SEARCH_LEN-1:0] search_line_q;
-  logic    [    DATA_W-1:0] rsp_line_q    [3];
-  search_t                  search_issued;
-  search_t                  search_due;
-  logic    [    DATA_W-1:0] search_width;
-  logic                     search_wrong;
+    search_t [SEARCH_LEN-1:0] search_line_q;
+    logic    [    DATA_W-1:0] rsp_line_q    [3];
+    search_t                  search_issued;
+    search_t                  search_due;
+    logic    [    DATA_W-1:0] search_width;
+    logic                     search_wrong;
 
-  always_comb begin
-    search_issued.checked = issue_info.valid && issue_info.check;
-    search_issued.mode    = issue_i.desc.cam_mode;
-    search_issued.index   = issue_i.addr;
-    search_issued.collar  = collar_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      search_line_q <= '0;
-      rsp_line_q    <= '{default: '0};
-    end else begin
-      search_line_q <= {search_line_q[SEARCH_LEN-2:0], search_issued};
-      rsp_line_q <= '{tbus_rsp_i.rdata, rsp_line_q[0], rsp_line_q[1]};
+    always_comb begin
+      search_issued.checked = issue_info.valid && issue_info.check;
+      search_issued.mode    = issue_i.desc.cam_mode;
+      search_issued.index   = issue_i.addr;
+      search_issued.collar  = collar_i;
     end
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        search_line_q <= '0;
+        rsp_line_q    <= '{default: '0};
+      end else begin
+        search_line_q <= {search_line_q[SEARCH_LEN-2:0], search_issued};
+        rsp_line_q <= '{tbus_rsp_i.rdata, rsp_line_q[0], rsp_line_q[1]};
+      end
+    end
+
+    assign search_due = search_line_q[int'(latency_q)+4];
+    assign search_width = DATA_W'(((DATA_W + 1)'(1) << cam_rsp_width(
+        int'(ENTRIES_TABLE[collar_i])
+    )) - (DATA_W + 1)'(1));
+    assign search_wrong = search_due.checked && ((rsp_line_q[2] ^ cam_expect(
+        search_due.mode, search_due.index, ENTRIES_TABLE[collar_i]
+    )) & search_width) != '0;
+
+    cam_search_records_once :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      cam_q && search_due.collar == collar_i |-> fail == search_wrong);
+
+    cam_search_record_fields :
+    assert property (@(posedge clk_i) disable iff (!rst_n_i)
+      cam_q && fail |-> fail_rec_o.cam && !fail_rec_o.signature && fail_rec_o.col == '0 &&
+                        fail_rec_o.row == ROW_W'(search_due.index));
   end
-
-  assign search_due = search_line_q[int'(latency_q)+4];
-  assign search_width = DATA_W'(((DATA_W + 1)'(1) << cam_rsp_width(
-      int'(ENTRIES_TABLE[collar_i])
-  )) - (DATA_W + 1)'(1));
-  assign search_wrong = search_due.checked && ((rsp_line_q[2] ^ cam_expect(
-      search_due.mode, search_due.index, ENTRIES_TABLE[collar_i]
-  )) & search_width) != '0;
-
-  cam_search_records_once :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    cam_q && search_due.collar == collar_i |-> fail == search_wrong);
-
-  cam_search_record_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    cam_q && fail |-> fail_rec_o.cam && !fail_rec_o.signature && fail_rec_o.col == '0 &&
-                      fail_rec_o.row == ROW_W'(search_due.index));
 
 `endif
 
