@@ -1253,7 +1253,7 @@ make test-rest       yes The tests marked nocov in the simulator
 make test            no  Every test of the list in the simulator
 ==================== === ==========================================================================================
 
-The mutant table holds 49 rows over the units of dv/mutants/units.list,
+The mutant table holds 57 rows over the units of dv/mutants/units.list,
 each naming the test that must kill it. The first 30 were drawn over the
 whole RTL of release 1.0. Three of them left the table when their lines were
 rewritten, the last (M18) with the ROM chain table, and two rows were drawn
@@ -1262,7 +1262,15 @@ with ``draw.py --since 9dc5e35`` over the lines added or changed since that
 release, five from the 290 control lines and five from the 123 datapath
 lines of that pool. The last ten were drawn with ``draw.py 10 --since
 bf0f405`` over the lines of the signature test added since release 1.1,
-five from the 76 control lines and five from the 69 datapath lines. A file
+five from the 76 control lines and five from the 69 datapath lines. The
+last ten were drawn with ``draw.py 10 --since 4120f58 --ignore-space`` over
+the lines of the CAM match-line test added since release 1.2, five from the
+117 control lines and five from the 76 datapath lines. The option
+``--ignore-space`` leaves out lines that a change only re-indented, which
+would otherwise have put two lines of the transparent sequencer in the
+pool. M38 and M52 left the table when the CAM change rewrote their lines
+(the BIRA input of the controller now also drops CAM records, and the ROM
+flag of a collar comes from the package mask). A file
 shared by several units, such as sno_misr.sv, is given to the smallest
 enabled unit whose file list holds it.
 
@@ -1272,8 +1280,9 @@ The outcome of the table is summarized below.
 Range       Rows  Killed Equivalent Waived
 =========== ===== ====== ========== ======
 M01 to M32  29    23     5          1
-M33 to M42  10    9      0          1
-M43 to M52  10    8      2          0
+M33 to M42  9     8      0          1
+M43 to M52  9     7      2          0
+M53 to M62  10    9      1          0
 =========== ===== ====== ========== ======
 
 Of the rows M33 to M42, eight were killed by the test named when they were
@@ -1300,6 +1309,15 @@ two, and a table of 16 entries has no index past its depth, so the bound
 changes nothing in any of the seven builds (M50.eqy, on the tables of all
 seven). In a build of two collars per controller it would write entry 0,
 but the register layer decodes only entries below the table depth.
+
+Each of the rows M53 to M62 names the cheapest CAM test that reaches its
+line, and nine were killed by it when they were drawn (seq_cam, cmp_cam,
+fuse_cam_1 and top_cam_restart). M54 sets the reset value of the CAM-ML
+step counter to all ones. Every collar start loads the counter, and before
+the first start the CAM-ML state is idle, so the reset value reaches no
+output (M54.eqy, unbounded, on controller 1 of the CAM build). The rows
+M53 to M62 took under a minute with ``JOBS=2``, the baseline runs of their
+tests included.
 
 ``make mutants`` runs every row of an enabled unit, and ``ROWS`` (for
 example ``ROWS=M43-M52``) keeps it to the rows named. The rows M33 to M42
