@@ -127,26 +127,29 @@ Tests left out of coverage          make coverage runs 64 of the 230 tests of th
 make ci on two cores                The aim is 30 minutes on a machine of two cores, the limit
                                     60 minutes and 110 CPU minutes. .ci/run on a clean clone
                                     with an empty HOME, confined to two cores (taskset) with
-                                    nothing else running on the machine, took 2,567 s (43
-                                    minutes) and 5,081 CPU seconds (85 minutes), so the limit
-                                    and the CPU budget are met and the aim is missed by 13
-                                    minutes. The stages took 50 s (lint), 3 s (elab), 167 s
-                                    (formal), 1 s (access-openocd), 962 s (coverage), 1,222 s
-                                    (test-rest) and 158 s (mutants), and passed 200 of 200
-                                    tests. The run was made before top_sig_pair_word moved
-                                    from the simulator to make coverage, where it runs in
-                                    22 s. The 111 minutes measured on two cores before came
-                                    from runs that overlapped in time. Run alone on eight
-                                    cores, the tree before the present test speed-ups took
-                                    1,122 s and 7,348 CPU seconds with 194 tests, against
-                                    984 s and 6,036 CPU seconds now with 200. Three quarters of the CPU time is simulation of the
-                                    design: the fault measurements alone took 1,015 CPU
-                                    seconds, bound by the cycles of the design (see Fault
-                                    measurements below), and the covered top-level tests 741
-                                    CPU seconds under Verilator. The 16 Verilator builds and
-                                    the report took the other 1,074 CPU seconds of the
-                                    coverage stage, and the build of the default top-level
-                                    testbench alone 313 s of its wall time.
+                                    nothing else running, took 4,100 s (68 minutes) and 8,135
+                                    CPU seconds (136 minutes), so the aim and the limit are
+                                    missed. It passed 230 of 230 tests. The stages took 92 s
+                                    (lint), 4 s (elab), 292 s (formal), 1 s (access-openocd),
+                                    1,551 s (coverage), 1,963 s (test-rest) and 193 s
+                                    (mutants). Release 1.2 measured 2,567 s and 5,081 CPU
+                                    seconds the same way on the day it was closed. The growth
+                                    has three parts. The CAM feature adds 30 tests, a CAM
+                                    build of the top-level testbench in each simulator and
+                                    ten proof tasks, and four CAM tests run under coverage
+                                    because only the controller of a top-level CAM build
+                                    reaches their cover points. The CAM fields widen the port
+                                    structs of every collar, which every top-level test of
+                                    the default build carries. And the machine ran slower on
+                                    the day of the measurement: fault_detection_transp_1 of
+                                    release 1.2 took 155 CPU seconds there, against 106 to 135
+                                    for the fault parts when release 1.2 was measured, and
+                                    144 to 153 for the present tree beside it. The release 1.2
+                                    tree as a whole was not measured again. Three quarters of
+                                    the CPU time is still simulation of the design (the nine
+                                    fault parts alone 1,400 CPU seconds). After the run, the
+                                    comparator's CAM search check was kept to controllers with
+                                    CAM collars, which took about 6 % off a fault part.
 =================================== ==========================================================
 
 Weaknesses

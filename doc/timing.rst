@@ -88,15 +88,11 @@ Layout estimate, clk        ``sno_top``      +207 ps       -200 ps
 Cells                       ``sno_top_rom``  85,375        +2,463
 Worst setup slack, clk      ``sno_top_rom``  +466 ps       +181 ps
 Layout estimate, clk        ``sno_top_rom``  +637 ps       +90 ps
-Cells                       ``sno_top_cam``  90,689        -2,152
-Worst setup slack, clk      ``sno_top_cam``  +533 ps       +80 ps
-Layout estimate, clk        ``sno_top_cam``  +542 ps       -104 ps
 ==========================  ===============  ============  ========
 
-The ``sno_top_cam`` figures of release 1.2 were taken on RTL whose collars
-and controllers did not yet hold the CAM data path. The default build has
-no CAM collar, so synthesis removes the CAM logic of its collars and
-controllers, but its ports grew. Every collar port now carries the ``cam``
+Release 1.2 has no CAM build, so ``sno_top_cam`` has no figure to compare
+with. The default build has no CAM collar, so synthesis removes the CAM
+logic of its collars and controllers, but its ports grew. Every collar port now carries the ``cam``
 fields of ``sno_mem_req_t`` and ``sno_fn_rsp_t`` (298 and 137 bits), which
 a RAM collar holds at zero. Synthesis drives each constant output bit
 through a buffer of its own from one tie cell, so 64 collars add about

@@ -1325,9 +1325,10 @@ took 421 s with ``JOBS=4`` on a shared host, the baseline runs of their
 eight tests included. The rows M43 to M52 took 13 s with ``JOBS=2``, the
 baseline runs of their six unit tests included, and the proofs of M46 and
 M50 took 398 s and 243 s on two threads. The mutant stage of the last
-``make ci`` run, on two cores, ran all 49 rows in 158 s with the baselines
-taken from the test stages, and found 40 killed, 7 equivalent and 2
-waived. The status of each row is that of the last make mutants run,
+``make ci`` run on two cores ran the 59 rows then in the table in 193 s with
+the baselines taken from the test stages, and found 47 killed, 8
+equivalent and 2 waived, and M38 and M52 with their lines gone, which then
+left the table. The status of each row is that of the last make mutants run,
 recorded in the table. A row that survives fails
 the run unless it is waived (at most two) or shown equivalent.
 
