@@ -149,7 +149,10 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     the CPU time is still simulation of the design (the nine
                                     fault parts alone 1,400 CPU seconds). After the run, the
                                     comparator's CAM search check was kept to controllers with
-                                    CAM collars, which took about 6 % off a fault part.
+                                    CAM collars, which took about 6 % off a fault part. On
+                                    all eight cores of the same machine the final tree took
+                                    1,494 s (25 minutes) and 9,201 CPU seconds and passed
+                                    every stage.
 =================================== ==========================================================
 
 Weaknesses

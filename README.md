@@ -1,4 +1,4 @@
-# Sinoite-MBIST 1.2
+# Sinoite-MBIST 1.3
 
 Sinoite-MBIST is a memory built-in self-test and repair subsystem for the
 SRAMs of a chip. A hub takes register accesses from a JTAG TAP or an APB4
@@ -33,13 +33,14 @@ fail capture into a FIFO.
 
 ## Features
 
-Release 1.2 contains every feature of the interface specification
+Release 1.3 contains every feature of the interface specification
 (doc/interface.rst), which gives every port, register and rule. It adds the
-ROM and register-file signature test (section 17: ROM collars, SIGNATURE
-pairs and the SIG_EXPECT table) to release 1.1, which brought transparent
-March and in-field runs with a period timer (section 16) to the features of
-release 1.0. ROM collars are placed in the sweep build `SNO_CFG_ROM` and the
-reduced build, and the default build keeps its 64 SRAM collars. The known
+CAM match-line test (section 18: CAM collars, the CAM-ML algorithm and the
+invalidate sweep) to release 1.2, which brought the ROM and register-file
+signature test (section 17) to release 1.1 with its transparent March and
+in-field runs (section 16) and the features of release 1.0. ROM and CAM
+collars are placed in the sweep builds `SNO_CFG_ROM` and `SNO_CFG_CAM` and in
+the reduced build, and the default build keeps its 64 SRAM collars. The known
 weaknesses and the tests that make coverage leaves out are listed in
 doc/known_issues.rst.
 
@@ -58,6 +59,7 @@ doc/known_issues.rst.
 | Transparent March: prediction and test passes of MATS+, March C-, March SS and user programs that meet rules T1 to T6, flips relative to the content found, read-latency spacing, MISR signatures, restore sweep after an abort | sno_seq, sno_collar, sno_cmp, sno_ctrl |
 | In-field runs: RUN_START in-field bit, period timer with start and skip rules, interrupts for transparent fails and skipped periods | sno_sched, sno_hub, sno_ctrl |
 | Signature test: ROM collars with a build constant computed by rtl/builds/rom_sig.py, one signature pass ⇑(r); ⇓(r) per ROM in every session, SIGNATURE pairs against the per-collar SIG_EXPECT table in transparent and in-field runs, SIG_LAST, a repair chain that passes ROM collars by | sno_collar, sno_seq, sno_cmp, sno_ctrl, sno_fuse |
+| CAM match-line test: CAM collars of 16 to 128 entries, 8 to 144 bits and search latency 1 to 3 with functional writes and searches through the bypass, CAM-ML (20n + 4w + 4 operations over alternating and solid words) once per CAM in every normal session, the raw match lines, address, hit and multi-hit compared as read data, CAM fail records, DIAG_STOP and RESUME, an invalidate sweep after every abort, not applicable in transparent and in-field runs | sno_collar_cam, sno_seq_cam, sno_cmp, sno_ctrl, sno_fuse |
 
 ## Measured results
 
@@ -72,6 +74,9 @@ targets are the customer's.
 | Signature pass, 16,384-word ROM, RL 2, grant to result | 2n + 32, no idle cycle at the direction change | 2n + 18 (32,786 cycles), 2n reads in 2n cycles | make test (top_rom_cycles_16k) |
 | ROM fault detection, 1,000 faults drawn before the run over the ROM classes, aliasing counted as a miss | at least 99% | 100.00% (1,000 of 1,000), none aliased | make test (rom_fault_detection) |
 | Content check, 1,000 corruptions of one word of a loaded table | every one FAIL, PASS with none | 1,000 of 1,000 FAIL, PASS with none | make test (rom_content_check) |
+| CAM-ML, 128 × 144 CAM, SL 2, grant to result | 20n + 4w + 32 (3,168 cycles), no idle cycle at element or background changes | 20n + 4w + 22 (3,158 cycles), 3,140 operations on consecutive cycles | make test (top_cam_cycles) |
+| CAM fault detection, 1,000 faults drawn before the run over the CAM classes, entry faults credited only when a record names an entry of the fault | at least 99% | 100.00% (1,000 of 1,000) | make test (cam_fault_detection) |
+| Invalidate sweep after an abort inside CAM-ML | at most n + 8 cycles | 53 cycles for 48 entries, 133 for 128, every entry written invalid once | make test (top_cam_abort, _abort_collar, _watchdog, _quiesce_timeout) |
 | Release after an abort in a transparent test pass | RESULT within (RL + 2)n + 16 of the restore sweep's first read | (RL + 2)n + 6 in every aborted run | make test (top_transparent_abort_run, _watchdog, _quiesce, _sweep, _pairs) |
 | Content after transparent runs, completed or aborted | every word as at the grant | unchanged in every run of every port type, RL 1 to 3, widths 8 to 144 | make test (top_transparent_*, top_transp_*) |
 | Fault detection, 4,000 faults drawn before the run, credited classes, sessions of algorithm and background pairs (not transparent) | at least 99% | 100.00% (8,595 of 8,595 trials); 97.95% with one background per trial | make test (fault_detection) |
@@ -81,14 +86,14 @@ targets are the customer's.
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build and ROM sweep build | 3.0 ns | +339 ps and +466 ps slack | make synth |
-| Layout, reduced build with its ROM collar and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +874.9 ps, worst hold +15.6 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
-| Gate-level session of the reduced build from X, ROM collar included | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 55 tests not marked nocov | 90% each | 92.7% lines, 94.9% branches | make coverage |
-| Cover points of the verification plan, transparent runs, the period timer and signature passes included (same run) | every bin hit or excluded | 241 of 244 hit, 3 excluded, none missed | make coverage |
-| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 43 minutes and 85 CPU minutes on two cores, 16 minutes on eight, so the aim is missed | .ci/run |
-| Formal proofs, 29 tasks | every task proved | 29 of 29 | make formal |
-| Planted faults, 49 rows (one removed when its line was replaced) | each killed, proved equivalent or waived, at most two waived | 40 killed, 7 equivalent, 2 waived | make mutants |
+| Core clock, slow corner, full build, ROM and CAM sweep builds | 3.0 ns | +407 ps, +647 ps and +613 ps slack | make synth |
+| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +932.1 ps, worst hold +16.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
+| Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
+| Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
+| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 68 minutes and 136 CPU minutes on two cores, so the aim and the limit are missed (doc/known_issues.rst); 25 minutes and 153 CPU minutes on eight cores | .ci/run |
+| Formal proofs, 39 tasks | every task proved | 39 of 39 | make formal |
+| Planted faults, 57 rows (three removed when their lines were replaced) | each killed, proved equivalent or waived, at most two waived | 47 killed, 8 equivalent, 2 waived | make mutants |
 
 ## Use
 
@@ -107,23 +112,26 @@ built once per build configuration. `make test` runs the whole list in the
 simulator and is not part of CI.
 
 The stage times of .ci/run on a clean clone with an empty HOME are listed
-below, once confined to two cores (taskset) and once on all eight cores of
-the same machine, each with nothing else running. CPU is user plus system
-time, as .ci/run prints it for each stage and for the whole run. Both runs
-passed all 200 tests. They were made before top_sig_pair_word moved from
-the simulator to make coverage, where it runs in 22 s. The verification
+below, once confined to two cores (taskset) with nothing else running and
+once on all eight cores of the same machine. CPU is user plus system time,
+as .ci/run prints it for each stage and for the whole run. Both runs passed
+all 230 tests. The two-core run was made before the comparator's CAM search
+check was kept to controllers with CAM collars, which saved about 6 % of
+the CPU time of one fault part, and its mutant stage failed on two rows
+whose lines the CAM change had rewritten, which then left the table. The
+eight-core run was made on the final RTL and passed every stage. The verification
 plan is doc/verification_plan.rst.
 
 | Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU |
 |---|---|---|---|---|
-| make lint | 50 s | 90 s | 35 s | 86 s |
-| make elab | 3 s | 4 s | 2 s | 5 s |
-| make formal | 167 s | 321 s | 66 s | 337 s |
-| make access-openocd | 1 s | 1 s | 0 s | 0 s |
-| make coverage | 962 s | 1,904 s | 444 s | 2,233 s |
-| make test-rest | 1,222 s | 2,444 s | 381 s | 3,029 s |
-| make mutants | 158 s | 314 s | 53 s | 343 s |
-| .ci/run in all, package install included | 2,567 s (43 minutes) | 5,081 s (85 minutes) | 984 s (16 minutes) | 6,036 s (101 minutes) |
+| make lint | 92 s | 171 s | 59 s | 156 s |
+| make elab | 4 s | 6 s | 3 s | 7 s |
+| make formal | 292 s | 561 s | 105 s | 579 s |
+| make access-openocd | 1 s | 0 s | 1 s | 1 s |
+| make coverage | 1,551 s | 3,085 s | 681 s | 3,408 s |
+| make test-rest | 1,963 s | 3,924 s | 581 s | 4,599 s |
+| make mutants | 193 s | 384 s | 60 s | 447 s |
+| .ci/run in all, package install included | 4,100 s (68 minutes) | 8,135 s (136 minutes) | 1,494 s (25 minutes) | 9,201 s (153 minutes) |
 
 `make model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
