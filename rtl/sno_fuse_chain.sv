@@ -68,7 +68,7 @@ module sno_fuse_chain #(
     return next_down;
   endfunction
 
-  localparam int unsigned STAGED = NUM_COLLARS - rom_count(CFG) - cam_count(CFG);
+  localparam int unsigned STAGED = NUM_COLLARS - mask_count(norepair_collars(CFG));
   localparam int unsigned CHAIN_LEN = STAGED * CHAIN_W;
   localparam logic [TABLE_AW-1:0] TOP_STAGED = TABLE_AW'(top_staged());
   localparam collar_table_t NEXT_DOWN = next_down_table();
@@ -492,7 +492,7 @@ module sno_fuse_chain #(
   // The chain of the build is (N - R - C) x CHAIN_W stages long, R and C
   // being the numbers of ROM and CAM collars. A load shifts it twice and a
   // readback once, each with a 16-bit field per pass.
-  localparam int unsigned BUILD_STAGES = NUM_COLLARS - rom_count(CFG) - cam_count(CFG);
+  localparam int unsigned BUILD_STAGES = NUM_COLLARS - mask_count(norepair_collars(CFG));
   localparam int unsigned BUILD_CHAIN_LEN = BUILD_STAGES * CHAIN_W;
 
   int unsigned shifts_q;

@@ -230,14 +230,6 @@ package sno_pkg;
     return count;
   endfunction
 
-  function automatic int unsigned rom_count(sno_cfg_t cfg);
-    return mask_count(rom_collars(cfg));
-  endfunction
-
-  function automatic int unsigned cam_count(sno_cfg_t cfg);
-    return mask_count(cam_collars(cfg));
-  endfunction
-
   // ==========================================================================
   // CAM response word
   // ==========================================================================
