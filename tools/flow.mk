@@ -56,10 +56,6 @@ ELAB_FINDING := ^(Warning|ERROR):
 SYNTH_TOOL        := gatesyn
 SYNTH_THREADS     ?= $(JOBS)
 
-# units keeps the modules as groups of cells, for the cell report by unit
-# (cells.rpt). Its netlist is for counting only.
-SYNTH_HIERARCHY   ?= flat
-
 # Slow corner (SS, 0.63 V, 100 C), RVT, as the platform's WC_NLDM_LIB_FILES.
 # The first library sets the time unit (ps).
 ASAP7_LIB_DIR     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -79,12 +75,20 @@ SYNTH_MACRO_LIBS  := $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
 # macros.
 SYNTH_MEMORY_BITS ?= 4096
 
-# $(call SYNTH_RUN,sources,top,sdc,clocks,out)
+# $(call SYNTH_RUN,sources,top,sdc,clocks,out[,units])
 # Writes out/<top>.v, the reports, stages/ for equivalence and summary.txt.
+# With units, every module is kept as a group of cells for the cell report by
+# module (cells.rpt), and the netlist is for counting only.
 SYNTH_RUN          = gatesyn tools/synth.tcl top=$(2) sources="$(1)" sdc=$(3) \
                      clocks="$(4)" out=$(5) libs="$(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIBS)" \
                      dont_use="$(SYNTH_DONT_USE)" memory_bits=$(SYNTH_MEMORY_BITS) \
-                     threads=$(SYNTH_THREADS) hierarchy=$(SYNTH_HIERARCHY)
+                     threads=$(SYNTH_THREADS) hierarchy=$(or $(6),flat)
+
+# $(call SYNTH_CELL_PATHS,cells.rpt of a units run)
+# Prints "total <cells>", then "<path> <cells>" for each path of module names
+# from the top, with the cells of all its instances. Exits 1 on a line of the
+# report that it cannot read or on counts that do not add up.
+SYNTH_CELL_PATHS   = python3 tools/cells_rpt.py $(1)
 
 # Messages listed after a run: latches, loops, undriven nets, constraints not
 # read and registers or ports without timing. The second set fails the run.
