@@ -397,24 +397,43 @@ SYNTH_SDC     := syn/$(SYNTH_TOP).sdc
 SYNTH_SWEEPS    ?= sno_top_rom sno_top_cam
 SYNTH_SWEEP_DIRS = $(addprefix $(BUILD)/synth/,$(SYNTH_SWEEPS))
 
-synth: $(SYNTH_DIR)/summary.txt $(SYNTH_SWEEP_DIRS:%=%/summary.txt)
-	@echo "synth: $(SYNTH_TOP)"; $(call SYNTH_CHECK,$(SYNTH_DIR),$(SYNTH_CLOCKS))
-	@$(foreach sweep,$(SYNTH_SWEEPS),echo "synth: $(sweep)"; \
-	  ( $(call SYNTH_CHECK,$(BUILD)/synth/$(sweep),$(SYNTH_CLOCKS)) ) || status=1;) exit $${status:-0}
+# The flat netlist has no modules, so the cells of each unit are counted in a
+# second run that keeps every module as a group of cells. Its netlist and
+# slacks are not used. syn/units.txt names the modules of each unit.
+SYNTH_UNIT_MAP    := syn/units.txt
+SYNTH_UNIT_BUILDS ?= $(SYNTH_TOP)
+SYNTH_UNIT_DIRS    = $(addprefix $(BUILD)/synth/units/,$(SYNTH_UNIT_BUILDS))
 
-$(BUILD)/synth/sno_top_%/summary.txt: rtl/builds/sno_top_%.f $(SYNTH_SDC) $(RTL_INPUTS) $(RTL_INPUTS_SWEEP) tools/synth.tcl
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 1; }
-	@echo "synth: sno_top_$*, log in $(@D)/synth.log"
-	@$(call SYNTH_RUN,$<,$(SYNTH_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(@D)) > $(@D)/synth.log 2>&1 \
-	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "synth: FAILED ($(@D)/synth.log)"; exit 1; }
+synth: $(SYNTH_DIR)/summary.txt $(SYNTH_SWEEP_DIRS:%=%/summary.txt) $(SYNTH_UNIT_DIRS:%=%/summary.txt)
+	@status=0; \
+	$(foreach build,$(SYNTH_TOP) $(SYNTH_SWEEPS),echo "synth: $(build)"; \
+	  ( $(call SYNTH_CHECK,$(BUILD)/synth/$(build),$(SYNTH_CLOCKS)) ) || status=1;) \
+	$(foreach build,$(SYNTH_UNIT_BUILDS),echo "synth: cells by unit of $(build)"; \
+	  ( $(call SYNTH_UNITS,$(BUILD)/synth/units/$(build),$(BUILD)/synth/$(build)) ) || status=1;) \
+	exit $$status
 
 $(SYNTH_DIR)/summary.txt: rtl/$(SYNTH_TOP).f $(SYNTH_SDC) $(RTL_INPUTS) tools/synth.tcl
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 1; }
-	@echo "synth: $(SYNTH_TOP), log in $(@D)/synth.log"
-	@$(call SYNTH_RUN,$<,$(SYNTH_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(@D)) > $(@D)/synth.log 2>&1 \
-	  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "synth: FAILED ($(@D)/synth.log)"; exit 1; }
+	$(call SYNTH_BUILD,$<,$(SYNTH_TOP))
+
+$(BUILD)/synth/sno_top_%/summary.txt: rtl/builds/sno_top_%.f $(SYNTH_SDC) $(RTL_INPUTS) $(RTL_INPUTS_SWEEP) tools/synth.tcl
+	$(call SYNTH_BUILD,$<,sno_top_$*)
+
+$(BUILD)/synth/units/$(SYNTH_TOP)/summary.txt: rtl/$(SYNTH_TOP).f $(SYNTH_SDC) $(RTL_INPUTS) tools/synth.tcl
+	$(call SYNTH_BUILD,$<,$(SYNTH_TOP) by unit,units)
+
+$(BUILD)/synth/units/sno_top_%/summary.txt: rtl/builds/sno_top_%.f $(SYNTH_SDC) $(RTL_INPUTS) $(RTL_INPUTS_SWEEP) tools/synth.tcl
+	$(call SYNTH_BUILD,$<,sno_top_$* by unit,units)
+
+# $(call SYNTH_BUILD,list,label[,units]): the recipe of one run
+define SYNTH_BUILD
+@rm -rf $(@D) && mkdir -p $(@D)
+@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 1; }
+@echo "synth: $(2), log in $(@D)/synth.log"
+@start=$$(date +%s); \
+$(call SYNTH_RUN,$(1),$(SYNTH_TOP),$(SYNTH_SDC),$(SYNTH_CLOCKS),$(@D),$(3)) > $(@D)/synth.log 2>&1 \
+  || { tail -n 20 $(@D)/synth.log; rm -f $@; echo "synth: FAILED ($(@D)/synth.log)"; exit 1; }; \
+echo "synth: $(2) done in $$(( $$(date +%s) - start )) s"
+endef
 
 # $(call SYNTH_CHECK,dir,clocks)
 define SYNTH_CHECK
@@ -433,6 +452,61 @@ for name in cells registers area $(addprefix slack_,$(2)); do \
   fi; \
 done; \
 [ $$status -eq 0 ] && echo "synth: clean" || { echo "synth: FAILED"; exit 1; }
+endef
+
+# Cells by unit from the cells of each module path (SYNTH_CELL_PATHS). A
+# path counts in the unit of its last module that syn/units.txt lists. The
+# run fails on a line it cannot read, a path without a unit, a unit with no
+# module in the report and units that do not add up to the total.
+define UNITS_AWK
+function commas(number,   text, tail) {
+  text = sprintf("%d", number); tail = ""
+  while (length(text) > 3) {
+    tail = "," substr(text, length(text) - 2) tail
+    text = substr(text, 1, length(text) - 3)
+  }
+  return text tail
+}
+FILENAME == map && /^[ \t]*(#|$$)/ { next }
+FILENAME == map {
+  module = $$1; $$1 = ""; unit = substr($$0, 2)
+  if (!(unit in known)) { known[unit] = 1; order[++units] = unit }
+  owner[module] = unit
+  next
+}
+FNR == 1 && $$1 == "total" && NF == 2 && $$2 ~ /^[0-9]+$$/ { total = $$2; next }
+NF != 2 || $$2 !~ /^[0-9]+$$/ || FNR == 1 {
+  printf "synth: %s:%d: not a path and cell count: %s\n", FILENAME, FNR, $$0; failed = 1; next
+}
+{
+  depth = split($$1, path, "/"); unit = ""
+  for (level = depth; level >= 1 && unit == ""; level--)
+    if (path[level] in owner) unit = owner[path[level]]
+  if (unit == "") { printf "synth: %s is in no unit of %s\n", $$1, map; failed = 1; next }
+  cells[unit] += $$2; sum += $$2
+}
+END {
+  if (units == 0) { printf "synth: no units in %s\n", map; exit 1 }
+  for (row = 1; row <= units; row++)
+    if (order[row] in cells) printf "  %-28s %10s\n", order[row], commas(cells[order[row]])
+    else { printf "  %-28s %10s  no module in the cell report\n", order[row], "-"; failed = 1 }
+  if (total == "" || sum != total) { printf "synth: units add up to %d, total %s\n", sum, total; failed = 1 }
+  else printf "  %-28s %10s\n", "Total", commas(total)
+  if (flat ~ /^[0-9]+$$/ && flat > 0)
+    printf "  %-28s %10s  (units run %+.1f %%)\n", "Flat netlist", commas(flat), 100 * (total - flat) / flat
+  else { print "synth: no cell count of the flat run"; failed = 1 }
+  exit failed
+}
+endef
+export UNITS_AWK
+
+# $(call SYNTH_UNITS,units dir,flat dir)
+define SYNTH_UNITS
+$(call SYNTH_CELL_PATHS,$(1)/cells.rpt) > $(1)/paths.txt \
+  || { echo "synth: cell report $(1)/cells.rpt not read"; echo "synth: FAILED"; exit 1; }; \
+flat=$$(awk '$$1 == "cells" { print $$2 }' $(2)/summary.txt 2>/dev/null || true); \
+awk -v map=$(SYNTH_UNIT_MAP) -v flat="$$flat" "$$UNITS_AWK" $(SYNTH_UNIT_MAP) $(1)/paths.txt \
+  && echo "synth: clean" || { echo "synth: FAILED"; exit 1; }
 endef
 
 # ============================================================================
