@@ -58,9 +58,11 @@ it cannot read, on a latch or combinational loop, and on a constraint that
 was not applied. The tools and their settings are described in
 ``tools/README.rst``.
 
-The figures of the last ``make synth`` run, on the RTL with the CAM
-match-line test, are given below. The three builds took 357 s in all with
-``SYNTH_THREADS=3``, beside a layout run.
+The figures of the last ``make synth`` run, on the RTL of release 1.3, are
+given below. With ``SYNTH_THREADS=3`` on a shared machine of eight cores,
+the three builds took 114 s, 22 s and 30 s, and the second run of the
+default build for the cells per unit (section 2.1) took 131 s, so the
+target took 299 s in all.
 
 ================================  ==============  ===============  ===============
 Figure                            ``sno_top``     ``sno_top_rom``  ``sno_top_cam``
@@ -119,56 +121,68 @@ In the ROM build the estimate's worst path runs from a functional port
 Cells per Unit
 --------------
 
-The cells of each unit are counted in a run of ``make synth`` with
-``SYNTH_HIERARCHY=units``, which keeps every module as a group of cells.
-Every module counts in its own unit, and helper modules such as ``sno_bg``,
-``sno_addr`` and the RAM wrapper count in the unit that instantiates them.
+The flat netlist has no modules, so ``make synth`` synthesizes the default
+build a second time with every module kept as a group of cells, and prints
+the cells of each unit from the cell report of that run. A unit is the
+module that ``syn/units.txt`` lists for it, with every module below it that
+is not listed itself, so helper modules such as ``sno_bg``, ``sno_addr`` and
+the RAM wrapper count in the unit that instantiates them. The target fails
+when a unit has no module in the report, when a line of the report cannot
+be read, or when the units do not add up to the total of the report. The
+slacks of this run are not checked. The sweep builds are counted too when
+they are named in ``SYNTH_UNIT_BUILDS``.
+
 The run keeps buffers at every module boundary and loses the constant
-folding across modules, so its total is 16 % above the flat netlist of the
-same RTL, and most of the cells of ``sno_top`` itself are such buffers.
-Release 1.2 (``106c8cf``) was synthesized again in the same way, and its
-figures agree with those given for it before.
+folding across modules, so its total is above that of the flat netlist, and
+most of the cells of ``sno_top`` itself are such buffers. The target prints
+the flat count as the last line for comparison.
 
-The cells of each unit in the ``SYNTH_HIERARCHY=units`` runs of the
-default build of release 1.2 and of the current RTL are listed below. The
-modules of each run's cell report (``cells.rpt``) were summed into these
-units outside the make targets, so no target prints this table. The flat
-``make synth`` netlists have 360,130 and 388,437 cells.
+The cells of each unit of the default build (4 controllers, 64 collars), as
+printed by ``make synth`` on the RTL of release 1.3 (``rtl/`` as of
+``1f5ddd0``), are listed below. The rows are in the order of the printed
+lines.
 
-=============================  ===================  ===================  ========
-Unit                           1.2                  Now                  Change
-=============================  ===================  ===================  ========
-Collars (64)                   118,206              118,604              +398
-Collar repair registers        29,443               29,355               -88
-Comparator                     23,732               23,593               -139
-Signature compare              7,746                7,674                -72
-MISR                           2,935                2,928                -7
-Fail FIFO                      28,493               30,230               +1,737
-Sequencer                      11,849               11,446               -403
-Transparent sequencer          3,844                2,487                -1,357
-Program store                  9,003                9,475                +472
-Controller registers           26,037               27,493               +1,456
-SIG_EXPECT table               34,011               34,035               +24
-Run control                    8,367                8,192                -175
-Controller result              2,556                2,495                -61
-BIRA                           7,650                7,600                -50
-Controller node and rest       10,110               9,888                -222
-Scheduler                      5,057                4,950                -107
-Period timer                   411                  414                  +3
-Hub registers                  806                  822                  +16
-Fuse and repair table          6,269                6,312                +43
-Access, network and rest       83,780               111,352              +27,572
-Total                          420,305              449,345              +29,040
-=============================  ===================  ===================  ========
+=============================  ===========
+Unit                           Release 1.3
+=============================  ===========
+Collars                        118,604
+Collar repair registers        29,355
+Comparator                     23,593
+Signature compare              7,674
+MISR                           2,928
+Fail FIFO                      30,230
+Sequencer                      11,446
+Transparent sequencer          2,487
+Program store                  9,475
+Controller registers           27,493
+SIG_EXPECT table               34,035
+Run control                    8,192
+Controller result              2,495
+BIRA                           7,600
+Controller node and rest       9,888
+Scheduler                      4,950
+Period timer                   414
+Hub registers                  822
+Fuse and repair table          6,312
+Access, network and rest       111,352
+Total                          449,345
+Flat netlist                   388,437
+=============================  ===========
 
-The growth in the access, network and rest unit is the buffers of the
-constant ``cam`` output bits at the top level. The fail record gained the
-cam bit, so each fail FIFO word has 62 bits. The controller registers,
-which read the records out, grew by 1,456 cells. Every other unit changed
-by fewer than 1,400 cells. The units count also moves between runs of
-nearly the same RTL. A run made before the CAM-ML unit of the sequencer was
-limited to controllers with CAM collars gave 450,209 cells, and in it the
-collar repair registers, whose source did not change, had 29,945.
+The total is 15.7 % above the flat netlist. Release 1.2 (``106c8cf``) was
+counted from the same kind of run by summing its cell report outside the
+make targets, which gave 420,305 cells in all and 83,780 in the access,
+network and rest unit. Nearly all of the growth since then is in that unit,
+and it is the buffers of the constant ``cam`` output bits of the collar
+ports at the top level. The fail record gained the cam bit, so each fail
+FIFO word has 62 bits. The fail FIFOs grew by 1,737 cells and the
+controller registers, which read the records out, by 1,456. Every other
+unit changed by fewer than 1,400 cells.
+
+The count of a unit also moves between runs of nearly the same RTL. A run
+made before the CAM-ML unit of the sequencer was limited to controllers
+with CAM collars gave 450,209 cells, and in it the collar repair registers,
+whose source did not change, had 29,945.
 
 The three CAM collars of the CAM build take 53 cells (16 entries of 8 bits
 at SL 1), 194 cells (48 of 9 bits at SL 3) and 348 cells (128 of 144 bits

@@ -138,7 +138,9 @@ plan is doc/verification_plan.rst.
 their versions, are listed in tools/README.rst.
 
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
-the full default build and the ROM and CAM sweep builds. `make pnr` lays out two
+the full default build and the ROM and CAM sweep builds, and prints the cells
+of each unit of the default build from a second run that keeps its modules.
+`make pnr` lays out two
 parts of the design, the reduced build of syn/sno_top_small.sv (1
 controller of 4 collars, one of them a ROM and one a CAM, configuration
 SNO_CFG_SMALL)
