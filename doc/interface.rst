@@ -2276,8 +2276,9 @@ continues with the next operation.
 An ABORT, an ABORT_COLLAR (QUIESCE_TIMEOUT included) or a watchdog ABORT
 ends CAM-ML at the next operation. The sequencer then issues the invalidate
 sweep: a write with cam_valid 0 to every entry, 0 to n − 1, one per cycle.
-The sweep writes carry element 6, operation 0 and the pair of the word being
-run, and their word is not specified. An abort taken before the first
+The sweep writes carry element 6, operation 0, the pair of the word being
+run and the all-zero word (solid background, not inverted), so an entry
+holds zero after the sweep. An abort taken before the first
 operation of CAM-ML also runs the sweep, and one taken after its last
 operation runs none, because CAM-ML has then left every entry invalid.
 The sweep ignores PAUSE, RESUME and a second abort, as the restore sweep of

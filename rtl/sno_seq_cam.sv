@@ -248,15 +248,16 @@ module sno_seq_cam #(
 
   // The word is W or C of the run: intra-word pattern 1 for the alternating
   // runs and solid for the others, with the invert bit choosing the phase.
+  // Sweep writes carry the all-zero word.
   always_comb begin
     op_o                = '0;
     op_o.valid          = 1'b1;
     op_o.we             = is_write;
     op_o.addr           = ADDR_W'(address);
     op_o.row            = ROW_W'(address);
-    op_o.desc.bg        = run_q < FIRST_SOLID_RUN ? BG_INTRA : BG_SOLID;
-    op_o.desc.intra_k   = run_q < FIRST_SOLID_RUN ? 4'd1 : 4'd0;
-    op_o.desc.invert    = run_q[0] ^ complement;
+    op_o.desc.bg        = run_q < FIRST_SOLID_RUN && !sweeping_o ? BG_INTRA : BG_SOLID;
+    op_o.desc.intra_k   = run_q < FIRST_SOLID_RUN && !sweeping_o ? 4'd1 : 4'd0;
+    op_o.desc.invert    = !sweeping_o && (run_q[0] ^ complement);
     op_o.desc.wmask     = WMASK_ALL;
     op_o.desc.cam_valid = is_write && entry_valid;
     op_o.desc.cam_mode  = is_write ? CAM_ALL : mode;
