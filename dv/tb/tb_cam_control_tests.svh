@@ -684,11 +684,13 @@ class cam_control_env extends tb_env;
   function void cam_check_abort(string name, cam_plan_step_t plan[$], cam_stop_e kind, int unsigned pair,
                                 int unsigned element, cam_sweep_event_e sweep_event,
                                 int unsigned fired_at);
+    tb_cam_pkg::cam_op_t sweep [$];
     int unsigned n;
     int unsigned cut;
     int unsigned wrong;
     int          abort_index;
     int          pause_index;
+    int unsigned bound;
     longint      taken;
     longint      sweep_first;
     longint      sweep_last;
@@ -735,8 +737,9 @@ class cam_control_env extends tb_env;
       end
     end
 
-    // Sweep: every entry written invalid once, in order, one per cycle. The
-    // word of a sweep write is left free.
+    // Sweep: every entry written once, in order, one write a cycle at the
+    // macro and on the test bus, with the model's word and valid bit
+    tb_cam_pkg::cam_sweep_ops(n, cam_width(cam_gidx), plan[cut-1].pair, sweep);
     tb_check(cam_port.size() == cut + n,
              $sformatf("%s: %0d operations after the cut, the sweep has %0d", name,
                        cam_port.size() - cut, n));
@@ -744,21 +747,27 @@ class cam_control_env extends tb_env;
     for (int j = 0; j < int'(n) && cut + j < cam_port.size(); j++) begin
       cam_port_op_t seen;
       seen = cam_port[cut+j];
-      if (!seen.write || seen.entry != j || seen.valid !== 1'b0 ||
+      if (!seen.write || seen.entry != sweep[j].addr || seen.word !== word_t'(sweep[j].word) ||
+          seen.valid !== sweep[j].valid ||
           (j != 0 && seen.cycle != cam_port[cut+j-1].cycle + 1)) begin
         if (wrong < 4) begin
-          tb_fail($sformatf("%s: sweep operation %0d is %s, expected entry %0d invalid on the next cycle",
-                            name, j, cam_port_string(seen), j));
+          tb_fail($sformatf("%s: sweep operation %0d is %s, expected entry %0d word %h valid %b on the next cycle",
+                            name, j, cam_port_string(seen), sweep[j].addr, sweep[j].word,
+                            sweep[j].valid));
         end
         wrong++;
       end
       if (cut + j < cam_bus.size()) begin
         cam_bus_op_t issued;
         issued = cam_bus[cut+j];
-        if (!issued.write || issued.addr != j || issued.desc.cam_valid) begin
+        if (!issued.write || issued.addr != sweep[j].addr || issued.desc.cam_valid != sweep[j].valid ||
+            issued.desc.bg != sweep[j].bg || issued.desc.invert != sweep[j].invert ||
+            (j != 0 && issued.cycle != cam_bus[cut+j-1].cycle + 1)) begin
           if (wrong < 4) begin
-            tb_fail($sformatf("%s: sweep write %0d on the test bus has addr %0d we %b valid %b",
-                              name, j, issued.addr, issued.write, issued.desc.cam_valid));
+            tb_fail($sformatf("%s: sweep write %0d on the test bus has addr %0d we %b valid %b bg %0d invert %b in cycle %0d, expected addr %0d valid %b bg %0d invert %b",
+                              name, j, issued.addr, issued.write, issued.desc.cam_valid,
+                              issued.desc.bg, issued.desc.invert, issued.cycle, sweep[j].addr,
+                              sweep[j].valid, sweep[j].bg, sweep[j].invert));
           end
           wrong++;
         end
@@ -769,11 +778,15 @@ class cam_control_env extends tb_env;
     if (cam_bus.size() < cut + n) return;
     sweep_first = cam_bus[cut].cycle;
     sweep_last  = cam_bus[cut+n-1].cycle;
+    bound       = tb_cam_pkg::cam_sweep_bound(n);
     $display("MEASURE: %s: sweep of %0d entries in cycles %0d to %0d after the abort, bound n + 8 = %0d, RESULT %0d cycles after the abort",
-             name, n, sweep_first - taken, sweep_last - taken, n + 8, cam_result - taken);
-    tb_check(sweep_last - taken <= longint'(n) + 8,
+             name, n, sweep_first - taken, sweep_last - taken, bound, cam_result - taken);
+    tb_check(sweep_last - taken <= longint'(bound),
              $sformatf("%s: last sweep write %0d cycles after the abort, over n + 8 = %0d", name,
-                       sweep_last - taken, n + 8));
+                       sweep_last - taken, bound));
+    tb_check(cam_result >= 0 && cam_result - taken <= longint'(bound),
+             $sformatf("%s: ABORTED RESULT %0d cycles after the abort, over n + 8 = %0d", name,
+                       cam_result - taken, bound));
     tb_check(cam_result > cam_port[cam_port.size()-1].cycle,
              $sformatf("%s: RESULT at %0d before the last sweep write at the macro at %0d", name,
                        cam_result, cam_port[cam_port.size()-1].cycle));
@@ -787,9 +800,7 @@ class cam_control_env extends tb_env;
         foreach (cam_ack_fall[i]) fell |= cam_ack_fall[i] >= sweep_first && cam_ack_fall[i] < sweep_last;
         tb_check(fell, $sformatf("%s: the acknowledge did not fall during the sweep (cycles %0d to %0d), falls at %p",
                                  name, sweep_first, sweep_last, cam_ack_fall));
-        $display("INFO: %s: %0d PAUSE and %0d RESUME sent during the sweep", name,
-                 cam_count_messages(SB_PAUSE, sweep_first, sweep_last),
-                 cam_count_messages(SB_RESUME, sweep_first, sweep_last));
+        cam_check_sweep_pause(name, taken, sweep_first, sweep_last);
       end
       // The hub may hold back a RUN_ABORT for a controller it already
       // aborted, but an ABORT after ABORT_COLLAR must still end the session
@@ -811,6 +822,31 @@ class cam_control_env extends tb_env;
     endcase
   endfunction
 
+  // The PAUSE and RESUME of the sweep reach the controller while it runs,
+  // early enough that a sweep obeying them would show a gap (PAUSE in cycle
+  // m holds issue from m + 4) or a late write (RESUME in m' issues in m' + 4)
+  function void cam_check_sweep_pause(string name, longint taken, longint first, longint last);
+    longint pause_at;
+    longint resume_at;
+    pause_at  = -1;
+    resume_at = -1;
+    foreach (cam_messages[i]) begin
+      if (cam_messages[i].cycle < first) continue;
+      if (cam_messages[i].kind == SB_PAUSE && pause_at < 0) pause_at = cam_messages[i].cycle;
+      if (cam_messages[i].kind == SB_RESUME && pause_at >= 0 && resume_at < 0)
+        resume_at = cam_messages[i].cycle;
+    end
+    $display("MEASURE: %s: sweep writes on the test bus in cycles %0d to %0d (+%0d to +%0d), PAUSE at the controller in cycle %0d (+%0d), RESUME in cycle %0d (+%0d)",
+             name, first, last, first - taken, last - taken, pause_at, pause_at - taken, resume_at,
+             resume_at - taken);
+    tb_check(pause_at >= first && pause_at + 4 <= last,
+             $sformatf("%s: no PAUSE between the first sweep write (%0d) and four cycles before the last (%0d), first PAUSE at %0d",
+                       name, first, last, pause_at));
+    tb_check(resume_at > pause_at && resume_at + 4 <= last,
+             $sformatf("%s: no RESUME after the PAUSE and at least four cycles before the last sweep write (%0d), first RESUME at %0d",
+                       name, last, resume_at));
+  endfunction
+
   // ==========================================================================
   // Macro content and faults
   // ==========================================================================
@@ -827,15 +863,26 @@ class cam_control_env extends tb_env;
     return count;
   endfunction
 
-  // Every entry of the macro model is invalid after the run, and the
-  // functional client then finds none with the words of CAM-ML
+  // Every entry of the macro model is invalid and holds the sweep's word
+  // after the run, and the functional client then finds none with the
+  // words of CAM-ML
   task cam_check_empty(string name, int unsigned gidx);
-    int unsigned count;
-    int unsigned checked;
-    int unsigned errors;
-    longint      limit;
+    tb_cam_pkg::cam_word_t word;
+    bit                    valid;
+    int unsigned           count;
+    int unsigned           checked;
+    int unsigned           errors;
+    int unsigned           other;
+    longint                limit;
     count = cam_valid_entries(gidx);
     tb_check(count == 0, $sformatf("%s: %0d valid entries left in the CAM after the run", name, count));
+    other = 0;
+    for (int e = 0; e < int'(cam_entries(gidx)); e++) begin
+      sb.collars[gidx].cam_mem.peek(e, word, valid);
+      other += word != tb_cam_pkg::cam_sweep_write(0, e, cam_width(gidx)).word;
+    end
+    tb_check(other == 0, $sformatf("%s: %0d entries hold a word other than the sweep's after the run",
+                                   name, other));
     checked              = client_cam_checked[gidx];
     errors               = client_cam_errors[gidx];
     client_traffic[gidx] = 1'b1;

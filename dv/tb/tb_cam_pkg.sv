@@ -592,6 +592,43 @@ package tb_cam_pkg;
   endfunction
 
   // ==========================================================================
+  // Invalidate sweep
+  // ==========================================================================
+
+  localparam int unsigned CAM_SWEEP_ELEMENT = 6;
+
+  // Write of one entry in the sweep after an abort in run `run`: the
+  // all-zero word (solid background, not inverted) with the valid bit clear
+  function automatic cam_op_t cam_sweep_write(int unsigned run, int unsigned entry,
+                                              int unsigned width);
+    cam_op_t op;
+    op.search  = 1'b0;
+    op.element = CAM_SWEEP_ELEMENT;
+    op.op      = 0;
+    op.run     = run;
+    op.bg      = BG_SOLID;
+    op.invert  = 1'b0;
+    op.addr    = entry;
+    op.word    = cam_background(2, width, 1'b0);
+    op.valid   = 1'b0;
+    op.mode    = CAM_ALL;
+    op.flip    = 1'b0;
+    return op;
+  endfunction
+
+  // Entries 0 to n - 1 in ascending order, one write a cycle
+  function automatic void cam_sweep_ops(int unsigned entries, int unsigned width, int unsigned run,
+                                        ref cam_op_t ops[$]);
+    ops.delete();
+    for (int unsigned e = 0; e < entries; e++) ops.push_back(cam_sweep_write(run, e, width));
+  endfunction
+
+  // Cycles from the abort taken to the ABORTED RESULT
+  function automatic int unsigned cam_sweep_bound(int unsigned entries);
+    return entries + 8;
+  endfunction
+
+  // ==========================================================================
   // Running CAM-ML on the model
   // ==========================================================================
 

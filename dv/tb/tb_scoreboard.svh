@@ -1919,9 +1919,11 @@ class scoreboard;
     end
   endfunction
 
-  // Invalidate sweep: entries 0 to n - 1, one write a cycle, valid clear.
-  // The word it stores is left free.
+  // Invalidate sweep: entries 0 to n - 1, one write a cycle, the all-zero
+  // word and the valid bit clear
   function void cam_sweep_op(collar_track track, sno_cam_req_t port, bit test_w);
+    cam_op_t     expected;
+    int unsigned run;
     int unsigned n;
     n = track.geo.depth;
     if (!test_w) begin
@@ -1933,9 +1935,13 @@ class scoreboard;
                                 port.entry, n));
       return;
     end
-    if (int'(port.entry) != int'(track.cam_swept) || port.valid !== 1'b0) begin
-      mismatch(track, $sformatf("invalidate sweep write of entry %0d valid %0d, expected entry %0d valid 0",
-                                port.entry, port.valid, track.cam_swept));
+    run      = track.cam_ops.issued != 0 ? track.cam_ops.list[track.cam_ops.issued-1].run : 0;
+    expected = cam_sweep_write(run, track.cam_swept, track.geo.width);
+    if (int'(port.entry) != int'(expected.addr) || port.word !== word_t'(expected.word) ||
+        port.valid !== expected.valid) begin
+      mismatch(track, $sformatf("invalidate sweep write of entry %0d word %h valid %0d, expected entry %0d word %h valid %0d",
+                                port.entry, port.word, port.valid, expected.addr, expected.word,
+                                expected.valid));
     end
     if (track.cam_swept == 0) track.cam_sweep_first = cycle;
     track.cam_sweep_last = cycle;
