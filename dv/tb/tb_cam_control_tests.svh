@@ -822,6 +822,11 @@ class cam_control_env extends tb_env;
     endcase
   endfunction
 
+  function string cam_cycle_string(longint at, longint taken);
+    if (at < 0) return "none";
+    return $sformatf("in cycle %0d (+%0d)", at, at - taken);
+  endfunction
+
   // The PAUSE and RESUME of the sweep reach the controller while it runs,
   // early enough that a sweep obeying them would show a gap (PAUSE in cycle
   // m holds issue from m + 4) or a late write (RESUME in m' issues in m' + 4)
@@ -836,9 +841,9 @@ class cam_control_env extends tb_env;
       if (cam_messages[i].kind == SB_RESUME && pause_at >= 0 && resume_at < 0)
         resume_at = cam_messages[i].cycle;
     end
-    $display("MEASURE: %s: sweep writes on the test bus in cycles %0d to %0d (+%0d to +%0d), PAUSE at the controller in cycle %0d (+%0d), RESUME in cycle %0d (+%0d)",
-             name, first, last, first - taken, last - taken, pause_at, pause_at - taken, resume_at,
-             resume_at - taken);
+    $display("MEASURE: %s: sweep writes on the test bus in cycles %0d to %0d (+%0d to +%0d), PAUSE at the controller %s, RESUME %s",
+             name, first, last, first - taken, last - taken, cam_cycle_string(pause_at, taken),
+             cam_cycle_string(resume_at, taken));
     tb_check(pause_at >= first && pause_at + 4 <= last,
              $sformatf("%s: no PAUSE between the first sweep write (%0d) and four cycles before the last (%0d), first PAUSE at %0d",
                        name, first, last, pause_at));
