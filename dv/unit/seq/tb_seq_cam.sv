@@ -454,8 +454,8 @@ module tb_seq_cam;
   int unsigned cover_full_runs;
 
   // The invalidate sweep: one idle cycle for the abort, then n writes of
-  // cam_valid 0 at entries 0 to n-1, one per cycle, with the word W of the
-  // interrupted run, then done. Hold, restart and a second abort are driven
+  // cam_valid 0 at entries 0 to n-1, one per cycle, with the all-zero word
+  // (solid, not inverted) and the pair of the interrupted run, then done. Hold, restart and a second abort are driven
   // through it when noise is asked for and must change nothing.
   task automatic check_sweep(int unsigned run, bit noise, string name);
     cam_item_t item;
@@ -470,6 +470,10 @@ module tb_seq_cam;
       end
       @(negedge clk);
       item = make_item(run, SWEEP_ELEMENT, 0, 1, 0, 0, CAM_ALL, i, 0, i);
+      item.op.desc.bg      = BG_SOLID;
+      item.op.desc.intra_k = 4'd0;
+      item.op.desc.invert  = 1'b0;
+      item.op.bg           = BG_SOLID;
       check_item(item, i, {name, " sweep"});
       if (!busy || !restore || done)
         fail($sformatf("%s: busy or restore low, or done, in the sweep", name));
