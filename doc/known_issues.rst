@@ -331,16 +331,18 @@ CAM proofs                          The CAM proofs run at 16 to 20 entries and 8
                                     sweep, is an assertion of sno_ctrl checked by the
                                     top_cam abort tests only. The sequencer's bound checker
                                     (sva_seq.sv) runs in the sequencer unit tests, not in the
-                                    top-level tests.
-Second abort and PAUSE in the sweep The hub passes no second RUN_ABORT or watchdog ABORT to a
+                                    top-level tests. The proof of the sweep covers its entry
+                                    order and valid bit, and its all-zero word is checked in
+                                    simulation only.
+Second abort in the sweep           The hub passes no second RUN_ABORT or watchdog ABORT to a
                                     controller that is already aborting, so the rule that the
                                     invalidate sweep ignores a second abort is reached at the
-                                    top level only for a RUN_ABORT after an ABORT_COLLAR. The
-                                    top_cam abort tests check that a quiesce acknowledge
-                                    lost during the sweep leaves the sweep without a gap, but
-                                    they print rather than check the PAUSE and RESUME
-                                    messages of that window. seq_cam_abort checks hold,
-                                    restart and a second abort during the sweep at the unit.
+                                    top level only for a RUN_ABORT after an ABORT_COLLAR.
+                                    seq_cam_abort checks hold, restart and a second abort
+                                    during the sweep at the unit. PAUSE and RESUME are
+                                    checked at the top level, where top_cam_abort and
+                                    top_cam_watchdog require both messages to reach the
+                                    controller inside the 48- and 128-entry sweeps.
 Search-line bridges in the split    CAM-ML catches every AND and OR bridge of adjacent search
 layout                              lines in the interleaved layout of the macro, which the
                                     fault measurement uses. The CAM core model also offers a
@@ -350,8 +352,4 @@ layout                              lines in the interleaved layout of the macro
                                     words hold the same value in their first and last bits
                                     (cam_model_check expects this one escape, and
                                     doc/fault_coverage.rst says so).
-Word of the invalidate sweep        The specification leaves the word of a sweep write free,
-                                    and the sequencer writes the word of the run. The tests
-                                    check the valid bit, the entry order and one write per
-                                    cycle only.
 =================================== ==========================================================

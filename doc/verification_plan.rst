@@ -566,16 +566,17 @@ CAM match-line test
 -------------------
 
 The CAM tests run on the sweep build ``SNO_CFG_CAM`` (CAM collars of 16 × 8
-at SL 1, 48 × 9 at SL 3 and 128 × 144 at SL 2 bes   ide a single-port, a
-dual-port and a ROM collar). The macro model of a    CAM collar is built on the
-CAM core model of dv/tb/tb_cam_pkg.sv, which lays    the search lines out
-interleaved and injects every fault classof sect    ion 18.5. The reference
-model lists the operations of CAM-ML and the expe   cted response word of
-every search, and the scoreboard checks each oper   ation at the macro port in
-order, each response word on the test busat S4+S    L, each record with its
-CAM flag, the RESULT fields and the unchanged rep   air table entry. Unit
-tests of the collar, sequencer, comparator and fu   se unit run CAM collars on
-their own benches.
+at SL 1, 48 × 9 at SL 3 and 128 × 144 at SL 2 beside a single-port, a
+dual-port and a ROM collar). The macro model of a CAM collar is built on the
+CAM core model of dv/tb/tb_cam_pkg.sv, which lays the search lines out
+interleaved and injects every fault class of section 18.5. The reference
+model lists the operations of CAM-ML, the writes of the invalidate sweep and
+the expected response word of every search. The scoreboard checks each
+operation at the macro port in order, each sweep write with the all-zero
+word and the valid bit clear, each response word on the test bus at S4+SL,
+each record with its CAM flag, the RESULT fields and the unchanged repair
+table entry. Unit tests of the collar, sequencer, comparator and fuse unit
+run CAM collars on their own benches.
 
 =================================== ==== ========== =============================================================
 Test                                Seed Start      Checks
@@ -588,7 +589,8 @@ collar_cam_rinit                    6    sno_collar The same tests from random s
 seq_cam                             1    X          CAM-ML streams on the three geometries against the algorithm
                                                     table and a CAM model, 20n + 4w + 4 operations with no gap
 seq_cam_abort                       2    X          Holds, restart and repeat settings, aborts at every phase with
-                                                    the invalidate sweep, transparent sessions
+                                                    the invalidate sweep and its all-zero word, transparent
+                                                    sessions
 seq_cam_rand                        3    sno_seq    60 random runs from random state
 cmp_cam                             1    X          Expected words of every pattern at the first and last entry,
                                                     wrong match lines, address, hit and multi-hit, records over
@@ -619,9 +621,15 @@ top_cam_fifo_overflow               1    X          A stuck search line: FAIL_CO
                                                     OVERFLOW_COUNT, the first records against the model
 top_cam_pause                       1    X          PAUSE and RESUME inside CAM-ML, issue stopped and resumed
 top_cam_abort                       1    X          RUN_ABORT in M1, M4 and M6: the invalidate sweep entry by
-                                                    entry within n + 8 cycles, then ABORTED, an empty CAM
+                                                    entry, one write a cycle at the macro and on the test bus,
+                                                    the all-zero word (bg SOLID, not inverted) with valid 0,
+                                                    the ABORTED RESULT within n + 8 cycles of the abort, every
+                                                    entry invalid and zero. In the 48- and 128-entry sweeps a
+                                                    PAUSE and a RESUME reach the controller at least four
+                                                    cycles before the last sweep write and change nothing
 top_cam_abort_collar                1    X          The same for ABORT_COLLAR
-top_cam_watchdog                    1    X          The same for the watchdog
+top_cam_watchdog                    1    X          The same for the watchdog, with a PAUSE and a RESUME in the
+                                                    128-entry sweep
 top_cam_quiesce_timeout             1    X          The same for a quiesce timeout
 top_cam_core_reset                  1    X          Core reset in M4 of the 48-entry CAM: no sweep, the next
                                                     session passes
