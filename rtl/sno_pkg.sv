@@ -230,6 +230,28 @@ package sno_pkg;
     return count;
   endfunction
 
+  // Port slots. sno_top numbers the macro ports of RAM and ROM collars and
+  // those of CAM collars apart, each kind in collar order, so that a collar
+  // has the port bits of its own kind only.
+  function automatic int unsigned cam_count(sno_cfg_t cfg);
+    return mask_count(cam_collars(cfg));
+  endfunction
+
+  function automatic int unsigned mem_count(sno_cfg_t cfg);
+    return int'(cfg.num_ctrl) * int'(cfg.collars_per_ctrl) - cam_count(cfg);
+  endfunction
+
+  // Slot of collar gidx among the collars of its own kind
+  function automatic int unsigned port_slot(sno_cfg_t cfg, int unsigned gidx);
+    logic [MAX_COLLARS-1:0] kind;
+    int unsigned            slot;
+    kind = cam_collars(cfg);
+    if (!kind[gidx]) kind = ~kind;
+    slot = 0;
+    for (int i = 0; i < int'(gidx); i++) slot += int'(kind[i]);
+    return slot;
+  endfunction
+
   // ==========================================================================
   // CAM response word
   // ==========================================================================
@@ -1142,6 +1164,38 @@ package sno_pkg;
     logic [MAX_SPARE_COLS-1:0][BIT_W-1:0] col_io;
   } sno_red_t;
 
+  // RAM and ROM macro port. A ROM collar drives en and addr of port a only.
+  typedef struct packed {
+    sno_mem_port_t a;
+    sno_mem_port_t b;
+    sno_red_t      red;
+  } sno_mem_req_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] rdata_a;
+    logic [DATA_W-1:0] rdata_b;
+  } sno_mem_rsp_t;
+
+  typedef struct packed {
+    logic              req;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
+    logic [DATA_W-1:0] bwe;
+  } sno_fn_port_t;
+
+  typedef struct packed {
+    sno_fn_port_t a;
+    sno_fn_port_t b;
+  } sno_fn_req_t;
+
+  typedef struct packed {
+    logic              gnt_a;
+    logic              gnt_b;
+    logic [DATA_W-1:0] rdata_a;
+    logic [DATA_W-1:0] rdata_b;
+  } sno_fn_rsp_t;
+
   // CAM macro: write port (entry, word, valid bit; whole-entry writes) and
   // search port (key). The same fields serve the functional request, where
   // we and se are the write and search requests.
@@ -1163,42 +1217,12 @@ package sno_pkg;
     logic                       multi;
   } sno_cam_rsp_t;
 
+  // Functional response of a CAM collar: grants and the macro's search outputs
   typedef struct packed {
-    sno_mem_port_t a;
-    sno_mem_port_t b;
-    sno_red_t      red;
-    sno_cam_req_t  cam;
-  } sno_mem_req_t;
-
-  typedef struct packed {
-    logic [DATA_W-1:0] rdata_a;
-    logic [DATA_W-1:0] rdata_b;
-    sno_cam_rsp_t      cam;
-  } sno_mem_rsp_t;
-
-  typedef struct packed {
-    logic              req;
-    logic              we;
-    logic [ADDR_W-1:0] addr;
-    logic [DATA_W-1:0] wdata;
-    logic [DATA_W-1:0] bwe;
-  } sno_fn_port_t;
-
-  // A CAM collar takes functional writes and searches on cam; gnt_a grants
-  // a write and gnt_b a search.
-  typedef struct packed {
-    sno_fn_port_t a;
-    sno_fn_port_t b;
-    sno_cam_req_t cam;
-  } sno_fn_req_t;
-
-  typedef struct packed {
-    logic              gnt_a;
-    logic              gnt_b;
-    logic [DATA_W-1:0] rdata_a;
-    logic [DATA_W-1:0] rdata_b;
-    sno_cam_rsp_t      cam;
-  } sno_fn_rsp_t;
+    logic         write_gnt;
+    logic         search_gnt;
+    sno_cam_rsp_t search;
+  } sno_cam_fn_rsp_t;
 
   // ==========================================================================
   // Test bus
