@@ -1,5 +1,4 @@
-+define+SNO_TOP_CFG=SNO_CFG_CAM
--f rtl/sno_top.f
+-f rtl/builds/sno_top_cam.f
 +incdir+dv/tb
 +incdir+dv/fault
 dv/tb/tb_apb_if.sv

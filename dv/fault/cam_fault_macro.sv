@@ -10,10 +10,10 @@ module cam_fault_macro
     parameter sno_cfg_t    CFG  = SNO_CFG_CAM,
     parameter int unsigned GIDX = 0
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  sno_mem_req_t req,
-    output sno_mem_rsp_t rsp
+    input  logic        clk,
+    input  logic        rst_n,
+    input  tb_mem_req_t req,
+    output tb_mem_rsp_t rsp
 );
 
   localparam bit IS_CAM = CFG.collar[GIDX].port_type == PORT_CAM;
@@ -46,7 +46,7 @@ module cam_fault_macro
   end
 
   // Pin rules of the two kinds, each reported once
-  bit [3:0] reported = '0;
+  bit [1:0] reported = '0;
 
   function automatic void pin_rule(int unsigned rule, bit broken, string text);
     if (!broken || reported[rule]) return;
@@ -56,12 +56,9 @@ module cam_fault_macro
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
-      pin_rule(0, IS_CAM && (req.a !== '0 || req.b !== '0 || req.red !== '0),
-               "is a CAM but drives its a, b or redundancy pins");
-      pin_rule(1, IS_CAM && $isunknown({req.cam.se, req.cam.we}),
+      pin_rule(0, IS_CAM && $isunknown({req.cam.se, req.cam.we}),
                "drives unknown CAM write or search enables");
-      pin_rule(2, !IS_CAM && req.cam !== '0, "is not a CAM but drives its CAM pins");
-      pin_rule(3, !IS_CAM && (req.a.en === 1'b1 || req.b.en === 1'b1),
+      pin_rule(1, !IS_CAM && (req.a.en === 1'b1 || req.b.en === 1'b1),
                "is in no session but sees an operation");
     end
   end

@@ -6,6 +6,7 @@ package cam_fault_pkg;
   import sno_pkg::*;
   import tb_cam_pkg::*;
 
+  `include "tb_ports.svh"
   `include "tb_reg_access.svh"
 
   // One CAM core and its expected CAM-ML per collar. The macro checks every

@@ -5,6 +5,7 @@
 package fault_pkg;
   import sno_pkg::*;
 
+  `include "tb_ports.svh"
   `include "tb_macro_model.svh"
   `include "tb_reg_access.svh"
   `include "fault_campaign.svh"

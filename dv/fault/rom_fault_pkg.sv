@@ -5,6 +5,7 @@
 package rom_fault_pkg;
   import sno_pkg::*;
 
+  `include "tb_ports.svh"
   `include "tb_reg_access.svh"
   `include "rom_fault_model.svh"
 

@@ -22,23 +22,32 @@ module tb_cam_fault;
   // Clocks, resets and pins
   // ==========================================================================
 
-  logic                 clk;
-  logic                 rst_n;
-  sno_otp_req_t         otp_req;
-  sno_otp_rsp_t         otp_rsp;
-  logic                 irq;
-  logic                 busy;
-  logic                 error;
-  logic                 repair_ready;
-  logic                 tdo;
-  logic                 tdo_en;
-  sno_fn_req_t  [N-1:0] fn_req;
-  sno_fn_rsp_t  [N-1:0] fn_rsp;
-  logic         [N-1:0] quiesce_req;
-  logic         [N-1:0] quiesce_ack;
-  sno_mem_req_t [N-1:0] mem_req;
-  sno_mem_rsp_t [N-1:0] mem_rsp;
-  longint               cycle;
+  localparam int unsigned NUM_MEM = mem_slots(CFG);
+  localparam int unsigned NUM_CAM = cam_slots(CFG);
+
+  logic                          clk;
+  logic                          rst_n;
+  sno_otp_req_t                  otp_req;
+  sno_otp_rsp_t                  otp_rsp;
+  logic                          irq;
+  logic                          busy;
+  logic                          error;
+  logic                          repair_ready;
+  logic                          tdo;
+  logic                          tdo_en;
+  sno_fn_req_t     [NUM_MEM-1:0] fn_req;
+  sno_fn_rsp_t     [NUM_MEM-1:0] fn_rsp;
+  logic            [      N-1:0] quiesce_req;
+  logic            [      N-1:0] quiesce_ack;
+  sno_mem_req_t    [NUM_MEM-1:0] mem_req;
+  sno_mem_rsp_t    [NUM_MEM-1:0] mem_rsp;
+  sno_cam_req_t    [NUM_CAM-1:0] cam_fn_req;
+  sno_cam_fn_rsp_t [NUM_CAM-1:0] cam_fn_rsp;
+  sno_cam_req_t    [NUM_CAM-1:0] cam_req;
+  sno_cam_rsp_t    [NUM_CAM-1:0] cam_rsp;
+  tb_mem_req_t     [      N-1:0] collar_req;
+  tb_mem_rsp_t     [      N-1:0] collar_rsp;
+  longint                        cycle;
 
   initial begin
     clk = 1'b0;
@@ -47,7 +56,8 @@ module tb_cam_fault;
 
   tb_apb_if apb (.clk(clk));
 
-  assign fn_req = '0;
+  assign fn_req     = '0;
+  assign cam_fn_req = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiesce_ack <= '0;
@@ -80,23 +90,38 @@ module tb_cam_fault;
       .busy_o        (busy),
       .error_o       (error),
       .repair_ready_o(repair_ready),
-      .fn_req_i      (fn_req),
-      .fn_rsp_o      (fn_rsp),
       .quiesce_req_o (quiesce_req),
       .quiesce_ack_i (quiesce_ack),
+      .cam_fn_req_i  (cam_fn_req),
+      .cam_fn_rsp_o  (cam_fn_rsp),
+      .cam_req_o     (cam_req),
+      .cam_rsp_i     (cam_rsp),
+      .fn_req_i      (fn_req),
+      .fn_rsp_o      (fn_rsp),
       .mem_req_o     (mem_req),
       .mem_rsp_i     (mem_rsp)
   );
 
+  // Slot ports onto the per-collar view
   for (genvar g = 0; g < N; g++) begin : g_collar
+    localparam int unsigned SLOT = slot_of(CFG, g);
+
+    if (cam_kind(CFG, g)) begin : g_cam
+      assign collar_req[g] = cam_req_view(cam_req[SLOT]);
+      assign cam_rsp[SLOT] = collar_rsp[g].cam;
+    end else begin : g_mem
+      assign collar_req[g] = mem_req_view(mem_req[SLOT]);
+      assign mem_rsp[SLOT] = mem_rsp_pins(collar_rsp[g]);
+    end
+
     cam_fault_macro #(
         .CFG (CFG),
         .GIDX(g)
     ) u_macro (
         .clk  (clk),
         .rst_n(rst_n),
-        .req  (mem_req[g]),
-        .rsp  (mem_rsp[g])
+        .req  (collar_req[g]),
+        .rsp  (collar_rsp[g])
     );
   end
 

@@ -23,23 +23,25 @@ module tb_rom_fault;
   // Clocks, resets and pins
   // ==========================================================================
 
-  logic                 clk;
-  logic                 rst_n;
-  sno_otp_req_t         otp_req;
-  sno_otp_rsp_t         otp_rsp;
-  logic                 irq;
-  logic                 busy;
-  logic                 error;
-  logic                 repair_ready;
-  logic                 tdo;
-  logic                 tdo_en;
-  sno_fn_req_t  [N-1:0] fn_req;
-  sno_fn_rsp_t  [N-1:0] fn_rsp;
-  logic         [N-1:0] quiesce_req;
-  logic         [N-1:0] quiesce_ack;
-  sno_mem_req_t [N-1:0] mem_req;
-  sno_mem_rsp_t [N-1:0] mem_rsp;
-  longint               cycle;
+  localparam int unsigned NUM_MEM = mem_slots(CFG);
+
+  logic                       clk;
+  logic                       rst_n;
+  sno_otp_req_t               otp_req;
+  sno_otp_rsp_t               otp_rsp;
+  logic                       irq;
+  logic                       busy;
+  logic                       error;
+  logic                       repair_ready;
+  logic                       tdo;
+  logic                       tdo_en;
+  sno_fn_req_t  [NUM_MEM-1:0] fn_req;
+  sno_fn_rsp_t  [NUM_MEM-1:0] fn_rsp;
+  logic         [      N-1:0] quiesce_req;
+  logic         [      N-1:0] quiesce_ack;
+  sno_mem_req_t [NUM_MEM-1:0] mem_req;
+  sno_mem_rsp_t [NUM_MEM-1:0] mem_rsp;
+  longint                     cycle;
 
   initial begin
     clk = 1'b0;
@@ -90,15 +92,22 @@ module tb_rom_fault;
   );
 
   for (genvar g = 0; g < N; g++) begin : g_collar
+    localparam int unsigned SLOT = slot_of(CFG, g);
+
     rom_fault_macro #(
         .CFG (CFG),
         .GIDX(g)
     ) u_macro (
         .clk  (clk),
         .rst_n(rst_n),
-        .req  (mem_req[g]),
-        .rsp  (mem_rsp[g])
+        .req  (mem_req[SLOT]),
+        .rsp  (mem_rsp[SLOT])
     );
+  end
+
+  // The bench models RAM and ROM macros only
+  if (cam_slots(CFG) != 0) begin : g_no_cam
+    $fatal(1, "the build has CAM collars, which this bench does not model");
   end
 
   tb_otp u_otp (

@@ -6,6 +6,7 @@ package sno_tb_pkg;
   import sno_pkg::*;
   import tb_cam_pkg::*;
 
+  `include "tb_ports.svh"
   `include "tb_macro_model.svh"
   `include "tb_march_model.svh"
   `include "tb_reg_access.svh"

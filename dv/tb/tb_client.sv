@@ -8,16 +8,16 @@ module tb_client
 #(
     parameter sno_cfg_t CFG = SNO_CFG_DEFAULT
 ) (
-    input  int unsigned  gidx,
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         repair_ready,
-    input  logic         owned,
-    output sno_fn_req_t  fn_req,
-    input  sno_fn_rsp_t  fn_rsp,
-    input  sno_mem_rsp_t mem_rsp,
-    input  logic         quiesce_req,
-    output logic         quiesce_ack
+    input  int unsigned gidx,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        repair_ready,
+    input  logic        owned,
+    output tb_fn_req_t  fn_req,
+    input  tb_fn_rsp_t  fn_rsp,
+    input  tb_mem_rsp_t mem_rsp,
+    input  logic        quiesce_req,
+    output logic        quiesce_ack
 );
 
   // The collar index is a port rather than a parameter, so that every
@@ -52,7 +52,7 @@ module tb_client
   bit    [3:0] rom_due;
   int unsigned rom_addr   [4];
   bit          direct_valid;
-  sno_fn_req_t direct_req;
+  tb_fn_req_t  direct_req;
 
   // CAM client: the entries it wrote since the last test run, and its
   // searches in flight with the outputs those entries give
@@ -239,8 +239,9 @@ module tb_client
   // CAM collars
   // ==========================================================================
 
-  // gnt_a takes a write and gnt_b a search, and a RAM request on a or b is
-  // never granted
+  // gnt_a takes a write and gnt_b a search. A RAM request on a or b has no
+  // pin on a CAM collar, and neither grant may come with it unless the write
+  // or search of its port was requested.
   function automatic void cam_grant_rules();
     bit cam_write;
     bit cam_search;
@@ -351,9 +352,9 @@ module tb_client
   endfunction
 
   // Writes to random entries, searches for a probe, a written word or a
-  // random key, and now and then a RAM request that must be refused
-  function automatic sno_fn_req_t cam_request();
-    sno_fn_req_t next;
+  // random key, and now and then a RAM request, which reaches no pin
+  function automatic tb_fn_req_t cam_request();
+    tb_fn_req_t next;
     int unsigned entry;
     next = '0;
     if ($urandom_range(2) == 0) begin
@@ -446,8 +447,8 @@ module tb_client
     return port;
   endfunction
 
-  function automatic sno_fn_req_t own_request();
-    sno_fn_req_t next;
+  function automatic tb_fn_req_t own_request();
+    tb_fn_req_t next;
     int unsigned addr;
     next = '0;
     case (own_mode)
@@ -557,7 +558,7 @@ module tb_client
 
   // Random traffic, only while running and not asked to quiesce
   always @(negedge clk) begin
-    sno_fn_req_t next;
+    tb_fn_req_t next;
     next = '0;
     if (rst_n && repair_ready && state == RUNNING && !quiesce_req && client_traffic[gidx] &&
         $urandom_range(1)) begin

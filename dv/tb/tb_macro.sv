@@ -9,14 +9,14 @@ module tb_macro
 #(
     parameter sno_cfg_t CFG = SNO_CFG_DEFAULT
 ) (
-    input  int unsigned  gidx,
-    input  logic         clk,
-    input  logic         repair_ready,
-    input  logic         owned,
-    input  sno_mem_req_t req,
-    output sno_mem_rsp_t rsp,
-    input  sno_fn_req_t  fn_req,
-    input  sno_fn_rsp_t  fn_rsp
+    input  int unsigned gidx,
+    input  logic        clk,
+    input  logic        repair_ready,
+    input  logic        owned,
+    input  tb_mem_req_t req,
+    output tb_mem_rsp_t rsp,
+    input  tb_fn_req_t  fn_req,
+    input  tb_fn_rsp_t  fn_rsp
 );
 
   // The collar index is a port rather than a parameter, so that every

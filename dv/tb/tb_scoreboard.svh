@@ -878,7 +878,7 @@ class scoreboard;
 
   // Called at every clk edge for a watched collar, with the functional
   // grants of the cycle so that test operations can be told apart
-  function void observe(int unsigned gidx, sno_mem_req_t req, bit fn_a, bit fn_b);
+  function void observe(int unsigned gidx, tb_mem_req_t req, bit fn_a, bit fn_b);
     collar_track track;
     exp_op_t     op;
     bit          test_a;
@@ -1282,7 +1282,7 @@ class scoreboard;
     return "";
   endfunction
 
-  function void observe_transparent(collar_track track, sno_mem_req_t req, bit test_a, bit test_b);
+  function void observe_transparent(collar_track track, tb_mem_req_t req, bit test_a, bit test_b);
     transp_track   tp;
     sno_mem_port_t port;
     bit            port_b;
@@ -1555,7 +1555,7 @@ class scoreboard;
   // A signature pass reads 0 to n - 1 and n - 1 to 0 on port a, one read a
   // cycle, and never writes. The model reads its own copy of the macro, so
   // the seen signature includes every planted fault.
-  function void observe_rom(collar_track track, sno_mem_req_t req, bit test_a, bit test_b);
+  function void observe_rom(collar_track track, tb_mem_req_t req, bit test_a, bit test_b);
     int unsigned n;
     int unsigned expected;
     word_t       data;
@@ -1800,7 +1800,7 @@ class scoreboard;
   // Test writes and searches of a CAM collar. Every operation of CAM-ML is
   // checked in order, each search gets its response word from the core
   // model, and a word that differs from the pattern makes one record.
-  function void observe_cam(collar_track track, sno_mem_req_t req, bit test_w, bit test_s);
+  function void observe_cam(collar_track track, tb_mem_req_t req, bit test_w, bit test_s);
     cam_step_t     op;
     cam_step_t     ahead;
     word_t       seen;

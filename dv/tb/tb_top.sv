@@ -38,6 +38,20 @@ module tb_top;
   // Design
   // ==========================================================================
 
+  localparam int unsigned NUM_MEM = mem_slots(CFG);
+  localparam int unsigned NUM_CAM = cam_slots(CFG);
+
+  sno_fn_req_t     [NUM_MEM-1:0] mem_fn_req;
+  sno_fn_rsp_t     [NUM_MEM-1:0] mem_fn_rsp;
+  sno_mem_req_t    [NUM_MEM-1:0] mem_req;
+  sno_mem_rsp_t    [NUM_MEM-1:0] mem_rsp;
+`ifdef SNO_CAM_PORTS
+  sno_cam_req_t    [NUM_CAM-1:0] cam_fn_req;
+  sno_cam_fn_rsp_t [NUM_CAM-1:0] cam_fn_rsp;
+  sno_cam_req_t    [NUM_CAM-1:0] cam_req;
+  sno_cam_rsp_t    [NUM_CAM-1:0] cam_rsp;
+`endif
+
 `ifdef SNO_TB_DUT
   `SNO_TB_DUT dut (
 `else
@@ -62,13 +76,40 @@ module tb_top;
       .busy_o        (top.busy),
       .error_o       (top.error),
       .repair_ready_o(top.repair_ready),
-      .fn_req_i      (top.fn_req),
-      .fn_rsp_o      (top.fn_rsp),
       .quiesce_req_o (top.quiesce_req),
       .quiesce_ack_i (top.quiesce_ack),
-      .mem_req_o     (top.mem_req),
-      .mem_rsp_i     (top.mem_rsp)
+`ifdef SNO_CAM_PORTS
+      .cam_fn_req_i  (cam_fn_req),
+      .cam_fn_rsp_o  (cam_fn_rsp),
+      .cam_req_o     (cam_req),
+      .cam_rsp_i     (cam_rsp),
+`endif
+      .fn_req_i      (mem_fn_req),
+      .fn_rsp_o      (mem_fn_rsp),
+      .mem_req_o     (mem_req),
+      .mem_rsp_i     (mem_rsp)
   );
+
+  // Slot ports onto the per-collar view
+  for (genvar g = 0; g < N; g++) begin : g_view
+    localparam int unsigned SLOT = slot_of(CFG, g);
+
+    if (cam_kind(CFG, g)) begin : g_cam
+`ifdef SNO_CAM_PORTS
+      assign cam_fn_req[SLOT] = top.fn_req[g].cam;
+      assign top.fn_rsp[g]    = cam_fn_rsp_view(cam_fn_rsp[SLOT]);
+      assign top.mem_req[g]   = cam_req_view(cam_req[SLOT]);
+      assign cam_rsp[SLOT]    = top.mem_rsp[g].cam;
+`else
+      $fatal(1, "collar %0d is a CAM, but SNO_CAM_PORTS is not defined", g);
+`endif
+    end else begin : g_mem
+      assign mem_fn_req[SLOT] = mem_fn_req_pins(top.fn_req[g]);
+      assign top.fn_rsp[g]    = mem_fn_rsp_view(mem_fn_rsp[SLOT]);
+      assign top.mem_req[g]   = mem_req_view(mem_req[SLOT]);
+      assign mem_rsp[SLOT]    = mem_rsp_pins(top.mem_rsp[g]);
+    end
+  end
 
 `ifndef SNO_TB_PORTS_ONLY
   assign top.ring_hop      = dut.ring_hop;
@@ -258,24 +299,10 @@ module tb_top;
     report_collars($sampled(owned_known) & $sampled(fn_grant_seen),
                    "functional grant while owned");
 
-  // CAM pins of the other collars stay at zero
-  logic [N-1:0] cam_pins_set;
-
-  for (genvar g = 0; g < N; g++) begin : g_cam_terms
-    if (CFG.collar[g].port_type == PORT_CAM) begin : g_cam
-      assign cam_pins_set[g] = 1'b0;
-    end else begin : g_other
-      assign cam_pins_set[g] = (top.mem_req[g].cam != '0 || top.fn_rsp[g].cam != '0) !== 1'b0;
-    end
-  end
-
-  a_cam_pins_idle :
-  assert property (@(posedge clk) disable iff (!top.rst_n) cam_pins_set == '0)
-  else report_collars($sampled(cam_pins_set), "CAM macro or functional pins set on a collar that is not a CAM");
-
-  // A CAM collar writes and searches only, drives nothing on the RAM pins,
-  // passes the search outputs to its client as they come and never grants
-  // a RAM request. Its test operations need the grant as on the RAM pins.
+  // A CAM collar passes the search outputs to its client as they come and
+  // never grants a RAM request. Its test operations need the grant as on the
+  // RAM pins. A RAM request of a CAM client stays in the view and has no pin,
+  // so a_no_ram_grant finds a write or search grant given without its request.
   for (genvar g = 0; g < N; g++) begin : g_cam_rules
     if (CFG.collar[g].port_type == PORT_CAM) begin : g_cam
       logic fn_write;
@@ -284,11 +311,6 @@ module tb_top;
       assign fn_write  = top.fn_req[g].cam.we && top.fn_rsp[g].gnt_a;
       assign fn_search = top.fn_req[g].cam.se && top.fn_rsp[g].gnt_b;
       assign test_op   = (top.mem_req[g].cam.we && !fn_write) || (top.mem_req[g].cam.se && !fn_search);
-
-      a_ram_pins_idle :
-      assert property (@(posedge clk) disable iff (!top.rst_n)
-          top.mem_req[g].a == '0 && top.mem_req[g].b == '0 && top.mem_req[g].red == '0)
-      else $error("collar %0d: CAM collar drives its a, b or redundancy pins", g);
 
       a_search_outputs :
       assert property (@(posedge clk) disable iff (!top.rst_n) top.fn_rsp[g].cam == top.mem_rsp[g].cam)

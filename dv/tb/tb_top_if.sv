@@ -22,12 +22,12 @@ interface tb_top_if (
   logic                 busy;
   logic                 error;
   logic                 repair_ready;
-  sno_fn_req_t  [N-1:0] fn_req;
-  sno_fn_rsp_t  [N-1:0] fn_rsp;
+  tb_fn_req_t   [N-1:0] fn_req;
+  tb_fn_rsp_t   [N-1:0] fn_rsp;
   logic         [N-1:0] quiesce_req;
   logic         [N-1:0] quiesce_ack;
-  sno_mem_req_t [N-1:0] mem_req;
-  sno_mem_rsp_t [N-1:0] mem_rsp;
+  tb_mem_req_t  [N-1:0] mem_req;
+  tb_mem_rsp_t  [N-1:0] mem_rsp;
   logic         [N-1:0] owned;
   longint               cycle;
 
