@@ -119,7 +119,8 @@ $(BUILD)/lint/rom_sig.ok: $(ROM_MANIFESTS) rtl/sno_rom_pkg.sv rtl/builds/rom_sig
 # must be stopped by the message of that rule. Rule 00 is a legal
 # configuration and must elaborate. Only slang runs them, because Verilator
 # stops at the first error and some broken fields fail a cast before the
-# check is reached.
+# check is reached. A case that places a CAM collar is read with
+# SNO_CAM_PORTS, which sno_top requires of every build with CAM collars.
 CFG_CASES    := $(basename $(notdir $(wildcard dv/tests/cases/cfg_*.sv)))
 
 lint: $(CFG_CASES:%=$(BUILD)/lint/%.cfg)
@@ -127,7 +128,8 @@ lint: $(CFG_CASES:%=$(BUILD)/lint/%.cfg)
 $(BUILD)/lint/cfg_%.cfg: dv/tests/cases/cfg_%.sv $(RTL_INPUTS)
 	@mkdir -p $(@D)
 	@rule=$$(( 10#$(firstword $(subst _, ,$*)) )); rc=0; \
-	slang -q --error-limit 0 --top cfg_$* -f rtl/sno_top.f -f $(MACRO_MODELS) $< > $@.log 2>&1 || rc=$$?; \
+	cam=$$(grep -qE 'cam_entry|PORT_CAM' $< && echo -DSNO_CAM_PORTS || true); \
+	slang -q --error-limit 0 $$cam --top cfg_$* -f rtl/sno_top.f -f $(MACRO_MODELS) $< > $@.log 2>&1 || rc=$$?; \
 	seen=$$(sed -nE 's/.*error: .*configuration rejected, rule ([0-9]+)$$/\1/p' $@.log | sort -u | xargs); \
 	if { [ $$rule -eq 0 ] && [ $$rc -eq 0 ] && [ -z "$$seen" ]; } || \
 	   { [ $$rule -ne 0 ] && [ $$rc -ne 0 ] && [ "$$seen" = "$$rule" ]; }; then \
@@ -448,7 +450,7 @@ endef
 # netlist that is not proved equal to the RTL.
 PNR_TOPS      := sno_top_small sno_hub
 PNR_CLOCKS    := clk_i tck_i
-PNR_SOURCES.sno_top_small := rtl/sno_top.f syn/sno_top_small.sv
+PNR_SOURCES.sno_top_small := syn/sno_top_small.f
 PNR_SOURCES.sno_hub       := rtl/sno_hub.f
 
 PNR_TARGETS   := $(addprefix pnr-,$(PNR_TOPS))

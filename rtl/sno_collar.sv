@@ -1,5 +1,5 @@
 // ============================================================================
-// sno_collar.sv : per-memory test and functional collar
+// sno_collar.sv : test and functional collar of a RAM or ROM
 // ============================================================================
 
 module sno_collar #(
@@ -41,18 +41,12 @@ module sno_collar #(
   localparam logic IS_2P = GEOM.port_type == PORT_2P;
   localparam logic IS_DP = GEOM.port_type == PORT_DP;
   localparam logic [MAX_COLLARS-1:0] ROM_MASK = rom_collars(CFG);
-  localparam logic [MAX_COLLARS-1:0] CAM_MASK = cam_collars(CFG);
   localparam logic IS_ROM = ROM_MASK[GIDX];
-  localparam logic IS_CAM = CAM_MASK[GIDX];
   localparam logic [DATA_W-1:0] WIDTH_MASK = {DATA_W{1'b1}} >> (DATA_W - WIDTH);
-  // A CAM search returns its response word in place of read data.
   localparam logic [DATA_W-1:0] READ_MASK = {DATA_W{1'b1}} >> (DATA_W - cmp_width(GEOM));
 
-  // Reads granted this many cycles ago or less still have data to come.
-  localparam logic [LATENCY-1:0] DRAIN_MASK = LATENCY'((1 << (LATENCY - 1)) - 1);
-
   // Port a of a two-port macro only reads and port b only writes. A ROM has
-  // port a only, and it never writes. A CAM takes neither.
+  // port a only, and it never writes.
   function automatic logic port_a_takes(logic write);
     return IS_SP || IS_DP || ((IS_2P || IS_ROM) && !write);
   endfunction
@@ -75,45 +69,41 @@ module sno_collar #(
   // Ownership
   // ==========================================================================
 
-  logic               own_here;
-  logic               own_gnt_q;
-  logic [LATENCY-1:0] fn_reads_q;
-  logic               drained;
-  logic               fn_blocked;
+  logic own_here;
+  logic own_gnt;
+  logic drained;
+  logic fn_blocked;
+  logic capture;
+  logic fn_read;
 
-  assign own_here   = tbus_req_i.own && (tbus_req_i.collar == COLLAR_W'(LOCAL));
-  assign drained    = (fn_reads_q & DRAIN_MASK) == '0;
-  assign fn_blocked = own_here || own_gnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      own_gnt_q <= 1'b0;
-    end else begin
-      own_gnt_q <= own_here && drained;
-    end
-  end
+  sno_collar_own #(
+      .LOCAL  (LOCAL),
+      .LATENCY(LATENCY)
+  ) u_own (
+      .clk_i     (clk_i),
+      .rst_n_i   (rst_n_i),
+      .own_i     (tbus_req_i.own),
+      .collar_i  (tbus_req_i.collar),
+      .fn_read_i (fn_read),
+      .own_here_o(own_here),
+      .own_gnt_o (own_gnt),
+      .drained_o (drained),
+      .blocked_o (fn_blocked),
+      .capture_o (capture)
+  );
 
   // ==========================================================================
   // Functional path
   // ==========================================================================
 
-  logic                       fn_gnt_a;
-  logic                       fn_gnt_b;
-  logic                       fn_read;
-  sno_mem_port_t              fn_port_a;
-  sno_mem_port_t              fn_port_b;
+  logic          fn_gnt_a;
+  logic          fn_gnt_b;
+  sno_mem_port_t fn_port_a;
+  sno_mem_port_t fn_port_b;
 
-  // CAM ports, tied low on other collars
-  logic                       cam_write_gnt;
-  logic                       cam_search_gnt;
-  logic                       cam_search;
-  logic          [DATA_W-1:0] cam_word;
-  sno_cam_rsp_t               cam_fn_rsp;
-
-  // A functional search drains as a read does.
   assign fn_gnt_a = fn_req_i.a.req && !fn_blocked && port_a_takes(fn_req_i.a.we);
   assign fn_gnt_b = fn_req_i.b.req && !fn_blocked && port_b_takes(fn_req_i.b.we);
-  assign fn_read  = (fn_gnt_a && !fn_req_i.a.we) || (fn_gnt_b && !fn_req_i.b.we) || cam_search_gnt;
+  assign fn_read  = (fn_gnt_a && !fn_req_i.a.we) || (fn_gnt_b && !fn_req_i.b.we);
 
   always_comb begin
     fn_port_a = '0;
@@ -136,22 +126,11 @@ module sno_collar #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      fn_reads_q <= '0;
-    end else begin
-      fn_reads_q <= LATENCY'({fn_reads_q, fn_read});
-    end
-  end
-
   always_comb begin
-    fn_rsp_o       = '0;
-    fn_rsp_o.gnt_a = fn_gnt_a || cam_write_gnt;
-    fn_rsp_o.gnt_b = fn_gnt_b || cam_search_gnt;
-    fn_rsp_o.cam   = cam_fn_rsp;
-    if (!IS_CAM) begin
-      fn_rsp_o.rdata_a = mem_rsp_i.rdata_a & WIDTH_MASK;
-    end
+    fn_rsp_o         = '0;
+    fn_rsp_o.gnt_a   = fn_gnt_a;
+    fn_rsp_o.gnt_b   = fn_gnt_b;
+    fn_rsp_o.rdata_a = mem_rsp_i.rdata_a & WIDTH_MASK;
     if (IS_DP) begin
       fn_rsp_o.rdata_b = mem_rsp_i.rdata_b & WIDTH_MASK;
     end
@@ -164,9 +143,6 @@ module sno_collar #(
   sno_tbus_op_t op_q;
   sno_tbus_op_t pair_q;
   logic         main_b_q;
-  logic         capture;
-
-  assign capture = own_here && own_gnt_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -282,40 +258,43 @@ module sno_collar #(
     end
   end
 
-  assign test_read   = IS_CAM ? cam_search : op_q.en && !op_q.we;
+  assign test_read   = op_q.en && !op_q.we;
   assign test_read_b = IS_DP && main_b_q;
 
   // ==========================================================================
   // Read data register (S4+RL)
   // ==========================================================================
 
-  logic [LATENCY-1:0] read_pipe_q;
   logic [LATENCY-1:0] read_b_pipe_q;
-  logic               rvalid_q;
-  logic [ DATA_W-1:0] rdata_q;
+  logic               rvalid;
+  logic [ DATA_W-1:0] rdata;
   logic               read_back;
+  logic               reads_in_flight;
   logic [ DATA_W-1:0] read_data;
 
-  assign read_back = read_pipe_q[LATENCY-1];
-  always_comb begin
-    if (IS_CAM) read_data = cam_word;
-    else if (read_b_pipe_q[LATENCY-1]) read_data = mem_rsp_i.rdata_b;
-    else read_data = mem_rsp_i.rdata_a;
-  end
+  assign read_data = read_b_pipe_q[LATENCY-1] ? mem_rsp_i.rdata_b : mem_rsp_i.rdata_a;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      read_pipe_q   <= '0;
       read_b_pipe_q <= '0;
-      rvalid_q      <= 1'b0;
-      rdata_q       <= '0;
     end else begin
-      read_pipe_q   <= LATENCY'({read_pipe_q, test_read});
       read_b_pipe_q <= LATENCY'({read_b_pipe_q, test_read_b});
-      rvalid_q      <= read_back;
-      rdata_q       <= read_back ? (read_data & READ_MASK) : '0;
     end
   end
+
+  sno_collar_rdata #(
+      .LATENCY  (LATENCY),
+      .READ_MASK(READ_MASK)
+  ) u_rdata (
+      .clk_i    (clk_i),
+      .rst_n_i  (rst_n_i),
+      .read_i   (test_read),
+      .data_i   (read_data),
+      .back_o   (read_back),
+      .pending_o(reads_in_flight),
+      .rvalid_o (rvalid),
+      .rdata_o  (rdata)
+  );
 
   // ==========================================================================
   // Origin register (S4+RL)
@@ -402,7 +381,7 @@ module sno_collar #(
     // Only en and addr of port a are driven. The write enable, data and
     // bit-write enables, port b and the redundancy pins are tied low, and a
     // write that reached this point would still be dropped.
-    assign read_port = own_gnt_q ? test_port_a : fn_port_a;
+    assign read_port = own_gnt ? test_port_a : fn_port_a;
     assign read_en   = read_port.en && !read_port.we;
 
     always_comb begin
@@ -416,56 +395,14 @@ module sno_collar #(
     assign chain_o = chain_i;
     assign update = '0;
     assign unused_rom = ^{test_port_b, fn_port_b, read_port.wdata, read_port.bwe, chain_shift_i,
-                          chain_update_i, chain_capture_i, repair_load, tbus_req_i.repair,
-                          fn_req_i.cam, mem_rsp_i.cam};
-
-    assign cam_write_gnt = 1'b0;
-    assign cam_search_gnt = 1'b0;
-    assign cam_search = 1'b0;
-    assign cam_word = '0;
-    assign cam_fn_rsp = '0;
-  end else if (IS_CAM) begin : g_cam
-    sno_cam_req_t cam_req;
-    logic         unused_cam;
-
-    sno_collar_cam #(
-        .GEOM(GEOM)
-    ) u_cam (
-        .clk_i          (clk_i),
-        .rst_n_i        (rst_n_i),
-        .own_gnt_i      (own_gnt_q),
-        .blocked_i      (fn_blocked),
-        .fn_req_i       (fn_req_i.cam),
-        .fn_write_gnt_o (cam_write_gnt),
-        .fn_search_gnt_o(cam_search_gnt),
-        .op_i           (op_q),
-        .op_data_i      (op_data),
-        .test_search_o  (cam_search),
-        .mem_req_o      (cam_req),
-        .mem_rsp_i      (mem_rsp_i.cam),
-        .rsp_word_o     (cam_word)
-    );
-
-    // Ports a and b, the redundancy pins and the repair register are not
-    // used. Pair operations and repair writes are dropped.
-    always_comb begin
-      mem_req_o     = '0;
-      mem_req_o.cam = cam_req;
-    end
-
-    assign cam_fn_rsp = mem_rsp_i.cam;
-    assign chain_o = chain_i;
-    assign update = '0;
-    assign unused_cam = ^{test_port_a, test_port_b, fn_port_a, fn_port_b, mem_rsp_i.rdata_a,
-                          mem_rsp_i.rdata_b, chain_shift_i, chain_update_i, chain_capture_i,
-                          repair_load, tbus_req_i.repair};
+                          chain_update_i, chain_capture_i, repair_load, tbus_req_i.repair};
   end else begin : g_ram
     sno_red_t red;
 
     always_comb begin
       mem_req_o     = '0;
-      mem_req_o.a   = own_gnt_q ? test_port_a : fn_port_a;
-      mem_req_o.b   = own_gnt_q ? test_port_b : fn_port_b;
+      mem_req_o.a   = own_gnt ? test_port_a : fn_port_a;
+      mem_req_o.b   = own_gnt ? test_port_b : fn_port_b;
       mem_req_o.red = red;
     end
 
@@ -484,15 +421,6 @@ module sno_collar #(
         .update_o       (update),
         .red_o          (red)
     );
-
-    logic unused_cam;
-
-    assign cam_write_gnt  = 1'b0;
-    assign cam_search_gnt = 1'b0;
-    assign cam_search     = 1'b0;
-    assign cam_word       = '0;
-    assign cam_fn_rsp     = '0;
-    assign unused_cam     = ^{fn_req_i.cam, mem_rsp_i.cam};
   end
 
   // ==========================================================================
@@ -501,9 +429,9 @@ module sno_collar #(
 
   always_comb begin
     tbus_rsp_o         = '0;
-    tbus_rsp_o.own_gnt = own_gnt_q;
-    tbus_rsp_o.rvalid  = rvalid_q;
-    tbus_rsp_o.rdata   = rdata_q;
+    tbus_rsp_o.own_gnt = own_gnt;
+    tbus_rsp_o.rvalid  = rvalid;
+    tbus_rsp_o.rdata   = rdata;
     tbus_rsp_o.repair  = capture ? update : '0;
   end
 
@@ -512,28 +440,26 @@ module sno_collar #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic reads_in_flight;
-
-  assign reads_in_flight = test_read || (read_pipe_q != '0) || rvalid_q;
-
   initial begin
     assert (GIDX < int'(CFG.num_ctrl) * int'(CFG.collars_per_ctrl))
     else $fatal(1, "sno_collar: GIDX %0d outside the build", GIDX);
+    assert (GEOM.port_type != PORT_CAM)
+    else $fatal(1, "sno_collar: collar %0d is a CAM, which sno_collar_cam serves", GIDX);
   end
 
   test_op_needs_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) (op_q.en || pair_q.en) |-> own_gnt_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) (op_q.en || pair_q.en) |-> own_gnt);
 
   no_functional_while_owned :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    (fn_rsp_o.gnt_a || fn_rsp_o.gnt_b) |-> !own_here && !own_gnt_q);
+    (fn_rsp_o.gnt_a || fn_rsp_o.gnt_b) |-> !own_here && !own_gnt);
 
   grant_after_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q |-> drained);
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt |-> drained);
 
   ungranted_stays_off :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    !own_gnt_q |-> (mem_req_o.a.en == fn_gnt_a) && (mem_req_o.b.en == fn_gnt_b));
+    !own_gnt |-> (mem_req_o.a.en == fn_gnt_a) && (mem_req_o.b.en == fn_gnt_b));
 
   if (IS_2P) begin : g_assert_2p
     port_a_never_writes :
@@ -559,47 +485,6 @@ module sno_collar #(
     assert property (@(posedge clk_i) disable iff (!rst_n_i)
       (fn_gnt_a |-> mem_req_o.a.bwe == (fn_req_i.a.bwe & WIDTH_MASK)) and
       (fn_gnt_b |-> mem_req_o.b.bwe == (fn_req_i.b.bwe & WIDTH_MASK)));
-  end
-
-  if (IS_CAM) begin : g_assert_cam
-    cam_macro_ports_only :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      mem_req_o.a == '0 && mem_req_o.b == '0 && mem_req_o.red == '0 &&
-      fn_rsp_o.rdata_a == '0 && fn_rsp_o.rdata_b == '0)
-    else $error("CAM collar drives port a, port b or a redundancy pin");
-
-    cam_functional_a_b_refused :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i) !fn_gnt_a && !fn_gnt_b);
-
-    cam_response_passes :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i) fn_rsp_o.cam == mem_rsp_i.cam);
-
-    // The controller sends a CAM collar writes and searches only. Anything
-    // else is dropped above, but it shows a controller fault.
-    cam_test_bus_ops_only :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      own_here |-> !tbus_req_i.pair.en && !tbus_req_i.repair_we &&
-                   !(tbus_req_i.op.en && tbus_req_i.op.desc.origin))
-    else $error("CAM collar named with a paired, origin or repair operation");
-
-    cam_write_from_bus :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q && mem_req_o.cam.we |->
-      $past(
-        capture && tbus_req_i.op.en && tbus_req_i.op.we
-    ));
-
-    cam_search_from_bus :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q && mem_req_o.cam.se |->
-      $past(
-        capture && tbus_req_i.op.en && !tbus_req_i.op.we
-    ));
-
-    cam_chain_passes_by :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i) chain_o == chain_i && update == '0);
-  end else begin : g_assert_not_cam
-    cam_port_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_n_i)
-      mem_req_o.cam == '0 && fn_rsp_o.cam == '0);
   end
 
   if (IS_ROM) begin : g_assert_rom
@@ -636,32 +521,32 @@ module sno_collar #(
 
   test_write_masked_a :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q && mem_req_o.a.en && mem_req_o.a.we |->
+    own_gnt && mem_req_o.a.en && mem_req_o.a.we |->
     mem_req_o.a.bwe == (main_b_q && IS_DP ? pair_enables : op_enables));
 
   test_write_masked_b :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q && mem_req_o.b.en && mem_req_o.b.we |->
+    own_gnt && mem_req_o.b.en && mem_req_o.b.we |->
     mem_req_o.b.bwe == ((op_q.en && op_q.we && !(IS_DP && !main_b_q)) ? op_enables : pair_enables));
 
   test_read_no_enables :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q |-> (mem_req_o.a.we || mem_req_o.a.bwe == '0) &&
+    own_gnt |-> (mem_req_o.a.we || mem_req_o.a.bwe == '0) &&
                   (mem_req_o.b.we || mem_req_o.b.bwe == '0));
 
   // Reads alone, as in a signature pass, never write the macro.
   no_write_without_bus_write :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt_q && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) own_gnt && $past(
       !(capture && ((tbus_req_i.op.en && tbus_req_i.op.we) || tbus_req_i.pair.en))
   ) |-> !mem_req_o.a.we && !mem_req_o.b.we && mem_req_o.a.bwe == '0 && mem_req_o.b.bwe == '0);
 
   repair_write_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    repair_load |-> own_gnt_q && drained && !fn_rsp_o.gnt_a && !fn_rsp_o.gnt_b);
+    repair_load |-> own_gnt && drained && !fn_rsp_o.gnt_a && !fn_rsp_o.gnt_b);
 
   quiet_when_not_named :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    !own_here && !own_gnt_q && !reads_in_flight |-> tbus_rsp_o == '0);
+    !own_here && !own_gnt && !reads_in_flight |-> tbus_rsp_o == '0);
 
   // Origin register
   logic          origin_bus_read;
@@ -676,21 +561,20 @@ module sno_collar #(
   assign op_write_port = op_write_on_b ? mem_req_o.b : mem_req_o.a;
   assign pair_write_port = pair_write_on_b ? mem_req_o.b : mem_req_o.a;
 
-  assign pair_write_applied = pair_q.en && !IS_SP && !IS_CAM &&
-      (IS_2P ? !(op_q.en && op_q.we) : pair_q.we);
+  assign pair_write_applied = pair_q.en && !IS_SP && (IS_2P ? !(op_q.en && op_q.we) : pair_q.we);
 
   assign origin_bus_read = capture && tbus_req_i.op.en && !tbus_req_i.op.we &&
-      tbus_req_i.op.desc.origin && !IS_CAM;
+      tbus_req_i.op.desc.origin;
 
   origin_write_data :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q && op_q.en && op_q.we && op_q.desc.origin && !IS_CAM |->
+    own_gnt && op_q.en && op_q.we && op_q.desc.origin |->
     op_write_port.en && op_write_port.we && op_write_port.addr == op_q.addr &&
     op_write_port.wdata == ((origin_q ^ op_data) & WIDTH_MASK) && op_write_port.bwe == WIDTH_MASK);
 
   pair_write_pattern :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    own_gnt_q && pair_write_applied |->
+    own_gnt && pair_write_applied |->
     pair_write_port.en && pair_write_port.we && pair_write_port.addr == pair_q.addr &&
     pair_write_port.wdata == (pair_data & WIDTH_MASK) && pair_write_port.bwe == pair_enables);
 

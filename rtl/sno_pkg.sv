@@ -243,8 +243,8 @@ package sno_pkg;
 
   // Slot of collar gidx among the collars of its own kind
   function automatic int unsigned port_slot(sno_cfg_t cfg, int unsigned gidx);
-    logic [MAX_COLLARS-1:0] kind;
-    int unsigned            slot;
+    logic        [MAX_COLLARS-1:0] kind;
+    int unsigned                   slot;
     kind = cam_collars(cfg);
     if (!kind[gidx]) kind = ~kind;
     slot = 0;

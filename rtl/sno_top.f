@@ -47,6 +47,8 @@ rtl/sno_ctrl_result.sv
 rtl/sno_ctrl_sig.sv
 rtl/sno_ctrl_run.sv
 rtl/sno_ctrl.sv
+rtl/sno_collar_own.sv
+rtl/sno_collar_rdata.sv
 rtl/sno_collar_repair.sv
 rtl/sno_collar_cam.sv
 rtl/sno_collar.sv

@@ -68,6 +68,18 @@ module sno_top
     $error("sno_top: configuration rejected, rule %0d", cfg_check(CFG));
   end
 
+  // The CAM port group is declared by a macro, because a port array cannot
+  // have zero elements.
+`ifdef SNO_CAM_PORTS
+  if (NUM_CAM == 0) begin : g_bad_cam_ports
+    $error("sno_top: SNO_CAM_PORTS is defined, but the configuration has no CAM collar");
+  end
+`else
+  if (NUM_CAM != 0) begin : g_bad_cam_ports
+    $error("sno_top: %0d CAM collars in the configuration need SNO_CAM_PORTS", NUM_CAM);
+  end
+`endif
+
   // ==========================================================================
   // Core reset
   // ==========================================================================
@@ -190,10 +202,29 @@ module sno_top
   // Collars
   // ==========================================================================
 
-  for (genvar collar = 0; collar < NUM_COLLARS; collar++) begin : g_collar
+  localparam logic [MAX_COLLARS-1:0] CAM_MASK = cam_collars(CFG);
+
+  // Collar at a port slot of one kind, the inverse of port_slot
+  function automatic int unsigned slot_collar(logic cam, int unsigned slot);
+    int unsigned seen;
+    int unsigned found;
+    seen  = 0;
+    found = 0;
+    for (int index = 0; index < int'(NUM_COLLARS); index++) begin
+      if (CAM_MASK[index] == cam) begin
+        if (seen == slot) found = index;
+        seen++;
+      end
+    end
+    return found;
+  endfunction
+
+  for (genvar slot = 0; slot < NUM_MEM; slot++) begin : g_collar
+    localparam int unsigned GIDX = slot_collar(1'b0, slot);
+
     sno_collar #(
         .CFG      (CFG),
-        .GIDX     (collar),
+        .GIDX     (GIDX),
         .fn_req_t (fn_req_t),
         .fn_rsp_t (fn_rsp_t),
         .mem_req_t(mem_req_t),
@@ -201,18 +232,49 @@ module sno_top
     ) u_collar (
         .clk_i          (clk_i),
         .rst_n_i        (rst_n),
-        .fn_req_i       (fn_req_i[collar]),
-        .fn_rsp_o       (fn_rsp_o[collar]),
-        .mem_req_o      (mem_req_o[collar]),
-        .mem_rsp_i      (mem_rsp_i[collar]),
-        .tbus_req_i     (tbus_req[collar/COLLARS_PER_CTRL]),
-        .tbus_rsp_o     (collar_rsp[collar]),
-        .chain_i        (chain[collar]),
-        .chain_o        (chain[collar+1]),
+        .fn_req_i       (fn_req_i[slot]),
+        .fn_rsp_o       (fn_rsp_o[slot]),
+        .mem_req_o      (mem_req_o[slot]),
+        .mem_rsp_i      (mem_rsp_i[slot]),
+        .tbus_req_i     (tbus_req[GIDX/COLLARS_PER_CTRL]),
+        .tbus_rsp_o     (collar_rsp[GIDX]),
+        .chain_i        (chain[GIDX]),
+        .chain_o        (chain[GIDX+1]),
         .chain_shift_i  (chain_shift),
         .chain_update_i (chain_update),
         .chain_capture_i(chain_capture)
     );
+  end
+
+`ifdef SNO_CAM_PORTS
+  for (genvar slot = 0; slot < NUM_CAM; slot++) begin : g_cam_collar
+    localparam int unsigned GIDX = slot_collar(1'b1, slot);
+
+    sno_collar_cam #(
+        .CFG      (CFG),
+        .GIDX     (GIDX),
+        .fn_req_t (cam_fn_req_t),
+        .fn_rsp_t (cam_fn_rsp_t),
+        .mem_req_t(cam_req_t),
+        .mem_rsp_t(cam_rsp_t)
+    ) u_collar (
+        .clk_i     (clk_i),
+        .rst_n_i   (rst_n),
+        .fn_req_i  (cam_fn_req_i[slot]),
+        .fn_rsp_o  (cam_fn_rsp_o[slot]),
+        .mem_req_o (cam_req_o[slot]),
+        .mem_rsp_i (cam_rsp_i[slot]),
+        .tbus_req_i(tbus_req[GIDX/COLLARS_PER_CTRL]),
+        .tbus_rsp_o(collar_rsp[GIDX])
+    );
+  end
+`endif
+
+  // A CAM collar has no repair register, so the chain passes it by.
+  for (genvar collar = 0; collar < NUM_COLLARS; collar++) begin : g_chain
+    if (CAM_MASK[collar]) begin : g_pass
+      assign chain[collar+1] = chain[collar];
+    end
   end
 
   // ==========================================================================
