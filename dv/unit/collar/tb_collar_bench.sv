@@ -175,13 +175,6 @@ module tb_collar_bench #(
     sno_fn_req_t request;
     request.a = fn_port_random(percent);
     request.b = fn_port_random(percent);
-    // CAM requests reach no other collar
-    request.cam.we    = 1'($urandom);
-    request.cam.entry = CAM_ADDR_W'($urandom);
-    request.cam.word  = random_word();
-    request.cam.valid = 1'($urandom);
-    request.cam.se    = 1'($urandom);
-    request.cam.key   = random_word();
     if (request.a.addr == request.b.addr)
       request.b.addr = ADDR_W'((int'(request.a.addr) + 1) % DEPTH);
     return request;
@@ -359,8 +352,6 @@ module tb_collar_bench #(
       fail($sformatf("redundancy pins %p, expected %p", mem_req.red, red_model));
     if (IS_ROM && tbus_rsp.repair !== '0)
       fail($sformatf("ROM collar answers repair %h", tbus_rsp.repair));
-    if (mem_req.cam !== '0 || fn_rsp.cam !== '0)
-      fail($sformatf("CAM port driven on a collar without a CAM: %p, %p", mem_req.cam, fn_rsp.cam));
 
     // Read data due now
     if (reads.size() != 0 && reads[0].due < cycle) fail("a read was never checked");

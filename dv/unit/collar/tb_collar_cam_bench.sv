@@ -27,35 +27,25 @@ module tb_collar_cam_bench #(
   // Collar and macro
   // ==========================================================================
 
-  sno_fn_req_t   fn_req;
-  sno_fn_rsp_t   fn_rsp;
-  sno_mem_req_t  mem_req;
-  sno_mem_rsp_t  mem_rsp;
-  sno_tbus_req_t tbus_req;
-  sno_tbus_rsp_t tbus_rsp;
-  logic          chain_in;
-  logic          chain_out;
-  logic          chain_shift;
-  logic          chain_update;
-  logic          chain_capture;
+  sno_cam_req_t    fn_req;
+  sno_cam_fn_rsp_t fn_rsp;
+  sno_cam_req_t    mem_req;
+  sno_cam_rsp_t    mem_rsp;
+  sno_tbus_req_t   tbus_req;
+  sno_tbus_rsp_t   tbus_rsp;
 
-  sno_collar #(
+  sno_collar_cam #(
       .CFG (CFG),
       .GIDX(GIDX)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_n_i        (rst_n),
-      .fn_req_i       (fn_req),
-      .fn_rsp_o       (fn_rsp),
-      .mem_req_o      (mem_req),
-      .mem_rsp_i      (mem_rsp),
-      .tbus_req_i     (tbus_req),
-      .tbus_rsp_o     (tbus_rsp),
-      .chain_i        (chain_in),
-      .chain_o        (chain_out),
-      .chain_shift_i  (chain_shift),
-      .chain_update_i (chain_update),
-      .chain_capture_i(chain_capture)
+      .clk_i     (clk),
+      .rst_n_i   (rst_n),
+      .fn_req_i  (fn_req),
+      .fn_rsp_o  (fn_rsp),
+      .mem_req_o (mem_req),
+      .mem_rsp_i (mem_rsp),
+      .tbus_req_i(tbus_req),
+      .tbus_rsp_o(tbus_rsp)
   );
 
   tb_collar_cam_macro #(
@@ -99,8 +89,6 @@ module tb_collar_cam_bench #(
   int           test_writes;
   int           fn_writes;
   int           drain_waits;
-  int           refused_ab;
-  int           chain_bits;
   int           hits_seen;
   int           multi_seen;
 
@@ -223,23 +211,15 @@ module tb_collar_cam_bench #(
     )) : '0);
   endfunction
 
-  function automatic sno_fn_req_t fn_random(int percent);
-    sno_fn_req_t request;
-    request.a.req     = $urandom_range(0, 99) < percent;
-    request.a.we      = 1'($urandom);
-    request.a.addr    = ADDR_W'($urandom);
-    request.a.wdata   = random_word();
-    request.a.bwe     = random_word();
-    request.b         = request.a;
-    request.b.req     = $urandom_range(0, 99) < percent;
-    request.b.we      = 1'($urandom);
-    request.cam.we    = $urandom_range(0, 99) < percent;
-    request.cam.entry = CAM_ADDR_W'($urandom_range(0, ENTRIES - 1));
+  function automatic sno_cam_req_t fn_random(int percent);
+    sno_cam_req_t request;
+    request.we    = $urandom_range(0, 99) < percent;
+    request.entry = CAM_ADDR_W'($urandom_range(0, ENTRIES - 1));
     // A few words repeat, so that several entries match one key.
-    request.cam.word  = ($urandom_range(0, 3) == 0) ? shadow_word[0] : random_word();
-    request.cam.valid = $urandom_range(0, 5) != 0;
-    request.cam.se    = $urandom_range(0, 99) < percent;
-    request.cam.key   = random_key();
+    request.word  = ($urandom_range(0, 3) == 0) ? shadow_word[0] : random_word();
+    request.valid = $urandom_range(0, 5) != 0;
+    request.se    = $urandom_range(0, 99) < percent;
+    request.key   = random_key();
     return request;
   endfunction
 
@@ -264,7 +244,7 @@ module tb_collar_cam_bench #(
   // One cycle: drive, settle, check, update the reference
   // ==========================================================================
 
-  task automatic step(input sno_fn_req_t fn_in, input sno_tbus_req_t tbus_in,
+  task automatic step(input sno_cam_req_t fn_in, input sno_tbus_req_t tbus_in,
                       input bit check_pattern = 1'b0);
     bit           own_here;
     bit           blocked;
@@ -275,25 +255,21 @@ module tb_collar_cam_bench #(
     search_t      search;
     word_t        word;
     @(negedge clk);
-    fn_req        = fn_in;
-    tbus_req      = tbus_in;
-    chain_in      = 1'($urandom);
-    chain_shift   = 1'($urandom);
-    chain_update  = 1'($urandom);
-    chain_capture = 1'($urandom);
+    fn_req   = fn_in;
+    tbus_req = tbus_in;
     #1;
 
     // Ownership and grants
     own_here   = tbus_in.own && tbus_in.collar == COLLAR_W'(LOCAL);
     blocked    = own_here || own_gnt_model;
-    gnt_write  = fn_in.cam.we && !blocked;
-    gnt_search = fn_in.cam.se && !blocked;
+    gnt_write  = fn_in.we && !blocked;
+    gnt_search = fn_in.se && !blocked;
     if (tbus_rsp.own_gnt !== own_gnt_model)
       fail($sformatf("own_gnt %b, expected %b", tbus_rsp.own_gnt, own_gnt_model));
-    if (fn_rsp.gnt_a !== gnt_write || fn_rsp.gnt_b !== gnt_search)
-      fail($sformatf("grants %b%b, expected %b%b", fn_rsp.gnt_a, fn_rsp.gnt_b, gnt_write, gnt_search
+    if (fn_rsp.write_gnt !== gnt_write || fn_rsp.search_gnt !== gnt_search)
+      fail($sformatf(
+           "grants %b%b, expected %b%b", fn_rsp.write_gnt, fn_rsp.search_gnt, gnt_write, gnt_search
            ));
-    if (!blocked) refused_ab += int'(fn_in.a.req) + int'(fn_in.b.req);
 
     // Macro port
     if (own_gnt_model) begin
@@ -302,22 +278,17 @@ module tb_collar_cam_bench #(
       port = '0;
       if (gnt_write) begin
         port.we    = 1'b1;
-        port.entry = fn_in.cam.entry;
-        port.word  = fn_in.cam.word & mask;
-        port.valid = fn_in.cam.valid;
+        port.entry = fn_in.entry;
+        port.word  = fn_in.word & mask;
+        port.valid = fn_in.valid;
       end
       if (gnt_search) begin
         port.se  = 1'b1;
-        port.key = fn_in.cam.key & mask;
+        port.key = fn_in.key & mask;
       end
     end
-    if (mem_req.cam !== port) fail($sformatf("CAM port %p, expected %p", mem_req.cam, port));
-    if (mem_req.a !== '0 || mem_req.b !== '0 || mem_req.red !== '0)
-      fail("port a, port b or the redundancy pins driven");
-    if (fn_rsp.cam !== mem_rsp.cam) fail("search outputs not passed to the functional port");
-    if (fn_rsp.rdata_a !== '0 || fn_rsp.rdata_b !== '0) fail("functional read data driven");
-    if (chain_out !== chain_in) fail($sformatf("chain out %b, chain in %b", chain_out, chain_in));
-    chain_bits += int'(chain_shift);
+    if (mem_req !== port) fail($sformatf("CAM port %p, expected %p", mem_req, port));
+    if (fn_rsp.search !== mem_rsp) fail("search outputs not passed to the functional port");
     if (tbus_rsp.repair !== '0) fail($sformatf("repair answered %h", tbus_rsp.repair));
 
     // Responses due now
@@ -347,9 +318,9 @@ module tb_collar_cam_bench #(
           multi_seen += int'(tbus_rsp.rdata[ENTRIES+ENTRY_BITS+1]);
         end else begin
           fn_searches_checked++;
-          if (rsp_word(fn_rsp.cam) !== search.word)
+          if (rsp_word(fn_rsp.search) !== search.word)
             fail($sformatf(
-                 "functional search gave %h, expected %h", rsp_word(fn_rsp.cam), search.word));
+                 "functional search gave %h, expected %h", rsp_word(fn_rsp.search), search.word));
         end
       end
       if (!test_due && (tbus_rsp.rvalid !== 1'b0 || tbus_rsp.rdata !== '0))
@@ -423,11 +394,11 @@ module tb_collar_cam_bench #(
   // wait for every one of them. Test operations sent before the grant must not
   // reach the macro.
   task automatic take_ownership();
-    int          start;
-    sno_fn_req_t request;
+    int           start;
+    sno_cam_req_t request;
     repeat (int'(LATENCY) + 1) begin
-      request        = fn_random(0);
-      request.cam.se = 1'b1;
+      request    = fn_random(0);
+      request.se = 1'b1;
       step(request, tbus_idle(1'b0, LOCAL));
     end
     start = cycle;
@@ -504,8 +475,6 @@ module tb_collar_cam_bench #(
     test_writes           = 0;
     fn_writes             = 0;
     drain_waits           = 0;
-    refused_ab            = 0;
-    chain_bits            = 0;
     hits_seen             = 0;
     multi_seen            = 0;
     foreach (shadow_word[e]) begin
@@ -515,20 +484,16 @@ module tb_collar_cam_bench #(
     end
     done_o        = 1'b0;
     errors_o      = 0;
-    fn_req        = '0;
-    tbus_req      = '0;
-    chain_in      = 1'b0;
-    chain_shift   = 1'b0;
-    chain_update  = 1'b0;
-    chain_capture = 1'b0;
+    fn_req   = '0;
+    tbus_req = '0;
     @(posedge rst_n);
 
     // The content is unknown until every entry has been written once.
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      sno_fn_req_t request;
-      request           = fn_random(0);
-      request.cam.we    = 1'b1;
-      request.cam.entry = CAM_ADDR_W'(e);
+      sno_cam_req_t request;
+      request       = fn_random(0);
+      request.we    = 1'b1;
+      request.entry = CAM_ADDR_W'(e);
       step(request, tbus_idle(1'b0, LOCAL));
     end
     functional(300, 60);
@@ -550,23 +515,22 @@ module tb_collar_cam_bench #(
     functional(100, 60);
 
     if (fn_searches_checked < 100 || test_searches_checked < 200 || fn_writes < 100 ||
-        (LATENCY > 1 && drain_waits == 0) || refused_ab < 100 || hits_seen < 50 ||
-        multi_seen < 10 || pattern_checks != 10 * int'(ENTRIES) + 4 * int'(WIDTH) + 4)
+        (LATENCY > 1 && drain_waits == 0) || hits_seen < 50 || multi_seen < 10 ||
+        pattern_checks != 10 * int'(ENTRIES) + 4 * int'(WIDTH) + 4)
       fail($sformatf(
-           "too little checked: %0d functional searches, %0d test searches, %0d functional writes, %0d drain waits, %0d refused a/b requests, %0d hits, %0d multi-hits, %0d pattern checks",
+           "too little checked: %0d functional searches, %0d test searches, %0d functional writes, %0d drain waits, %0d hits, %0d multi-hits, %0d pattern checks",
            fn_searches_checked,
            test_searches_checked,
            fn_writes,
            drain_waits,
-           refused_ab,
            hits_seen,
            multi_seen,
            pattern_checks
            ));
     $display(
-        "CAM collar %0d (%0d x %0d, SL %0d): %0d functional searches, %0d test searches, %0d pattern checks, %0d test writes, %0d functional writes, %0d drain cycles, %0d chain bits, %0d errors",
+        "CAM collar %0d (%0d x %0d, SL %0d): %0d functional searches, %0d test searches, %0d pattern checks, %0d test writes, %0d functional writes, %0d drain cycles, %0d errors",
         GIDX, ENTRIES, WIDTH, LATENCY, fn_searches_checked, test_searches_checked, pattern_checks,
-        test_writes, fn_writes, drain_waits, chain_bits, errors);
+        test_writes, fn_writes, drain_waits, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

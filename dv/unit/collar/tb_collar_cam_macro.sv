@@ -7,8 +7,8 @@ module tb_collar_cam_macro #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_n_i,
-    input  sno_pkg::sno_mem_req_t req_i,
-    output sno_pkg::sno_mem_rsp_t rsp_o
+    input  sno_pkg::sno_cam_req_t req_i,
+    output sno_pkg::sno_cam_rsp_t rsp_o
 );
 
   import sno_pkg::*;
@@ -75,11 +75,9 @@ module tb_collar_cam_macro #(
 
   always @(posedge clk_i) begin
     if (rst_n_i) begin
-      if (req_i.a != '0 || req_i.b != '0 || req_i.red != '0)
-        $error("CAM macro: port a, port b or redundancy pins driven");
-      if (req_i.cam.we && 32'(req_i.cam.entry) >= ENTRIES)
-        $error("CAM macro: write to entry %0d of %0d", req_i.cam.entry, ENTRIES);
-      if (((req_i.cam.word | req_i.cam.key) & ~stored_mask) != '0)
+      if (req_i.we && 32'(req_i.entry) >= ENTRIES)
+        $error("CAM macro: write to entry %0d of %0d", req_i.entry, ENTRIES);
+      if (((req_i.word | req_i.key) & ~stored_mask) != '0)
         $error("CAM macro: word or key bits above the width");
     end
   end
@@ -93,21 +91,17 @@ module tb_collar_cam_macro #(
       pipe[stage]       <= pipe[stage-1];
       pipe_valid[stage] <= pipe_valid[stage-1];
     end
-    pipe_valid[0] <= rst_n_i && req_i.cam.se;
-    pipe[0]       <= search(req_i.cam.key);
-    if (rst_n_i && req_i.cam.we && 32'(req_i.cam.entry) < ENTRIES) begin
-      words[int'(req_i.cam.entry)] <= req_i.cam.word & stored_mask;
-      valid[int'(req_i.cam.entry)] <= req_i.cam.valid;
+    pipe_valid[0] <= rst_n_i && req_i.se;
+    pipe[0]       <= search(req_i.key);
+    if (rst_n_i && req_i.we && 32'(req_i.entry) < ENTRIES) begin
+      words[int'(req_i.entry)] <= req_i.word & stored_mask;
+      valid[int'(req_i.entry)] <= req_i.valid;
     end
     noise_q <= noise();
   end
 
-  // The search outputs are undefined outside their cycle, and the CAM has no
-  // read port, so noise is driven there.
-  always_comb begin
-    rsp_o.cam     = pipe_valid[LATENCY-1] ? pipe[LATENCY-1] : noise_q;
-    rsp_o.rdata_a = {noise_q.match, noise_q.match[15:0]};
-    rsp_o.rdata_b = ~rsp_o.rdata_a;
-  end
+  // The search outputs are undefined outside their cycle, so noise is driven
+  // there.
+  assign rsp_o = pipe_valid[LATENCY-1] ? pipe[LATENCY-1] : noise_q;
 
 endmodule
