@@ -24,18 +24,19 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-gidx0: read_slang -D SYNTHESIS -G GIDX=0 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_repair.sv sno_collar_cam.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
-gidx1: read_slang -D SYNTHESIS -G GIDX=1 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_repair.sv sno_collar_cam.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
-gidx2: read_slang -D SYNTHESIS -G GIDX=2 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_repair.sv sno_collar_cam.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
-gidx3: read_slang -D SYNTHESIS -G GIDX=3 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_repair.sv sno_collar_cam.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
-gidx4: read_slang -D SYNTHESIS -G GIDX=4 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_repair.sv sno_collar_cam.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
+gidx0: read_slang -D SYNTHESIS -G GIDX=0 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_own.sv sno_collar_rdata.sv sno_collar_repair.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
+gidx1: read_slang -D SYNTHESIS -G GIDX=1 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_own.sv sno_collar_rdata.sv sno_collar_repair.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
+gidx2: read_slang -D SYNTHESIS -G GIDX=2 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_own.sv sno_collar_rdata.sv sno_collar_repair.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
+gidx3: read_slang -D SYNTHESIS -G GIDX=3 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_own.sv sno_collar_rdata.sv sno_collar_repair.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
+gidx4: read_slang -D SYNTHESIS -G GIDX=4 sno_rom_pkg.sv sno_pkg.sv sno_bg.sv sno_collar_own.sv sno_collar_rdata.sv sno_collar_repair.sv sno_collar.sv sno_fv_collar.sv --top sno_fv_collar
 prep -top sno_fv_collar
 
 [files]
 rtl/sno_rom_pkg.sv
 rtl/sno_pkg.sv
 rtl/sno_bg.sv
+rtl/sno_collar_own.sv
+rtl/sno_collar_rdata.sv
 rtl/sno_collar_repair.sv
-rtl/sno_collar_cam.sv
 rtl/sno_collar.sv
 dv/formal/sno_fv_collar.sv

@@ -7,13 +7,9 @@ module sno_fv_collar_cam #(
 ) (
     input logic                   clk_i,
     input logic                   rst_n_i,
-    input sno_pkg::sno_fn_req_t   fn_req_i,
-    input sno_pkg::sno_mem_rsp_t  mem_rsp_i,
-    input sno_pkg::sno_tbus_req_t tbus_req_i,
-    input logic                   chain_i,
-    input logic                   chain_shift_i,
-    input logic                   chain_update_i,
-    input logic                   chain_capture_i
+    input sno_pkg::sno_cam_req_t  fn_req_i,
+    input sno_pkg::sno_cam_rsp_t  mem_rsp_i,
+    input sno_pkg::sno_tbus_req_t tbus_req_i
 );
 
   import sno_pkg::*;
@@ -51,28 +47,22 @@ module sno_fv_collar_cam #(
   // Unit under proof
   // ==========================================================================
 
-  sno_fn_rsp_t   fn_rsp;
-  sno_mem_req_t  mem_req;
-  sno_tbus_rsp_t tbus_rsp;
-  logic          chain_out;
+  sno_cam_fn_rsp_t fn_rsp;
+  sno_cam_req_t    mem_req;
+  sno_tbus_rsp_t   tbus_rsp;
 
-  sno_collar #(
+  sno_collar_cam #(
       .CFG (CFG),
       .GIDX(GIDX)
   ) u_collar (
-      .clk_i          (clk_i),
-      .rst_n_i        (rst_n_i),
-      .fn_req_i       (fn_req_i),
-      .fn_rsp_o       (fn_rsp),
-      .mem_req_o      (mem_req),
-      .mem_rsp_i      (mem_rsp_i),
-      .tbus_req_i     (tbus_req_i),
-      .tbus_rsp_o     (tbus_rsp),
-      .chain_i        (chain_i),
-      .chain_o        (chain_out),
-      .chain_shift_i  (chain_shift_i),
-      .chain_update_i (chain_update_i),
-      .chain_capture_i(chain_capture_i)
+      .clk_i     (clk_i),
+      .rst_n_i   (rst_n_i),
+      .fn_req_i  (fn_req_i),
+      .fn_rsp_o  (fn_rsp),
+      .mem_req_o (mem_req),
+      .mem_rsp_i (mem_rsp_i),
+      .tbus_req_i(tbus_req_i),
+      .tbus_rsp_o(tbus_rsp)
   );
 
   // ==========================================================================
@@ -165,7 +155,7 @@ module sno_fv_collar_cam #(
       return_word_q <= '0;
     end else begin
       past_valid_q <= 1'b1;
-      search_age_q  <= fn_rsp.gnt_b ? AGE_W'(1) :
+      search_age_q  <= fn_rsp.search_gnt ? AGE_W'(1) :
                        (search_age_q == '1) ? search_age_q : search_age_q + 1'b1;
       wait_q <= (named && !own_gnt) ? wait_q + 1'b1 : '0;
       named_q <= named;
@@ -176,7 +166,7 @@ module sno_fv_collar_cam #(
           tbus_req_i.op.desc
       ) ^ (tbus_req_i.op.desc.cam_flip ? DATA_W'(1) << tbus_req_i.op.addr : '0)) & MASK;
       search_line_q <= {search_line_q[LATENCY:0], accepted_search};
-      return_word_q <= response_word(mem_rsp_i.cam);
+      return_word_q <= response_word(mem_rsp_i);
     end
   end
 
@@ -184,38 +174,32 @@ module sno_fv_collar_cam #(
   // Properties
   // ==========================================================================
 
-  // Writes and searches only
-  cam_ports_only :
-  assert property (@(posedge clk_i) !rst_n_i ||
-    (mem_req.a == '0 && mem_req.b == '0 && mem_req.red == '0));
-
   // Exclusive ownership
   test_op_needs_grant :
   assert property (@(posedge clk_i) !rst_n_i || own_gnt ||
-    (mem_req.cam.we == fn_rsp.gnt_a && mem_req.cam.se == fn_rsp.gnt_b));
+    (mem_req.we == fn_rsp.write_gnt && mem_req.se == fn_rsp.search_gnt));
 
   owned_op_was_accepted :
   assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !own_gnt ||
-    ((mem_req.cam.we == write_q) && (mem_req.cam.se == search_q)));
+    ((mem_req.we == write_q) && (mem_req.se == search_q)));
 
   no_functional_while_owned :
   assert property (@(posedge clk_i) !rst_n_i ||
-    !(named || own_gnt) || (!fn_rsp.gnt_a && !fn_rsp.gnt_b));
+    !(named || own_gnt) || (!fn_rsp.write_gnt && !fn_rsp.search_gnt));
 
   functional_granted_when_free :
   assert property (@(posedge clk_i) !rst_n_i || named || own_gnt ||
-    (fn_rsp.gnt_a == fn_req_i.cam.we && fn_rsp.gnt_b == fn_req_i.cam.se));
+    (fn_rsp.write_gnt == fn_req_i.we && fn_rsp.search_gnt == fn_req_i.se));
 
   functional_passes_through :
   assert property (@(posedge clk_i) !rst_n_i || own_gnt ||
-    ((!fn_rsp.gnt_a || (mem_req.cam.entry == fn_req_i.cam.entry &&
-                        mem_req.cam.word == (fn_req_i.cam.word & MASK) &&
-                        mem_req.cam.valid == fn_req_i.cam.valid)) &&
-     (!fn_rsp.gnt_b || mem_req.cam.key == (fn_req_i.cam.key & MASK))));
+    ((!fn_rsp.write_gnt || (mem_req.entry == fn_req_i.entry &&
+                        mem_req.word == (fn_req_i.word & MASK) &&
+                        mem_req.valid == fn_req_i.valid)) &&
+     (!fn_rsp.search_gnt || mem_req.key == (fn_req_i.key & MASK))));
 
   functional_response :
-  assert property (@(posedge clk_i) !rst_n_i ||
-    (fn_rsp.cam == mem_rsp_i.cam && fn_rsp.rdata_a == '0 && fn_rsp.rdata_b == '0));
+  assert property (@(posedge clk_i) !rst_n_i || fn_rsp.search == mem_rsp_i);
 
   grant_after_drain :
   assert property (@(posedge clk_i) !rst_n_i || !own_gnt || search_age_q > AGE_W'(LATENCY));
@@ -226,14 +210,13 @@ module sno_fv_collar_cam #(
   // Test operations one cycle after the bus
   test_write_content :
   assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !write_q ||
-    (mem_req.cam.entry == op_q.addr[CAM_ADDR_W-1:0] && mem_req.cam.valid == op_q.desc.cam_valid &&
-     mem_req.cam.word == data_pattern(
+    (mem_req.entry == op_q.addr[CAM_ADDR_W-1:0] && mem_req.valid == op_q.desc.cam_valid &&
+     mem_req.word == data_pattern(
       op_q.desc
   )));
 
   test_search_key :
-  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !search_q ||
-    mem_req.cam.key == key_q);
+  assert property (@(posedge clk_i) !rst_n_i || !past_valid_q || !search_q || mem_req.key == key_q);
 
   // Response word at S4+SL
   response_on_time :
@@ -244,8 +227,8 @@ module sno_fv_collar_cam #(
     tbus_rsp.rdata == (tbus_rsp.rvalid ? return_word_q : '0));
 
   // No repair register
-  chain_passes_by :
-  assert property (@(posedge clk_i) chain_out == chain_i && tbus_rsp.repair == '0);
+  no_repair_response :
+  assert property (@(posedge clk_i) tbus_rsp.repair == '0);
 
   // ==========================================================================
   // Reachability
@@ -254,13 +237,12 @@ module sno_fv_collar_cam #(
   always @(posedge clk_i) begin
     if (rst_n_i) begin
       cover_drain_wait : cover (wait_q == AGE_W'(LATENCY));
-      cover_test_write : cover (write_q && past_valid_q && mem_req.cam.valid);
+      cover_test_write : cover (write_q && past_valid_q && mem_req.valid);
       cover_flip_search : cover (search_q && past_valid_q && op_q.desc.cam_flip);
       cover_response : cover (tbus_rsp.rvalid && tbus_rsp.rdata[ENTRIES+ENTRY_BITS]);
       cover_origin_dropped :
-      cover (past_valid_q && own_gnt && named_q && op_q.en &&
-                                    op_q.desc.origin && mem_req.cam == '0);
-      cover_functional_both : cover (fn_rsp.gnt_a && fn_rsp.gnt_b);
+      cover (past_valid_q && own_gnt && named_q && op_q.en && op_q.desc.origin && mem_req == '0);
+      cover_functional_both : cover (fn_rsp.write_gnt && fn_rsp.search_gnt);
     end
   end
 
