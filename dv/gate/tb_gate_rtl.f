@@ -1,3 +1,2 @@
--f rtl/sno_top.f
-syn/sno_top_small.sv
+-f syn/sno_top_small.f
 -f dv/gate/tb_gate.f

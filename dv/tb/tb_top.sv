@@ -215,11 +215,14 @@ module tb_top;
 
 `ifndef SNO_TB_PORTS_ONLY
     // The whole update stage is forced, because not every simulator forces a
-    // bit of a variable. ROM and CAM collars have none.
+    // bit of a variable. ROM and CAM collars have none. RAM collars are
+    // placed by memory slot.
     if (!norepair_collars(CFG)[g]) begin : g_update
+      localparam int unsigned SLOT = slot_of(CFG, g);
+
       always @(top.update_flip_count) begin
-        if (top.update_flip[g]) force dut.g_collar[g].u_collar.g_ram.u_repair.update_q = top.update_flip_value[g];
-        else release dut.g_collar[g].u_collar.g_ram.u_repair.update_q;
+        if (top.update_flip[g]) force dut.g_collar[SLOT].u_collar.g_ram.u_repair.update_q = top.update_flip_value[g];
+        else release dut.g_collar[SLOT].u_collar.g_ram.u_repair.update_q;
       end
     end
 `endif
