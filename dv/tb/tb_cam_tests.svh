@@ -302,7 +302,7 @@ class test_cam_client extends cam_env;
     end
     for (int g = 0; g < N; g++) begin
       if (!sb.collars[g].cam) continue;
-      $display("INFO: collar %0d CAM client: %0d writes, %0d searches, %0d checked with %0d hits, %0d held off, %0d RAM requests refused, %0d errors",
+      $display("INFO: collar %0d CAM client: %0d writes, %0d searches, %0d checked with %0d hits, %0d held off, %0d RAM requests without a grant, %0d errors",
                g, client_cam_writes[g], client_cam_searches[g], client_cam_checked[g],
                client_cam_hits[g], client_cam_held[g], client_cam_refused[g], client_cam_errors[g]);
       tb_check(sb.collars[g].cam_runs_ended == 2,
