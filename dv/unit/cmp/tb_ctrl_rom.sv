@@ -51,6 +51,12 @@ module tb_ctrl_rom;
   sno_mem_req_t [NUM_COLLARS-1:0] mem_req;
   sno_mem_rsp_t [NUM_COLLARS-1:0] mem_rsp;
 
+  // The memory ports are indexed by collar, which holds while the build has
+  // no CAM collar.
+  if (cam_count(CFG) != 0) begin : g_bad_build
+    $error("tb_ctrl_rom: the ROM build has CAM collars, whose ports this bench does not drive");
+  end
+
   sno_top #(
       .CFG(CFG)
   ) u_top (
