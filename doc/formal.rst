@@ -231,20 +231,19 @@ spares_within_build          sno_bira       2/1, F = 4  bmc         pass   18   
 old_spares_kept              sno_bira       2/1, F = 4  bmc         pass   18        39
 failed_entry_unchanged       sno_bira       2/1, F = 4  bmc         pass   18        39
 status_in_entry              sno_bira       2/1, F = 4  bmc         pass   18        39
-cam_ports_only               sno_collar     3 CAMs      k-induction pass   \-        6
-test_op_needs_grant          sno_collar     3 CAMs      k-induction pass   \-        6
-owned_op_was_accepted        sno_collar     3 CAMs      k-induction pass   \-        6
-no_functional_while_owned    sno_collar     3 CAMs      k-induction pass   \-        6
-functional_granted_when_free sno_collar     3 CAMs      k-induction pass   \-        6
-functional_passes_through    sno_collar     3 CAMs      k-induction pass   \-        6
-functional_response          sno_collar     3 CAMs      k-induction pass   \-        6
-grant_after_drain            sno_collar     3 CAMs      k-induction pass   \-        6
-grant_within_latency         sno_collar     3 CAMs      k-induction pass   \-        6
-test_write_content           sno_collar     3 CAMs      k-induction pass   \-        6
-test_search_key              sno_collar     3 CAMs      k-induction pass   \-        6
-response_on_time             sno_collar     3 CAMs      k-induction pass   \-        6
-response_data                sno_collar     3 CAMs      k-induction pass   \-        6
-chain_passes_by              sno_collar     3 CAMs      k-induction pass   \-        6
+test_op_needs_grant          sno_collar_cam 3 CAMs      k-induction pass   \-        7
+owned_op_was_accepted        sno_collar_cam 3 CAMs      k-induction pass   \-        7
+no_functional_while_owned    sno_collar_cam 3 CAMs      k-induction pass   \-        7
+functional_granted_when_free sno_collar_cam 3 CAMs      k-induction pass   \-        7
+functional_passes_through    sno_collar_cam 3 CAMs      k-induction pass   \-        7
+functional_response          sno_collar_cam 3 CAMs      k-induction pass   \-        7
+grant_after_drain            sno_collar_cam 3 CAMs      k-induction pass   \-        7
+grant_within_latency         sno_collar_cam 3 CAMs      k-induction pass   \-        7
+test_write_content           sno_collar_cam 3 CAMs      k-induction pass   \-        7
+test_search_key              sno_collar_cam 3 CAMs      k-induction pass   \-        7
+response_on_time             sno_collar_cam 3 CAMs      k-induction pass   \-        7
+response_data                sno_collar_cam 3 CAMs      k-induction pass   \-        7
+no_repair_response           sno_collar_cam 3 CAMs      k-induction pass   \-        7
 cam_write_or_search          sno_seq        CAM 16 x 8  pdr         pass   \-        20
 cam_transparent_quiet        sno_seq        CAM 16 x 8  pdr         pass   \-        20
 cam_transparent_na           sno_seq        CAM 16 x 8  pdr         pass   \-        20
@@ -272,8 +271,8 @@ collar     dp_rl3_cover  pass   9
 collar     sp_rl1_cover  pass   7
 collar     sp_rl3_cover  pass   8
 collar     tp_rl2_cover  pass   8
-collar_cam cam_sl1_cover pass   6
-collar_cam cam_sl3_cover pass   7
+collar_cam cam_sl1_cover pass   5
+collar_cam cam_sl3_cover pass   4
 seq        cover         pass   107
 seq_cam    cover         pass   42
 net_node   cover         pass   3
@@ -322,10 +321,9 @@ cut_pass_issues_nothing     sno_seq        a_signature_cut_quiet
 record_at_read_stage        sno_cmp        record_at_read_stage
 compare_record_at_pass_end  sno_cmp        compare_record_at_pass_end
 signature_read_records_once sno_cmp        signature_read_records_once
-cam_ports_only              sno_collar     cam_macro_ports_only
-owned_op_was_accepted (CAM) sno_collar     cam_write_from_bus,
+owned_op_was_accepted (CAM) sno_collar_cam cam_write_from_bus,
                                            cam_search_from_bus
-test_op_needs_grant (CAM)   sno_collar_cam test_op_needs_grant
+test_op_needs_grant (CAM)   sno_collar_cam ungranted_stays_off
 cam_write_or_search         sno_seq        a_cam_write_or_search
 search_records_once         sno_cmp        cam_search_records_once
 search_record_fields        sno_cmp        cam_search_record_fields
@@ -467,11 +465,11 @@ proof tasks and the concurrent assertions are listed below.
 =========================== ========================= =============================================
 Rule                        Proof (task)              Simulation
 =========================== ========================= =============================================
-A CAM collar receives only  collar_cam (cam_sl1 to    sno_collar cam_macro_ports_only,
-writes and searches at its  cam_sl3): cam_ports_only, cam_write_from_bus, cam_search_from_bus,
-macro                       owned_op_was_accepted,    sno_collar_cam test_op_needs_grant,
-                            test_op_needs_grant.      sno_seq a_cam_write_or_search, and the
-                            seq_cam (bmc, prove):     CAM operation assertion of sno_ctrl
+A CAM collar receives only  collar_cam (cam_sl1 to    sno_collar_cam cam_write_from_bus,
+writes and searches at its  cam_sl3):                 cam_search_from_bus, ungranted_stays_off,
+macro                       owned_op_was_accepted,    sno_seq a_cam_write_or_search, and the
+                            test_op_needs_grant.      CAM operation assertion of sno_ctrl
+                            seq_cam (bmc, prove):
                             cam_write_or_search
 In a transparent session a  seq_cam (bmc, prove):     sva_seq cam_transparent_quiet_a,
 CAM collar receives no      cam_transparent_quiet,    cam_transparent_na_a,
@@ -531,11 +529,12 @@ Each assertion was shown to fail by planting one fault in a scratch copy of
 the RTL and running the tests and proof tasks named below. The copies were
 discarded afterwards.
 
+A CAM collar has no port a or b, so a fault that drives port a with its test
+operations can no longer be planted and has no row.
+
 ============================== ============================================ ==========================
 Fault                          Tests failed, by the assertion               Proof failed
 ============================== ============================================ ==========================
-CAM collar drives port a with  collar_cam (cam_macro_ports_only)            collar_cam cam_sl1,
-its test operations                                                         cam_ports_only
 CAM-ML run in a transparent    top_cam_transparent (cam_transparent_quiet), seq_cam bmc,
 session                        seq_cam and seq_cam_rand                     cam_transparent_quiet
                                (cam_transparent_quiet_a)

@@ -104,40 +104,62 @@ sno_top
 
 sno_top takes the type parameters ``apb_req_t``, ``apb_rsp_t``,
 ``fn_req_t``, ``fn_rsp_t``, ``mem_req_t``, ``mem_rsp_t``, ``otp_req_t`` and
-``otp_rsp_t``, which default to the sno_pkg structs of the same name. N is
-``num_ctrl × collars_per_ctrl``, and vector ports are packed arrays indexed
-by the global collar index. Its ports are listed below.
+``otp_rsp_t``, which default to the sno_pkg structs of the same name, and
+the CAM port types ``cam_fn_req_t`` and ``cam_req_t`` (default
+``sno_cam_req_t``), ``cam_fn_rsp_t`` (``sno_cam_fn_rsp_t``) and
+``cam_rsp_t`` (``sno_cam_rsp_t``).
 
-================= ===== =========== ==========================================
-Port              Dir   Type        Function
-================= ===== =========== ==========================================
-clk_i             in    1           Core clock
-rst_n_i           in    1           Core reset, active low, asynchronous
-tck_i             in    1           JTAG clock
-trst_n_i          in    1           JTAG reset, active low, asynchronous
-tms_i             in    1           JTAG mode select
-tdi_i             in    1           JTAG data in
-tdo_o             out   1           JTAG data out, changes on falling tck
-tdo_en_o          out   1           High in Shift-IR and Shift-DR
-apb_req_i         in    apb_req_t   APB4 request (psel, penable, pwrite,
-                                    paddr, pwdata, pstrb, pprot)
-apb_rsp_o         out   apb_rsp_t   APB4 response (pready, prdata, pslverr)
-otp_req_o         out   otp_req_t   OTP word request
-otp_rsp_i         in    otp_rsp_t   OTP word response
-por_run_i         in    1           Power-on run strap, sampled at reset exit
-irq_o             out   1           Interrupt, level, INT_STATUS & INT_ENABLE
-busy_o            out   1           A run is active
-error_o           out   1           An error bit of INT_STATUS is set
-repair_ready_o    out   1           Every collar holds its repair table
-                                    entry (AND of the REPAIR_HELD bits)
-fn_req_i          in    fn_req_t    Functional request per collar
-fn_rsp_o          out   fn_rsp_t    Functional grant and read data
-quiesce_req_o     out   N           Quiesce request per collar
-quiesce_ack_i     in    N           Quiesce acknowledge per collar
-mem_req_o         out   mem_req_t   Macro port per collar
-mem_rsp_i         in    mem_rsp_t   Macro read data and CAM search outputs
-                                    per collar
-================= ===== =========== ==========================================
+Each collar has the functional and macro ports of its own kind only. RAM
+and ROM collars take memory slots and CAM collars take CAM slots. Within
+each kind the slots are numbered from 0 in global collar order, and
+``sno_pkg::port_slot(CFG, i)`` gives the slot of collar i. N is
+``num_ctrl × collars_per_ctrl``, N_MEM is ``sno_pkg::mem_count(CFG)`` and
+N_CAM is ``sno_pkg::cam_count(CFG)``. Vector ports are packed arrays. The
+quiesce ports have N bits indexed by the global collar index, the memory
+ports N_MEM elements indexed by memory slot and the CAM ports N_CAM
+elements indexed by CAM slot. The ports are listed below.
+
+================= ===== ============ ==========================================
+Port              Dir   Type         Function
+================= ===== ============ ==========================================
+clk_i             in    1            Core clock
+rst_n_i           in    1            Core reset, active low, asynchronous
+tck_i             in    1            JTAG clock
+trst_n_i          in    1            JTAG reset, active low, asynchronous
+tms_i             in    1            JTAG mode select
+tdi_i             in    1            JTAG data in
+tdo_o             out   1            JTAG data out, changes on falling tck
+tdo_en_o          out   1            High in Shift-IR and Shift-DR
+apb_req_i         in    apb_req_t    APB4 request (psel, penable, pwrite,
+                                     paddr, pwdata, pstrb, pprot)
+apb_rsp_o         out   apb_rsp_t    APB4 response (pready, prdata, pslverr)
+otp_req_o         out   otp_req_t    OTP word request
+otp_rsp_i         in    otp_rsp_t    OTP word response
+por_run_i         in    1            Power-on run strap, sampled at reset exit
+irq_o             out   1            Interrupt, level, INT_STATUS & INT_ENABLE
+busy_o            out   1            A run is active
+error_o           out   1            An error bit of INT_STATUS is set
+repair_ready_o    out   1            Every collar holds its repair table
+                                     entry (AND of the REPAIR_HELD bits)
+quiesce_req_o     out   N            Quiesce request per collar
+quiesce_ack_i     in    N            Quiesce acknowledge per collar
+fn_req_i          in    fn_req_t     Functional request per memory slot
+fn_rsp_o          out   fn_rsp_t     Functional grant and read data per
+                                     memory slot
+mem_req_o         out   mem_req_t    Macro port per memory slot
+mem_rsp_i         in    mem_rsp_t    Macro read data per memory slot
+cam_fn_req_i      in    cam_fn_req_t CAM functional request per CAM slot
+cam_fn_rsp_o      out   cam_fn_rsp_t CAM functional grants and search outputs
+                                     per CAM slot
+cam_req_o         out   cam_req_t    CAM write and search port per CAM slot
+cam_rsp_i         in    cam_rsp_t    CAM search outputs per CAM slot
+================= ===== ============ ==========================================
+
+A port array cannot have zero elements, so the four CAM ports exist only
+when the macro ``SNO_CAM_PORTS`` is defined. It must be defined for every
+build whose configuration has a CAM collar and for no other. Otherwise
+elaboration stops with an error that names the macro. A build without CAM
+collars therefore has no CAM port bit at sno_top or in any collar.
 
 The nets of sno_top listed below may be observed by a testbench, and the
 ring nets, the chain nets and single bits of an update stage may be forced.
@@ -153,10 +175,10 @@ sb_up[c], sb_up_ready       Sideband controller c to hub
 tbus_req[c], tbus_rsp[c]    Test bus of controller c
 chain[0]                    Repair chain from the hub into collar 0
 chain[i+1], i < N           Repair chain out of collar i, chain[N] returns to
-                            the hub
-g_collar[i].u_collar        Update stage of collar i, CHAIN_W bits, layout of
-.g_ram.u_repair.update_q    ``sno_repair_t`` without the status field. A ROM
-                            collar has none
+                            the hub. A CAM collar passes it by in sno_top
+g_collar[s].u_collar        Update stage of the collar at memory slot s,
+.g_ram.u_repair.update_q    CHAIN_W bits, layout of ``sno_repair_t`` without
+                            the status field. A ROM collar has none
 =========================== ==================================================
 
 sno_hub
@@ -206,8 +228,8 @@ tbus_rsp_i          in    tbus_rsp_t      OR of the responses of its collars
 sno_collar
 ----------
 
-sno_collar takes ``CFG`` and its global index ``GIDX``. Its ports are
-listed below.
+sno_collar serves RAM and ROM collars. It takes ``CFG``, its global index
+``GIDX`` and the port types of sno_top. Its ports are listed below.
 
 =================== ===== =============== ======================================
 Port                Dir   Type            Function
@@ -2091,32 +2113,30 @@ from it. ``rom_collars`` and ``cam_collars`` give the two kinds alone.
 Macro and functional ports
 --------------------------
 
-The CAM macro has a write port and a search port. They are carried by the
-``cam`` fields of ``sno_mem_req_t`` and ``sno_mem_rsp_t``, which are sized
-by the package's maxima as the other fields are. The fields are listed
-below.
+The CAM macro has a write port and a search port. They are carried by
+``sno_cam_req_t`` and ``sno_cam_rsp_t`` on the CAM slot of the collar
+(``cam_req_o`` and ``cam_rsp_i`` of sno_top), which are sized by the
+package's maxima as the memory structs are. The fields are listed below.
 
 ========================= ====================================================
 Field                     Meaning
 ========================= ====================================================
-req.cam.we                Write entry ``entry`` in this cycle
-req.cam.entry             Entry index, 7 bits
-req.cam.word              Word to store, bits at and above w zero
-req.cam.valid             Valid bit to store. Writes are whole-entry writes
-req.cam.se                Search in this cycle
-req.cam.key               Key, bits at and above w zero
-rsp.cam.match             Match line e in bit e for e < n, SL cycles after
+cam_req.we                Write entry ``entry`` in this cycle
+cam_req.entry             Entry index, 7 bits
+cam_req.word              Word to store, bits at and above w zero
+cam_req.valid             Valid bit to store. Writes are whole-entry writes
+cam_req.se                Search in this cycle
+cam_req.key               Key, bits at and above w zero
+cam_rsp.match             Match line e in bit e for e < n, SL cycles after
                           the search
-rsp.cam.addr              Lowest matching entry, zero without a hit
-rsp.cam.hit               At least one match line is high
-rsp.cam.multi             Two or more match lines are high
+cam_rsp.addr              Lowest matching entry, zero without a hit
+cam_rsp.hit               At least one match line is high
+cam_rsp.multi             Two or more match lines are high
 ========================= ====================================================
 
 A search sees every write of an earlier cycle. A write and a search in the
 same cycle are allowed and the search sees the old content. The search
-outputs are undefined in cycles other than SL cycles after a search. A CAM
-collar holds ``a``, ``b`` and ``red`` of its macro port at zero. Every other
-collar holds ``cam`` at zero and ignores ``rsp.cam``.
+outputs are undefined in cycles other than SL cycles after a search.
 
 Each key bit b drives a true search line (key bit) and a complement search
 line (its inverse). The lines are laid out interleaved: true 0,
@@ -2125,24 +2145,42 @@ discharges its match line when d is 0 and the true line is high, or when d
 is 1 and the complement line is high. The macro model of the testbench and
 its fault list use this layout.
 
-A functional client reaches both ports through the ``cam`` field of
-``sno_fn_req_t`` with request and grant, as section 9.3 says for a RAM. The
-uses are listed below.
+A functional client reaches both ports through ``sno_cam_req_t`` on the
+CAM slot (``cam_fn_req_i``), with request and grant as section 9.3 says for
+a RAM. It gets the grants and the search outputs in ``sno_cam_fn_rsp_t``
+(``cam_fn_rsp_o``). The uses are listed below.
 
-=================== ===========================================================
-Field               Use
-=================== ===========================================================
-fn_req.cam.we       Write request, granted by fn_rsp.gnt_a in the same cycle
-fn_req.cam.se       Search request, granted by fn_rsp.gnt_b in the same cycle
-fn_req.cam (rest)   Passed to the macro when granted
-fn_rsp.cam          The macro's search outputs, with no added latency
-fn_req.a, fn_req.b  Never granted and never reach the macro
-=================== ===========================================================
+===================== ===========================================================
+Field                 Use
+===================== ===========================================================
+cam_fn_req.we         Write request, granted by write_gnt in the same cycle
+cam_fn_req.se         Search request, granted by search_gnt in the same cycle
+cam_fn_req (rest)     Passed to the macro when granted
+cam_fn_rsp.search     The macro's search outputs (``sno_cam_rsp_t``), with no
+                      added latency
+===================== ===========================================================
 
 Grants stop while a controller owns the collar, and ownership is granted
-once the searches in flight have returned, as for reads (section 9.1). A CAM
-collar has no repair register, so chain_o is chain_i, the chain strobes are
-ignored, ``tbus_rsp.repair`` is zero and a ``repair_we`` is dropped.
+once the searches in flight have returned, as for reads (section 9.1).
+
+sno_collar_cam serves CAM collars. It takes ``CFG``, its global index
+``GIDX`` and the CAM port types of sno_top. Its ports are listed below.
+
+=================== ===== =============== ======================================
+Port                Dir   Type            Function
+=================== ===== =============== ======================================
+clk_i, rst_n_i      in    1               Core clock and reset
+fn_req_i            in    cam_fn_req_t    Functional write and search request
+fn_rsp_o            out   cam_fn_rsp_t    Grants and search outputs
+mem_req_o           out   cam_req_t       Macro write and search port
+mem_rsp_i           in    cam_rsp_t       Macro search outputs
+tbus_req_i          in    tbus_req_t      Test bus from its controller
+tbus_rsp_o          out   tbus_rsp_t      Zero unless this collar answers
+=================== ===== =============== ======================================
+
+A CAM collar has no repair register and no chain ports. sno_top connects
+chain[i+1] to chain[i] for a CAM collar i, ``tbus_rsp.repair`` is zero and
+a ``repair_we`` is dropped.
 
 Test bus
 --------
@@ -2342,8 +2380,9 @@ Builds with CAM collars
 -----------------------
 
 The default build has no CAM collar. The sweep build ``SNO_CFG_CAM``
-(rtl/builds/sno_top_cam.f) places CAM collars beside RAM and ROM collars,
-and make lint, make elab, make test and make synth run it. It has 2
+(rtl/builds/sno_top_cam.f, which defines ``SNO_CAM_PORTS``) places CAM
+collars beside RAM and ROM collars, and make lint, make elab, make test and
+make synth run it. It has 2
 controllers of 3 collars, 2 spare rows, 1 spare column, F = 4 and one
 repeater stage per link, and M is 144. Its collars are listed below.
 
@@ -2364,6 +2403,7 @@ constant comes from rtl/builds/sno_top_cam.roms.
 The reduced build for layout and gate-level simulation (``SNO_CFG_SMALL``)
 has a CAM of 64 entries of 32 bits at SL 2 as its fourth collar
 (``cam_entry(64, 32, 2, 2)``), so synthesis, layout and the gate-level run
-cover a CAM collar. The CAM is narrower than the widest collar of the build,
+cover a CAM collar. Its source list syn/sno_top_small.f defines
+``SNO_CAM_PORTS`` ahead of the RTL. The CAM is narrower than the widest collar of the build,
 so M and the ROM constant of its third collar are those of the build with
 three collars.
