@@ -24,9 +24,11 @@ set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
 # The same file constrains the hub when it is laid out alone, so ports that
 # only one of the two has are looked up with -quiet.
 set core_inputs  [get_ports -quiet {apb_req_i* otp_rsp_i* por_run_i fn_req_i* quiesce_ack_i* \
-                                    mem_rsp_i* sb_down_ready_i* sb_up_i* chain_i}]
+                                    mem_rsp_i* cam_fn_req_i* cam_rsp_i* sb_down_ready_i* sb_up_i* \
+                                    chain_i}]
 set core_outputs [get_ports -quiet {apb_rsp_o* otp_req_o* irq_o busy_o error_o repair_ready_o \
-                                    fn_rsp_o* quiesce_req_o* mem_req_o* ring_o* sb_down_o* \
+                                    fn_rsp_o* quiesce_req_o* mem_req_o* cam_fn_rsp_o* cam_req_o* \
+                                    ring_o* sb_down_o* \
                                     sb_up_ready_o* chain_o chain_shift_o chain_update_o}]
 
 set_input_delay  -clock clk -max [expr 0.30 * $core_period] $core_inputs
