@@ -302,8 +302,16 @@ class test_sig_fifo_fill extends sig_edge_env;
     apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
     mark_dones();
     apb_regs.write(hub(HUB_RUN_START), 32'h4);
+
+    // Poll the model at the falling edge instead of a wait on fail_total(),
+    // because Verilator calls a function in a wait condition once, before the
+    // wait, and then sees no new record. The falling edge also keeps the poll
+    // clear of the monitor, which adds records at the rising edge.
     limit = vif.cycle + 40000;
-    wait (sb.fail_total(2) >= 16 || vif.cycle > limit);
+    while (sb.fail_total(2) < 16 && vif.cycle <= limit) @(negedge vif.clk);
+    tb_check(sb.fail_total(2) >= 16,
+             $sformatf("%0d records due 40000 cycles after RUN_START", sb.fail_total(2)));
+    $display("INFO: FIFO fill: %0d records due in cycle %0d", sb.fail_total(2), vif.cycle);
     wait_cycles(16);
     for (int i = 0; i < int'(popped); i++) pop_against(2, i, "pop during the run");
     tb_check(sb.fail_total(2) < FIFO_DEPTH,
