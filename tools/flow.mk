@@ -91,9 +91,10 @@ SYNTH_RUN          = gatesyn tools/synth.tcl top=$(2) sources="$(1)" sdc=$(3) \
 SYNTH_CELL_PATHS   = python3 tools/cells_rpt.py $(1)
 
 # Messages listed after a run: latches, loops, undriven nets, constraints not
-# read and registers or ports without timing. The second set fails the run.
+# read and registers or ports without timing. The second set fails the run,
+# ports without delays (SDC-006) included.
 SYNTH_FINDING     := \[(SV-22[67]|WIR-00[134]|SDC-00[236])\]
-SYNTH_FAULT       := \[(SV-22[67]|WIR-003|SDC-00[23])\]
+SYNTH_FAULT       := \[(SV-22[67]|WIR-003|SDC-00[236])\]
 
 # ============================================================================
 # Layout and equivalence
