@@ -58,48 +58,62 @@ it cannot read, on a latch or combinational loop, and on a constraint that
 was not applied. The tools and their settings are described in
 ``tools/README.rst``.
 
-The figures of the last ``make synth`` run, on the RTL of release 1.3, are
-given below. With ``SYNTH_THREADS=3`` on a shared machine of eight cores,
-the three builds took 114 s, 22 s and 30 s, and the second run of the
-default build for the cells per unit (section 2.1) took 131 s, so the
-target took 299 s in all.
+The figures of the last ``make synth`` run, on the RTL with collar ports
+of their own macro kind, are given below. With ``SYNTH_THREADS=4`` on a
+shared machine of eight cores, the three builds took 86 s, 20 s and 21 s,
+and the second run of the default build for the cells per unit (section
+2.1) took 77 s.
 
 ================================  ==============  ===============  ===============
 Figure                            ``sno_top``     ``sno_top_rom``  ``sno_top_cam``
 ================================  ==============  ===============  ===============
-Cells                             388,437         87,838           88,537
-Registers                         68,160          19,746           19,872
-Cell area, macros included        54,720 um2      13,306 um2       13,497 um2
+Cells                             360,665         85,327           84,371
+Registers                         68,156          19,746           19,872
+Cell area, macros included        52,673 um2      13,129 um2       13,183 um2
 Register file macros              4 (917 um2)     0                0
-Worst setup slack, clk            +407 ps         +647 ps          +613 ps
+Worst setup slack, clk            +407 ps         +413 ps          +708 ps
 Worst setup slack, tck            +3,901 ps       +3,903 ps        +3,903 ps
-Layout estimate, clk              +7 ps           +727 ps          +438 ps
+Layout estimate, clk              +151 ps         +553 ps          +357 ps
 Latch, loop or undriven warnings  none            none             none
 Unconstrained ports or flops      none            none             none
 ================================  ==============  ===============  ===============
 
-The release 1.2 figures of the same target are listed below with the change
+The release 1.3 figures of the same target are listed below with the change
 to the present RTL.
 
 ==========================  ===============  ============  ========
-Figure                      Build            Release 1.2   Change
+Figure                      Build            Release 1.3   Change
 ==========================  ===============  ============  ========
-Cells                       ``sno_top``      360,130       +28,307
-Worst setup slack, clk      ``sno_top``      +339 ps       +68 ps
-Layout estimate, clk        ``sno_top``      +207 ps       -200 ps
-Cells                       ``sno_top_rom``  85,375        +2,463
-Worst setup slack, clk      ``sno_top_rom``  +466 ps       +181 ps
-Layout estimate, clk        ``sno_top_rom``  +637 ps       +90 ps
+Cells                       ``sno_top``      388,437       -27,772
+Worst setup slack, clk      ``sno_top``      +407 ps       0 ps
+Layout estimate, clk        ``sno_top``      +7 ps         +144 ps
+Cells                       ``sno_top_rom``  87,838        -2,511
+Worst setup slack, clk      ``sno_top_rom``  +647 ps       -234 ps
+Layout estimate, clk        ``sno_top_rom``  +727 ps       -174 ps
+Cells                       ``sno_top_cam``  88,537        -4,166
+Worst setup slack, clk      ``sno_top_cam``  +613 ps       +95 ps
+Layout estimate, clk        ``sno_top_cam``  +438 ps       -81 ps
 ==========================  ===============  ============  ========
 
-Release 1.2 has no CAM build, so ``sno_top_cam`` has no figure to compare
-with. The default build has no CAM collar, so synthesis removes the CAM
-logic of its collars and controllers, but its ports grew. Every collar port now carries the ``cam``
-fields of ``sno_mem_req_t`` and ``sno_fn_rsp_t`` (298 and 137 bits), which
-a RAM collar holds at zero. Synthesis drives each constant output bit
-through a buffer of its own from one tie cell, so 64 collars add about
-27,800 buffers, which is nearly all of the growth. The ROM build, with six
-collars, grew by 2,463 cells for the same reason.
+In release 1.3 every collar port carried the CAM fields (298 bits of
+request and 137 of response), held at zero on RAM and ROM collars, and
+synthesis drove each constant output bit through a buffer of its own.
+RAM and ROM collars now have ports without CAM fields, and CAM collars
+ports without RAM fields, each kind numbered by its own slot (section 3 of
+the interface specification), so the 64 collars of the default build lost
+27,772 cells. The ROM build has no CAM collar, and its ROM collars still
+carry the write data, bit-write enables, port b and redundancy pins of the
+RAM port structure, which they hold at zero.
+
+The worst paths of the ROM build moved. Its least setup slack is still the
+sequencer path to the transparent sequencer's first word described below,
+which the synthesis of the ROM build now meets by 413 ps against 647 ps in
+release 1.3, although that logic did not change. Release 1.3 had the CAM
+fields in the same port structures as the RAM fields, so the CAM ports were
+timed. The present CAM port group got its port delays in ``syn/sno_top.sdc``
+with the change. A run without them reported 2,616 port bits without
+delays and still passed, so ``make synth`` now fails on a port without
+delays.
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The worst such path runs from the next pair entry of a sequencer
@@ -107,12 +121,13 @@ fan-out. The worst such path runs from the next pair entry of a sequencer
 read map of the first element in the transparent sequencer
 (``u_transp.first_word_q`` and ``first_map_q``), in all three builds. The
 layout estimate also counts a clock tree, port buffers and wire loads by
-area. In the default and CAM builds its worst path runs from the operation
-register of a collar (``g_collar[54].u_collar.op_q`` and
-``g_collar[4].u_collar.op_q``) through the background expander to a macro
-request port (``mem_req_o``), which has an output delay of 900 ps. In the
-default build this estimate fell to +7 ps, below the range of 13 ps to
-262 ps of the earlier runs. The layout of the reduced build holds the same
+area. In the default build its worst path runs from the operation register
+of a collar (``g_collar[59].u_collar.op_q``) through the background expander
+to a macro request port (``mem_req_o``), which has an output delay of
+900 ps. This estimate was +7 ps in release 1.3, with the constant CAM bits
+on the same ports, and is +151 ps now. In the CAM build the worst path runs
+from the collar select of the run control (``u_run.collar_q``) to a macro
+request port. The layout of the reduced build holds the same
 path in each of its RAM collars and meets it by more than 900 ps (section
 3), so this path stays the one to watch when the full build is laid out.
 In the ROM build the estimate's worst path runs from a functional port
@@ -139,37 +154,40 @@ the flat count as the last line for comparison.
 
 The cells of each unit of the default build (4 controllers, 64 collars), as
 printed by ``make synth`` on the RTL of release 1.3 (``rtl/`` as of
-``1f5ddd0``), are listed below. The rows are in the order of the printed
-lines.
+``1f5ddd0``) and on the present RTL, are listed below. The rows are in the
+order of the printed lines.
 
-=============================  ===========
-Unit                           Release 1.3
-=============================  ===========
-Collars                        118,604
-Collar repair registers        29,355
-Comparator                     23,593
-Signature compare              7,674
-MISR                           2,928
-Fail FIFO                      30,230
-Sequencer                      11,446
-Transparent sequencer          2,487
-Program store                  9,475
-Controller registers           27,493
-SIG_EXPECT table               34,035
-Run control                    8,192
-Controller result              2,495
-BIRA                           7,600
-Controller node and rest       9,888
-Scheduler                      4,950
-Period timer                   414
-Hub registers                  822
-Fuse and repair table          6,312
-Access, network and rest       111,352
-Total                          449,345
-Flat netlist                   388,437
-=============================  ===========
+=============================  ===========  ===========
+Unit                           Release 1.3  Present
+=============================  ===========  ===========
+Collars                        118,604      118,428
+Collar repair registers        29,355       29,125
+Comparator                     23,593       23,870
+Signature compare              7,674        7,658
+MISR                           2,928        2,957
+Fail FIFO                      30,230       30,675
+Sequencer                      11,446       12,063
+Transparent sequencer          2,487        2,498
+Program store                  9,475        9,193
+Controller registers           27,493       27,327
+SIG_EXPECT table               34,035       34,385
+Run control                    8,192        8,478
+Controller result              2,495        2,525
+BIRA                           7,600        7,692
+Controller node and rest       9,888        9,995
+Scheduler                      4,950        5,122
+Period timer                   414          446
+Hub registers                  822          860
+Fuse and repair table          6,312        6,375
+Access, network and rest       111,352      84,151
+Total                          449,345      423,823
+Flat netlist                   388,437      360,665
+=============================  ===========  ===========
 
-The total is 15.7 % above the flat netlist. Release 1.2 (``106c8cf``) was
+The total is 15.7 % above the flat netlist in release 1.3 and 17.5 % in
+the present run. Of the 25,522 cells less in all, 27,201 are in the access,
+network and rest unit, which holds the buffers of the constant output bits
+of the collar ports at the top level. Release 1.2 (``106c8cf``) was
 counted from the same kind of run by summing its cell report outside the
 make targets, which gave 420,305 cells in all and 83,780 in the access,
 network and rest unit. Nearly all of the growth since then is in that unit,
@@ -184,10 +202,11 @@ made before the CAM-ML unit of the sequencer was limited to controllers
 with CAM collars gave 450,209 cells, and in it the collar repair registers,
 whose source did not change, had 29,945.
 
-The three CAM collars of the CAM build take 53 cells (16 entries of 8 bits
+In release 1.3 the three CAM collars of the CAM build took 53 cells (16 entries of 8 bits
 at SL 1), 194 cells (48 of 9 bits at SL 3) and 348 cells (128 of 144 bits
-at SL 2) in the same kind of run. About half of these cells are
-registers, and most of the registers hold the response word.
+at SL 2) in the same kind of run, counted from its cell report by hand.
+About half of these cells are registers, and most of the registers hold
+the response word. The CAM build is not counted by unit by default.
 
 Memory Arrays
 -------------
@@ -250,9 +269,9 @@ Rank   Endpoint                                        Slack (ps)
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 1,948 nets of the default build are over the slew limit and
-28 over the capacitance limit of the libraries (523 and 2 in the ROM build,
-562 and 2 in the CAM build). The largest is the synchronized core reset,
+Before layout, 2,118 nets of the default build are over the slew limit and
+27 over the capacitance limit of the libraries (570 and 3 in the ROM build,
+580 and 3 in the CAM build). The largest is the synchronized core reset,
 which is left unbuffered before placement. The layout flow buffers these
 nets.
 
@@ -304,15 +323,16 @@ joined to the grid on M4 and M5. The routed netlist is then proved equal to
 the RTL. A run fails on an unrouted net, a router DRC violation, negative
 setup or hold slack at either corner, or a failed proof.
 
-The reduced build has 11,126 port bits, because every collar port carries
-the ``cam`` fields. Pins on every second track of the die edge at 40 %
-utilization left 6,096 places, so ``syn/config.mk`` places them on every
-track (``PLACE_PINS_ARGS``), which gives about 12,200.
+In release 1.3 the reduced build had 11,126 port bits, because every collar
+port carried the ``cam`` fields. Pins on every second track of the die edge
+at 40 % utilization left 6,096 places, so ``syn/config.mk`` places them on
+every track (``PLACE_PINS_ARGS``), which gives about 12,200. The present
+ports are fewer, and the setting was kept.
 
 The results of the last ``make pnr`` run are given below. It was made on
-the RTL with the CAM match-line test, one part after the other, and took
-384 s for the reduced build and 77 s for the hub on 4 cores
-(``NUM_CORES=4``), proofs included. The layout estimate of ``make synth``
+the RTL with collar ports of their own macro kind, one part after the
+other, on 4 cores (``NUM_CORES=4``), proofs included, and took about ten
+minutes for both parts on a machine shared with other jobs. The layout estimate of ``make synth``
 named the collar's write data to the macro port as its worst path, and the
 reduced build holds that path in both of its RAM collars. It meets the
 clock with the margin listed.
@@ -320,14 +340,14 @@ clock with the margin listed.
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +932.1 ps           +1,143.4 ps
+Worst setup slack, WC           +950.4 ps           +1,143.4 ps
 Worst hold slack, WC            +56.0 ps            +31.0 ps
-Worst setup slack, BC           +1,054.5 ps         +1,656.4 ps
-Worst hold slack, BC            +24.3 ps            +16.1 ps
-Cells after synthesis           54,001              17,456
-Standard cells after layout     64,239              22,553
+Worst setup slack, BC           +1,072.7 ps         +1,656.4 ps
+Worst hold slack, BC            +21.8 ps            +16.1 ps
+Cells after synthesis           52,062              17,456
+Standard cells after layout     61,709              22,553
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  8,861 um2           4,109 um2
+Area after layout, with macros  8,720 um2           4,109 um2
 Core utilization                43%                 44%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
@@ -335,12 +355,12 @@ Antenna violations              0                   0
 Equivalence                     proved              proved, 4 boxes
 ==============================  ==================  ==================
 
-In release 1.2 the reduced build had three collars and 49,130 cells after
-synthesis, with +874.9 ps of setup slack at WC and +24.3 ps of hold slack
-at BC, and the hub had 17,456 cells. Of the 54,001 cells of the reduced
-build, 4,270 are buffers that drive constant output bits from one tie cell,
-such as the ``cam`` fields of the RAM and ROM collars and the data bits
-above the width of each collar.
+In release 1.3 the reduced build had 54,001 cells after synthesis, 64,239
+after layout and 8,861 um2, with +932.1 ps of setup slack at WC and
++24.3 ps of hold slack at BC. Of those 54,001 cells, 4,270 were buffers
+that drove constant output bits from one tie cell, such as the ``cam``
+fields of the RAM and ROM collars and the data bits above the width of each
+collar. The hub did not change.
 
 Equivalence
 -----------
@@ -380,9 +400,8 @@ before March C-, so its RESULT is FAIL in both sessions.
 The same test runs in ``make test`` on the RTL as
 ``top_gate_session_ports``.
 
-The results of the last ``make gate`` run, on the RTL with the CAM
-match-line test, are given below. The whole target took 94 s with the
-synthesis of the netlist.
+The results of the last ``make gate`` run, on the RTL with collar ports of
+their own macro kind, are given below.
 
 ====================================  ============  ============
 Check                                 RTL           Netlist
@@ -391,7 +410,7 @@ Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
 ROM collar fails its signature        pass          pass
 CAM collar fails CAM-ML               pass          pass
-Wall time of the run                  16 s          63 s
+Wall time of the run                  15 s          68 s
 ====================================  ============  ============
 
 Open Items
