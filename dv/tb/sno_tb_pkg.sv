@@ -34,8 +34,9 @@ package sno_tb_pkg;
   int unsigned client_cam_refused  [MAX_COLLARS];
   int unsigned client_cam_errors   [MAX_COLLARS];
 
-  // Read data outside the valid cycle
+  // Read data outside the valid cycle, one word for each port
   word_t       junk_word;
+  word_t       junk_word_b;
   bit          junk_enable = 1'b1;
 
 endpackage

@@ -260,7 +260,7 @@ module tb_macro
 
       // Bits above the width and data outside the valid cycle are junk
       data_a = valid_a[0] ? (pipe_a[0] | (junk_word & upper)) : junk_word;
-      data_b = valid_b[0] ? (pipe_b[0] | (junk_word & upper)) : ~junk_word;
+      data_b = valid_b[0] ? (pipe_b[0] | (junk_word_b & upper)) : junk_word_b;
       if (!junk_enable) begin
         data_a = valid_a[0] ? pipe_a[0] : '0;
         data_b = valid_b[0] ? pipe_b[0] : '0;

@@ -132,10 +132,24 @@ module tb_top;
   );
 
   // Read data outside the valid cycle
-  initial junk_word <= {DATA_W{1'b1}};
+  // New words are drawn at every edge from the seed of the run, so a collar
+  // that samples a cycle early or late sees data that differs from the read.
+  localparam int unsigned JUNK_DRAWS = (DATA_W + 31) / 32;
+
+  function automatic word_t junk_draw();
+    logic [32*JUNK_DRAWS-1:0] bits;
+    for (int i = 0; i < int'(JUNK_DRAWS); i++) bits[32*i+:32] = $urandom;
+    return bits[DATA_W-1:0];
+  endfunction
+
+  initial begin
+    junk_word   <= junk_draw();
+    junk_word_b <= junk_draw();
+  end
 
   always @(posedge clk) begin
-    junk_word <= {junk_word[DATA_W-2:0], junk_word[DATA_W-1] ^ junk_word[DATA_W-3] ^ 1'b1};
+    junk_word   <= junk_draw();
+    junk_word_b <= junk_draw();
   end
 
   // ==========================================================================
