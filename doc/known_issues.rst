@@ -301,13 +301,6 @@ top_sig_fifo_fill under Verilator   top_sig_fifo_fill pops three records once 16
                                     (FIFO_COUNT 29 and OVERFLOW_COUNT 6 against 32 and 3). The
                                     test runs in the simulator only. Why the two simulators
                                     place the pops differently was not traced.
-Idle read data of the macro model   The word that the macro model drives on its read data
-                                    outside a read is meant to change from cycle to cycle,
-                                    but the feedback of its generator is constant, so the
-                                    word stays all ones. A collar that took read data in the
-                                    wrong cycle would still be caught by the expected data
-                                    of the model, but only where the true word differs from
-                                    all ones.
 Fault measurements                  fault_detection and its eight transparent parts spend
                                     almost all of their time simulating the design. On the
                                     ring build a clk cycle costs about 25 us of CPU time, and
