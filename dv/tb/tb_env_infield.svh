@@ -17,6 +17,10 @@ logic [N-1:0] quiet_req_q;
 task watch_quiet();
   int unsigned gidx;
   forever begin
+    if (!quiet_enable) begin
+      wait (quiet_enable);
+      quiet_req_q = vif.quiesce_req;
+    end
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && quiet_enable) begin
       if (vif.sb_up[quiet_ctrl].valid && vif.sb_up_ready[quiet_ctrl] &&
@@ -52,6 +56,7 @@ endtask
 // and refusals after own has been low for a whole cycle
 bit          own_watch;
 bit          own_watched [N];
+int unsigned own_list    [$];
 int unsigned own_rises   [N];
 int unsigned own_granted [N];
 int unsigned own_blocked [N];
@@ -59,14 +64,16 @@ int unsigned own_stalled [N];
 bit          own_named_q [N];
 
 task watch_own();
-  bit named;
-  bit granted;
-  bit refused;
+  int unsigned g;
+  bit          named;
+  bit          granted;
+  bit          refused;
   forever begin
+    wait (own_watch);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && own_watch) begin
-      for (int g = 0; g < N; g++) begin
-        if (!own_watched[g]) continue;
+      foreach (own_list[i]) begin
+        g       = own_list[i];
         named   = vif.tbus_req[g/PER_CTRL].own && int'(vif.tbus_req[g/PER_CTRL].collar) == g % PER_CTRL;
         granted = (vif.fn_req[g].a.req && vif.fn_rsp[g].gnt_a) || (vif.fn_req[g].b.req && vif.fn_rsp[g].gnt_b);
         refused = (vif.fn_req[g].a.req && !vif.fn_rsp[g].gnt_a) || (vif.fn_req[g].b.req && !vif.fn_rsp[g].gnt_b);
@@ -90,6 +97,8 @@ task own_watch_start(int unsigned picks[$]);
     own_named_q[g] = 1'b0;
   end
   foreach (picks[i]) own_watched[picks[i]] = 1'b1;
+  own_list.delete();
+  foreach (own_watched[g]) if (own_watched[g]) own_list.push_back(g);
   own_watch = 1'b1;
 endtask
 
@@ -122,6 +131,7 @@ task watch_origin();
   sno_sb_down_t  down;
   bit            named;
   forever begin
+    wait (origin_watch);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && origin_watch) begin
       bus   = vif.tbus_req[origin_ctrl];
@@ -607,6 +617,11 @@ task watch_starts();
       end
     end
     if (ready_watch && vif.repair_ready !== 1'b1) ready_fell = 1'b1;
+
+    // Idle until a sideband message, a watch or a fall of repair_ready
+    if (vif.sb_down_valid === '0 && !port_watch && !(ready_watch && vif.repair_ready !== 1'b1)) begin
+      @(vif.sb_down_valid or port_watch or ready_watch or vif.repair_ready);
+    end
   end
 endtask
 
@@ -1270,6 +1285,7 @@ function void init_infield();
   quiet_enable = 1'b0;
   own_watch = 1'b0;
   foreach (own_watched[g]) own_watched[g] = 1'b0;
+  own_list.delete();
   origin_watch = 1'b0;
   port_watch  = 1'b0;
   ready_watch = 1'b0;

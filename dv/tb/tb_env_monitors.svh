@@ -165,6 +165,9 @@ task watch_ring();
       if (hops[i].valid) flit_index[i]++;
     end
     if (hit) force_ring(hops);
+
+    // Idle ring
+    if (vif.ring_valid === '0) @(vif.ring_valid);
   end
 endtask
 
@@ -208,15 +211,18 @@ function void check_request(logic [15:0] flits[$]);
   last_request[node] = flits;
 endfunction
 
+function void link0_reset();
+  request_open = 1'b0;
+  foreach (request_seen[c]) request_seen[c] = 1'b0;
+endfunction
+
 task watch_link0();
   sno_flit_t    flit;
   sno_pkt_hdr_t header;
   forever begin
     @(posedge vif.clk or negedge vif.rst_n);
-    if (!vif.rst_n) begin
-      request_open = 1'b0;
-      foreach (request_seen[c]) request_seen[c] = 1'b0;
-    end else begin
+    if (!vif.rst_n) link0_reset();
+    else begin
       flit = vif.ring_hop[0];
       if (flit.valid) begin
         // Every packet on link 0 is a request of the master, whatever its
@@ -240,6 +246,12 @@ task watch_link0();
           end
         end
       end
+    end
+
+    // Idle link
+    if (vif.rst_n === 1'b1 && vif.ring_hop[0].valid === 1'b0) begin
+      @(vif.ring_hop[0].valid or negedge vif.rst_n);
+      if (vif.rst_n !== 1'b1) link0_reset();
     end
   end
 endtask

@@ -35,6 +35,7 @@ task watch_collar_sideband();
   int unsigned  gidx;
   bit           test_op;
   forever begin
+    wait (watch_enable);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && watch_enable) begin
       up   = vif.sb_up[watch_ctrl];
@@ -296,6 +297,10 @@ task mute_node_requests();
   sno_flit_t [NUM_CTRL:0] hops;
   sno_pkt_hdr_t           header;
   forever begin
+    if (mute_node < 0) begin
+      mute_open = 1'b0;
+      wait (mute_node >= 0);
+    end
     @(negedge vif.clk);
     if (mute_node >= 0) begin
       hops = vif.ring_hop;
@@ -529,6 +534,7 @@ task trace_stops();
   bit            open;
   bit            test_op;
   forever begin
+    wait (trace_enable);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && trace_enable) begin
       down    = vif.sb_down[trace_ctrl];
@@ -661,6 +667,7 @@ logic [15:0] link0_offsets [$];
 task damage_link0_type();
   sno_flit_t [NUM_CTRL:0] hops;
   forever begin
+    wait (type_damage_left != 0);
     @(negedge vif.clk);
     hops = vif.ring_hop;
     if (type_damage_left != 0 && hops[0].valid && hops[0].sop && !hops[0].data[HDR_RETRY_BIT]) begin
@@ -674,6 +681,7 @@ endtask
 
 task record_link0();
   forever begin
+    wait (link0_record);
     @(posedge vif.clk);
     if (link0_record && vif.ring_hop[0].valid) begin
       if (vif.ring_hop[0].sop) begin

@@ -317,6 +317,7 @@ task probe_collar_ops();
   bit            functional;
   bit            open;
   forever begin
+    wait (probe_enable);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && probe_enable) begin
       bus   = vif.tbus_req[probe_ctrl];
@@ -1745,6 +1746,7 @@ task watch_crossing();
   sno_sb_up_t   up;
   int unsigned  gidx;
   forever begin
+    wait (cross_watch);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && cross_watch) begin
       down = vif.sb_down[cross_ctrl];
@@ -2146,6 +2148,7 @@ endtask
 task watch_early_pause();
   bit test_op;
   forever begin
+    wait (early_enable);
     @(posedge vif.clk);
     if (vif.rst_n === 1'b1 && early_enable) begin
       if (early_grant < 0 && probe_grant >= 0) early_grant = probe_grant;
@@ -2479,6 +2482,9 @@ sig_t         sig_last_seen     [NUM_CTRL];
 // Grants of sessions that name SIGNATURE, checked here in place of the
 // scoreboard's pair list
 bit           sig_enable;
+bit           sig_rescan;
+int unsigned  sig_grants_seen;
+int unsigned  sig_open       [NUM_CTRL];
 bit           sig_taken      [N];
 longint       sig_grant_at   [N];
 bit           sig_ended      [N];
@@ -2501,6 +2507,12 @@ int unsigned  sig_bus_reads  [N];
 int unsigned  sig_bus_writes [N];
 int unsigned  sig_errors     [N];
 bit           sig_ports      [N][$];
+
+// Taken grants without their RESULT, by controller
+function void sig_count_open();
+  foreach (sig_open[c]) sig_open[c] = 0;
+  for (int g = 0; g < N; g++) if (sig_taken[g] && !sig_ended[g]) sig_open[g/PER_CTRL]++;
+endfunction
 
 function void sig_reset_model();
   foreach (sig_valid[g]) sig_valid[g] = 1'b0;
@@ -2643,6 +2655,7 @@ function void sig_take(collar_track track);
   track.ops_seen     = 0;
   sig_taken[gidx]    = 1'b1;
   sig_ended[gidx]    = 1'b0;
+  sig_count_open();
   sig_index[gidx]    = 0;
   sig_march[gidx]    = null;
   sig_shadow[gidx]   = new[0];
@@ -2846,6 +2859,7 @@ function void sig_result(collar_track track, sno_result_t result);
   sno_verdict_e expected;
   gidx = track.gidx;
   sig_ended[gidx] = 1'b1;
+  sig_count_open();
   // An abort taken after the last compare may find the RESULT decided
   if (sig_aborted[gidx]) begin
     if (result.verdict != VERDICT_ABORTED &&
@@ -2875,18 +2889,31 @@ function void sig_result(collar_track track, sno_result_t result);
 endfunction
 
 task watch_signature();
-  collar_track  track;
+  collar_track   track;
   sno_tbus_req_t bus;
-  int unsigned  gidx;
+  int unsigned   gidx;
+  bit            scan;
   forever begin
-    @(posedge vif.clk or negedge vif.rst_n);
+    // Asleep until armed, but a reset still clears the model
+    if (vif.rst_n === 1'b1 && !sig_enable) begin
+      wait (vif.rst_n !== 1'b1 || sig_enable);
+      if (vif.rst_n === 1'b1) @(posedge vif.clk or negedge vif.rst_n);
+    end else begin
+      @(posedge vif.clk or negedge vif.rst_n);
+    end
+
     if (vif.rst_n !== 1'b1) begin
       sig_reset_model();
       foreach (sig_taken[g]) sig_taken[g] = 1'b0;
+      sig_count_open();
     end else if (sig_enable && sb != null) begin
+      // A grant can only be new after a GRANT on the sideband or an arm
+      scan            = sig_rescan || grants != sig_grants_seen;
+      sig_rescan      = 1'b0;
+      sig_grants_seen = grants;
       for (int c = 0; c < NUM_CTRL; c++) begin
         // Take each new grant before its first operation
-        for (int k = 0; k < PER_CTRL; k++) begin
+        for (int k = 0; k < PER_CTRL && scan; k++) begin
           track = sb.collars[c * PER_CTRL + k];
           if (track.granted && track.tp != null && names_signature(track.session) &&
               (!sig_taken[track.gidx] || sig_grant_at[track.gidx] != track.grant_cycle)) begin
@@ -2925,7 +2952,7 @@ task watch_signature();
         end
 
         // Macro port of each operation, a cycle after the test bus
-        for (int k = 0; k < PER_CTRL; k++) begin
+        for (int k = 0; k < PER_CTRL && sig_open[c] != 0; k++) begin
           gidx = c * PER_CTRL + k;
           if (sig_taken[gidx] && !sig_ended[gidx]) sig_port_check(gidx);
         end
@@ -2956,9 +2983,11 @@ endtask
 // not granted yet
 function void sig_arm(session_cfg sessions[$]);
   sig_enable = 1'b1;
+  sig_rescan = 1'b1;
   foreach (sessions[s]) begin
     for (int k = 0; k < PER_CTRL; k++) sig_taken[sb.gidx_of(sessions[s].ctrl, k)] = 1'b0;
   end
+  sig_count_open();
 endfunction
 
 // SIG_LAST_INFO and SIG_LAST against the last compared signature pass
@@ -3036,6 +3065,9 @@ function void init_transparent();
   sig_enable = 1'b0;
   sig_reset_model();
   foreach (sig_taken[g]) sig_taken[g] = 1'b0;
+  sig_count_open();
+  sig_rescan      = 1'b0;
+  sig_grants_seen = 0;
 endfunction
 
 task start_transparent();

@@ -48,6 +48,20 @@ interface tb_top_if (
   sno_tbus_req_t [NUM_CTRL-1:0] tbus_req;
   sno_tbus_rsp_t [NUM_CTRL-1:0] tbus_rsp;
 
+  // Valid bits alone, for monitors that sleep while the ring or the sideband
+  // is idle. An event on a whole bus wakes at every change of its data and
+  // costs more than a wake at every edge.
+  logic          [NUM_CTRL:0]   ring_valid;
+  logic          [NUM_CTRL-1:0] sb_down_valid;
+
+  for (genvar i = 0; i <= NUM_CTRL; i++) begin : g_ring_valid
+    assign ring_valid[i] = ring_hop[i].valid;
+  end
+
+  for (genvar c = 0; c < NUM_CTRL; c++) begin : g_down_valid
+    assign sb_down_valid[c] = sb_down[c].valid;
+  end
+
   // ==========================================================================
   // Requests to the testbench module
   // ==========================================================================
