@@ -1,5 +1,5 @@
 // ============================================================================
-// M50_sig.sv : SIG_EXPECT table of every build, side by side
+// M50_sig.sv : SIG_EXPECT tables of seven builds, side by side
 // ============================================================================
 
 module M50_sig
@@ -25,7 +25,7 @@ module M50_sig
       SNO_CFG_MAX,
       SNO_CFG_EDGE,
       SNO_CFG_ROM,
-      SNO_CFG_SMALL,
+      SNO_CFG_CAM,
       SNO_CFG_RING,
       SNO_CFG_MIN
   };
