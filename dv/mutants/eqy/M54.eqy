@@ -30,32 +30,32 @@ flatten
 memory_map
 
 [match *]
-gold-nomatch u_cam.step_q
-gold-nomatch u_cam.state_q
+gold-nomatch g_cam.u_cam.step_q
+gold-nomatch g_cam.u_cam.state_q
 gold-nomatch cam_run_q
-gold-nomatch u_cam.issue
-gold-nomatch u_cam.sweep_issue
-gold-nomatch u_cam.working
-gold-nomatch u_cam.issue_o
-gold-nomatch u_cam.busy_o
-gold-nomatch u_cam.done_o
-gold-nomatch u_cam.sweeping_o
-gold-nomatch u_cam.restore_o
+gold-nomatch g_cam.u_cam.issue
+gold-nomatch g_cam.u_cam.sweep_issue
+gold-nomatch g_cam.u_cam.working
+gold-nomatch g_cam.u_cam.issue_o
+gold-nomatch g_cam.u_cam.busy_o
+gold-nomatch g_cam.u_cam.done_o
+gold-nomatch g_cam.u_cam.sweeping_o
+gold-nomatch g_cam.u_cam.restore_o
 gold-nomatch cam_issue
 gold-nomatch cam_busy
 gold-nomatch cam_done
 gold-nomatch cam_sweeping
 gold-nomatch cam_restore
-gold-nomatch u_cam.element_end
-gold-nomatch u_cam.run_end
-gold-nomatch u_cam.final_op
-gold-nomatch u_cam.is_write
-gold-nomatch u_cam.complement
-gold-nomatch u_cam.mode
-gold-nomatch u_cam.address
-gold-nomatch u_cam.op_o
-gold-nomatch u_cam.check_o
-gold-nomatch u_cam.resume_op_o
+gold-nomatch g_cam.u_cam.element_end
+gold-nomatch g_cam.u_cam.run_end
+gold-nomatch g_cam.u_cam.final_op
+gold-nomatch g_cam.u_cam.is_write
+gold-nomatch g_cam.u_cam.complement
+gold-nomatch g_cam.u_cam.mode
+gold-nomatch g_cam.u_cam.address
+gold-nomatch g_cam.u_cam.op_o
+gold-nomatch g_cam.u_cam.check_o
+gold-nomatch g_cam.u_cam.resume_op_o
 gold-nomatch cam_op
 gold-nomatch cam_check
 gold-nomatch cam_resume_op
