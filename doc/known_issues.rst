@@ -200,20 +200,19 @@ Mutant proofs                       M26 is proved equivalent on the default and 
                                     waived, because the first read of every pass loads the
                                     MISR without its old state. No proof with the sequencer
                                     was attempted, and the table has no waiver left.
-                                    M46 is proved on the ROM build only, and M50 on the
-                                    SIG_EXPECT table alone, without the register layer.
-                                    make mutant-proofs fails on M07 (the reset value of
-                                    next_entry_q in the sequencer). Its proof reads the
-                                    transparent and CAM-ML files of the sequencer and runs,
-                                    but the readers of the register that it leaves unmatched
-                                    have moved into the transparent sequencer since release
-                                    1.1, and eqy finds the partitions of entry_q, state_q and
-                                    final_op not proved. The row keeps its status from the
-                                    release 1.0 proof and its argument. M54 (the reset value
-                                    of the CAM-ML step counter) is proved on controller 1 of
-                                    the CAM build. M50's proof instantiates SNO_CFG_SMALL and
-                                    was not rerun after the reduced build gained its CAM
-                                    collar.
+                                    M46 is proved on the ROM build only. M50 is proved on the
+                                    SIG_EXPECT table alone in seven builds. In the reduced
+                                    build the four-entry table would take index 4 as entry 0,
+                                    so that build is proved behind the register layer, with
+                                    the other blocks of the controller as black boxes. M07
+                                    (the reset value of next_entry_q in the sequencer) is
+                                    proved on controller 0 of the default build, with abort
+                                    held low in the cycle of a collar start. That the
+                                    controller never raises the two together is read from
+                                    sno_ctrl_run.sv, which registers them out of different
+                                    states, and is not proved. M54 (the reset value of the
+                                    CAM-ML step counter) is proved on controller 1 of the CAM
+                                    build.
 Power-on run time                   A power-on run tests every collar with MATS+, one collar
                                     at a time per controller, so it lasts about 5 times the
                                     largest controller's total depth in clk cycles.

@@ -1285,6 +1285,18 @@ M43 to M52  9     7      2          0
 M53 to M62  10    9      1          0
 =========== ===== ====== ========== ======
 
+Five of the rows M01 to M32 are proved equivalent. M07 sets the next pair
+entry of the sequencer (next_entry_q) to all ones at reset. Its valid bit is
+set only with a write of the entry, and the transparent flag only by a
+collar start, which also writes it. The first element that a transparent
+session registers from the old entry is not taken in the cycle after the
+start, so the reset value reaches no output (M07.eqy, unbounded, on
+controller 0 of the default build). The proof holds abort low in the cycle
+of a collar start, as the controller does. With abort free there, an
+aborted transparent start followed by a restart shows the reset value at
+the ports of the sequencer, which is why the release 1.0 proof on the
+sequencer alone no longer closes.
+
 Of the rows M33 to M42, eight were killed by the test named when they were
 drawn. M42, a write to SIG_PRED or SIG_SEEN taken as OK, survived top_locks
 and is killed by top_ctrl_read_only, which was added for it. M35 sets the
@@ -1306,9 +1318,12 @@ of a signature pass, which cannot come sooner (M46.eqy, unbounded, on the
 ROM build). M50 widens the write bound of the SIG_EXPECT table by one
 entry. The RAM wrapper drops a write past a depth that is not a power of
 two, and a table of 16 entries has no index past its depth, so the bound
-changes nothing in any of the seven builds (M50.eqy, on the tables of all
-seven). In a build of two collars per controller it would write entry 0,
-but the register layer decodes only entries below the table depth.
+changes nothing in the default, max, edge, ROM, CAM, ring and min builds
+(M50.eqy, on their tables alone). The reduced build has four collars per
+controller, so its table would take index 4 as entry 0. The register layer
+decodes only entries below the table depth, which M50_small.eqy proves on
+the controller of that build, with its other blocks kept as black boxes
+(unbounded).
 
 Each of the rows M53 to M62 names the cheapest CAM test that reaches its
 line, and nine were killed by it when they were drawn (seq_cam, cmp_cam,
@@ -1323,14 +1338,41 @@ tests included.
 example ``ROWS=M43-M52``) keeps it to the rows named. The rows M33 to M42
 took 421 s with ``JOBS=4`` on a shared host, the baseline runs of their
 eight tests included. The rows M43 to M52 took 13 s with ``JOBS=2``, the
-baseline runs of their six unit tests included, and the proofs of M46 and
-M50 took 398 s and 243 s on two threads. The mutant stage of the last
+baseline runs of their six unit tests included. The mutant stage of the last
 ``make ci`` run on two cores ran the 59 rows then in the table in 193 s with
 the baselines taken from the test stages, and found 47 killed, 8
 equivalent and 2 waived, and M38 and M52 with their lines gone, which then
 left the table. The status of each row is that of the last make mutants run,
 recorded in the table. A row that survives fails
 the run unless it is waived (at most two) or shown equivalent.
+
+``make mutant-proofs`` reruns the proofs of the rows marked equivalent,
+one eqy file per row in dv/mutants/eqy/, with further files for M26 (two)
+and M50 (one). A proof passes only when every partition is proved, by
+induction or by PDR, so each result is unbounded. The last run with
+``JOBS=3`` on a shared host took 59 minutes. M54 failed in that run,
+because its file named the CAM-ML unit without the generate block that
+now holds it, and the time given is that of its rerun after the names were
+corrected. With the two rows selected, ``make mutants`` found M07 and M50
+surviving seq_pairs and ctrl_sig_regs.
+
+The time of each proof is listed below.
+
+=========== ========
+Proof       Time (s)
+=========== ========
+M07         461
+M08         145
+M10         16
+M13         17
+M26         89
+M26_default 401
+M26_max     1102
+M46         166
+M50         281
+M50_small   591
+M54         35
+=========== ========
 
 Not checked
 ===========
