@@ -7,7 +7,8 @@
 # collar start then writes the register, and the transparent flag is set
 # only by a collar start. The register is left unmatched with the state,
 # the valid bit, the transparent flag, the registered first element and
-# the decode that enters a pair, so that one partition holds all of them.
+# the abort, issue and pair entry decode, so that one partition holds all
+# of them.
 
 # The program store and the address generator are the same on both sides
 # and are kept as black boxes. They are made black boxes after sim, because
