@@ -208,9 +208,10 @@ Mutant proofs                       M26 is proved equivalent on the default and 
                                     (the reset value of next_entry_q in the sequencer) is
                                     proved on controller 0 of the default build, with abort
                                     held low in the cycle of a collar start. That the
-                                    controller never raises the two together is read from
-                                    sno_ctrl_run.sv, which registers them out of different
-                                    states, and is not proved. M54 (the reset value of the
+                                    controller never raises the two together is the
+                                    assertion start_without_abort of sno_ctrl_run.sv, checked
+                                    in every simulation of a controller and not proved. M54
+                                    (the reset value of the
                                     CAM-ML step counter) is proved on controller 1 of the CAM
                                     build.
 Power-on run time                   A power-on run tests every collar with MATS+, one collar

@@ -1300,7 +1300,8 @@ collar start, which also writes it. The first element that a transparent
 session registers from the old entry is not taken in the cycle after the
 start, so the reset value reaches no output (M07.eqy, unbounded, on
 controller 0 of the default build). The proof holds abort low in the cycle
-of a collar start, as the controller does. With abort free there, an
+of a collar start, as the controller does (assertion start_without_abort of
+sno_ctrl_run.sv, checked in simulation). With abort free there, an
 aborted transparent start followed by a restart shows the reset value at
 the ports of the sequencer, which is why the release 1.0 proof on the
 sequencer alone no longer closes.

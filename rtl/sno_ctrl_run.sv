@@ -675,6 +675,11 @@ module sno_ctrl_run
   assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> own_q)
   else $error("sno_ctrl_run: collar started without ownership");
 
+  // No sequencer abort with a collar start
+  start_without_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) collar_start_q |-> !seq_abort_q)
+  else $error("sno_ctrl_run: collar start and sequencer abort in one cycle");
+
   // Transparent sessions write no repair register
   assert property (@(posedge clk_i) disable iff (!rst_n_i) repair_we_o |-> !transparent_i)
   else $error("sno_ctrl_run: repair write in a transparent session");
