@@ -50,8 +50,7 @@ Tests left out of coverage          make coverage runs 64 of the 230 tests of th
                                       reached a branch that no covered test reaches (the
                                       refusal of a pair word in sno_ctrl_regs), so it runs
                                       under coverage, and the 13 others reached nothing of
-                                      their own. top_sig_fifo_fill fails under Verilator
-                                      (see Weaknesses) and was not measured.
+                                      their own. top_sig_fifo_fill was not measured.
                                     - The 11 top_rom tests of the ROM sweep build, which has
                                       no Verilator build under coverage. ctrl_rom_sessions
                                       runs sessions of the same configuration.
@@ -240,20 +239,29 @@ Transparent start latency           A transparent collar issues its first operat
                                     because the first element of each pass is registered for
                                     timing. The cycle counts keep 13 cycles of the 32 allowed.
 Layout estimate                     The layout estimate of make synth moved between +13 ps and
-                                    +262 ps from run to run in release 1.2, and gave +7 ps on
-                                    the default build of the present RTL. Its worst path runs
-                                    from the request register of a collar to its macro port.
-                                    The layout of the reduced build, which holds that path,
-                                    meets the clock with +932.1 ps (make pnr).
-CAM fields on every collar port     The CAM fields of the macro and functional port structs
-                                    (298 request and 137 response bits) are on the ports of
-                                    every collar, because sno_top takes one struct type for
-                                    all of them. A RAM or ROM collar holds them at zero, and
-                                    synthesis drives each constant output bit of sno_top
-                                    through a buffer of its own, which adds about 27,800
-                                    cells to the default build (make synth, doc/timing.rst)
-                                    and no logic. The reduced build has 11,126 port bits,
-                                    and layout places its pins on every track.
+                                    +262 ps from run to run in release 1.2, gave +7 ps on the
+                                    default build of release 1.3 and gives +151 ps on the
+                                    present RTL, whose collar ports no longer carry the
+                                    constant CAM bits. Its worst path runs from the request
+                                    register of a collar to its macro port. The layout of the
+                                    reduced build, which holds that path, meets the clock
+                                    with +950.4 ps (make pnr).
+RAM fields on ROM collar ports      A ROM collar takes the RAM port structs, so its macro and
+                                    functional ports carry write data, bit-write enables,
+                                    port b and the redundancy pins, which it holds at zero.
+                                    That is 808 constant output bits of sno_top per ROM
+                                    collar (663 of the macro request, 145 of the functional
+                                    response). Synthesis drives each constant output bit
+                                    through a buffer of its own, so the three ROM collars of
+                                    the ROM sweep build carry about 2,400 such buffers, a
+                                    count from the port widths that was not measured on its
+                                    own. The default build has no ROM collar.
+CAM port group by macro             A port array cannot have zero elements, so the CAM port
+                                    group of sno_top is declared only when the build defines
+                                    SNO_CAM_PORTS. Elaboration stops when the macro and the
+                                    configuration disagree, so a build cannot lose its CAM
+                                    ports without notice, but the file list of every build
+                                    with CAM collars must define the macro.
 Period counters                     Saturation of PERIOD_STARTED and PERIOD_SKIPPED is tested
                                     in the scheduler unit test with forced counters, not at
                                     the top level.
@@ -294,13 +302,15 @@ SIG_EXPECT write at START           top_sig_expect_start and top_sig_expect_done
                                     taken, which the rule executes. The write lands in the
                                     first running cycle, before any pass reads the entry, and
                                     the assertion now allows it.
-top_sig_fifo_fill under Verilator   top_sig_fifo_fill pops three records once 16 are due and
-                                    expects the pops to land before the FIFO is full. In the
-                                    simulator they do. Under Verilator they land after it has
-                                    filled, and the test fails its own check of that order
-                                    (FIFO_COUNT 29 and OVERFLOW_COUNT 6 against 32 and 3). The
-                                    test runs in the simulator only. Why the two simulators
-                                    place the pops differently was not traced.
+Function calls in wait conditions  Verilator 5.052 evaluates a function call inside a wait
+                                    condition once, before the wait, and never again.
+                                    top_sig_fifo_fill waited on the scoreboard's record count
+                                    that way, so under Verilator it went on only at its time
+                                    limit, after the FIFO had filled, and failed its own
+                                    check (FIFO_COUNT 29 and OVERFLOW_COUNT 6 against 32 and
+                                    3). It now polls the count at each falling clock edge and
+                                    gives the specified counts in both simulators. No other
+                                    wait condition of the testbench calls a function.
 Fault measurements                  fault_detection and its eight transparent parts spend
                                     almost all of their time simulating the design. On the
                                     ring build a clk cycle costs about 25 us of CPU time, and
