@@ -23,6 +23,20 @@ sno_top through its JTAG and APB ports, with behavioural macro models that
 carry physical faults, functional clients and a scoreboard that follows
 every operation on the macro port of each watched collar.
 
+sno_top numbers the ports of RAM and ROM collars and of CAM collars by slot,
+each kind apart. The top-level testbench counts the slots from the
+configuration with its own code and maps the ports onto one view per collar
+that holds the pins of both kinds, so the models, clients and scoreboard
+see every collar alike. The pins of the other kind stay at zero in the view,
+so the former checks that those pins are idle are now kept by the port
+lists themselves. Outside the cycle of valid read data, and above the
+width, the macro models drive words that are drawn anew at every clock
+edge from the seed of the run, with a word of its own for port b, and the
+same words fill the search outputs of a CAM model outside their valid cycle
+and its match lines above the entries. A collar or comparator that took
+read data one cycle early or late therefore sees data that differs from the
+read.
+
 Simulation is backed by formal proofs of eight units (doc/formal.rst) and by
 Murphi models of the ring and sideband protocols (doc/models.rst). The
 proofs hold the invariants that random simulation reaches least often, and
@@ -694,6 +708,10 @@ Configuration rules (cfg_check)        make lint (one rejected case per   None  
                                        limit case and one with ROM
                                        collars)
 sno_top ports and observed nets        top                                None                     None
+Port slots by macro kind and the       make lint (the CAM cfg cases with  None                     None
+SNO_CAM_PORTS rule                     the macro), every top-level test
+                                       of the default, CAM and reduced
+                                       builds
 Unit boundary rules                    net (register answers within       formal net_node, formal  None
                                        REG_RSP_MAX), access               access_arb
 Macro port use by port type            collar, top                        formal collar            cg_collar_op
