@@ -40,7 +40,12 @@ invalidate sweep) to release 1.2, which brought the ROM and register-file
 signature test (section 17) to release 1.1 with its transparent March and
 in-field runs (section 16) and the features of release 1.0. ROM and CAM
 collars are placed in the sweep builds `SNO_CFG_ROM` and `SNO_CFG_CAM` and in
-the reduced build, and the default build keeps its 64 SRAM collars. The known
+the reduced build, and the default build keeps its 64 SRAM collars. The
+macro and functional ports of sno_top are numbered by slot within each
+macro kind, so a RAM or ROM collar carries no CAM pin and a CAM collar no
+RAM pin. The CAM port group exists only in builds whose file list defines
+`SNO_CAM_PORTS` (rtl/builds/sno_top_cam.f, syn/sno_top_small.f), and
+elaboration stops when the macro and the configuration disagree. The known
 weaknesses and the tests that make coverage leaves out are listed in
 doc/known_issues.rst.
 
@@ -86,8 +91,8 @@ targets are the customer's.
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build, ROM and CAM sweep builds | 3.0 ns | +407 ps, +647 ps and +613 ps slack | make synth |
-| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +932.1 ps, worst hold +16.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Core clock, slow corner, full build, ROM and CAM sweep builds | 3.0 ns | +407 ps, +413 ps and +708 ps slack (360,665, 85,327 and 84,371 cells) | make synth |
+| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +950.4 ps, worst hold +16.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
