@@ -126,32 +126,17 @@ Tests left out of coverage          make coverage runs 64 of the 230 tests of th
 make ci on two cores                The aim is 30 minutes on a machine of two cores, the limit
                                     60 minutes and 110 CPU minutes. .ci/run on a clean clone
                                     with an empty HOME, confined to two cores (taskset) with
-                                    nothing else running, took 4,100 s (68 minutes) and 8,135
-                                    CPU seconds (136 minutes), so the aim and the limit are
-                                    missed. It passed 230 of 230 tests. The stages took 92 s
-                                    (lint), 4 s (elab), 292 s (formal), 1 s (access-openocd),
-                                    1,551 s (coverage), 1,963 s (test-rest) and 193 s
-                                    (mutants). Release 1.2 measured 2,567 s and 5,081 CPU
-                                    seconds the same way on the day it was closed. The growth
-                                    has three parts. The CAM feature adds 30 tests, a CAM
-                                    build of the top-level testbench in each simulator and
-                                    ten proof tasks, and four CAM tests run under coverage
-                                    because only the controller of a top-level CAM build
-                                    reaches their cover points. The CAM fields widen the port
-                                    structs of every collar, which every top-level test of
-                                    the default build carries. And the machine ran slower on
-                                    the day of the measurement: fault_detection_transp_1 of
-                                    release 1.2 took 155 CPU seconds there, against 106 to 135
-                                    for the fault parts when release 1.2 was measured, and
-                                    144 to 153 for the present tree beside it. The release 1.2
-                                    tree as a whole was not measured again. Three quarters of
-                                    the CPU time is still simulation of the design (the nine
-                                    fault parts alone 1,400 CPU seconds). After the run, the
-                                    comparator's CAM search check was kept to controllers with
-                                    CAM collars, which took about 6 % off a fault part. On
-                                    all eight cores of the same machine the final tree took
-                                    1,494 s (25 minutes) and 9,201 CPU seconds and passed
-                                    every stage.
+                                    nothing else running, took 3,207 s (53 minutes) and 6,358
+                                    CPU seconds (106 minutes) and passed 230 of 230 tests, so
+                                    the limit is met and the aim is missed. The stages took
+                                    69 s (lint), 3 s (elab), 218 s (formal), 1 s
+                                    (access-openocd), 1,365 s (coverage), 1,356 s (test-rest)
+                                    and 189 s (mutants). Release 1.3 measured 4,100 s and
+                                    8,135 CPU seconds the same way. The collar ports without
+                                    the other kind's fields, monitors that sleep until there
+                                    is activity and a quieter machine all count in the
+                                    difference, which was not divided among them. No run on
+                                    eight cores was made for the present tree.
 =================================== ==========================================================
 
 Weaknesses

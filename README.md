@@ -96,7 +96,7 @@ targets are the customer's.
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
-| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 68 minutes and 136 CPU minutes on two cores, so the aim and the limit are missed (doc/known_issues.rst); 25 minutes and 153 CPU minutes on eight cores | .ci/run |
+| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 53 minutes and 106 CPU minutes on two cores, so the limit is met and the aim missed (doc/known_issues.rst); not measured on eight cores for the present tree | .ci/run |
 | Formal proofs, 39 tasks | every task proved | 39 of 39 | make formal |
 | Planted faults, 57 rows (three removed when their lines were replaced) | each killed, proved equivalent or waived, at most two waived | 47 killed, 8 equivalent, 2 waived | make mutants |
 
@@ -116,27 +116,23 @@ The top-level tests are classes selected by `+test`, so each testbench is
 built once per build configuration. `make test` runs the whole list in the
 simulator and is not part of CI.
 
-The stage times of .ci/run on a clean clone with an empty HOME are listed
-below, once confined to two cores (taskset) with nothing else running and
-once on all eight cores of the same machine. CPU is user plus system time,
-as .ci/run prints it for each stage and for the whole run. Both runs passed
-all 230 tests. The two-core run was made before the comparator's CAM search
-check was kept to controllers with CAM collars, which saved about 6 % of
-the CPU time of one fault part, and its mutant stage failed on two rows
-whose lines the CAM change had rewritten, which then left the table. The
-eight-core run was made on the final RTL and passed every stage. The verification
-plan is doc/verification_plan.rst.
+The stage times of .ci/run on a clean clone with an empty HOME, confined to
+two cores (taskset) with nothing else running, are listed below for the
+present tree and for release 1.3. CPU is user plus system time, as .ci/run
+prints it. The present run passed all 230 tests. A run on eight cores was
+not made for the present tree. The verification plan is
+doc/verification_plan.rst.
 
-| Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU |
+| Stage | Two cores, wall | Two cores, CPU | Release 1.3, two cores, wall | Release 1.3, two cores, CPU |
 |---|---|---|---|---|
-| make lint | 92 s | 171 s | 59 s | 156 s |
-| make elab | 4 s | 6 s | 3 s | 7 s |
-| make formal | 292 s | 561 s | 105 s | 579 s |
-| make access-openocd | 1 s | 0 s | 1 s | 1 s |
-| make coverage | 1,551 s | 3,085 s | 681 s | 3,408 s |
-| make test-rest | 1,963 s | 3,924 s | 581 s | 4,599 s |
-| make mutants | 193 s | 384 s | 60 s | 447 s |
-| .ci/run in all, package install included | 4,100 s (68 minutes) | 8,135 s (136 minutes) | 1,494 s (25 minutes) | 9,201 s (153 minutes) |
+| make lint | 69 s | 123 s | 92 s | 171 s |
+| make elab | 3 s | 5 s | 4 s | 6 s |
+| make formal | 218 s | 424 s | 292 s | 561 s |
+| make access-openocd | 1 s | 1 s | 1 s | 0 s |
+| make coverage | 1,365 s | 2,713 s | 1,551 s | 3,085 s |
+| make test-rest | 1,356 s | 2,710 s | 1,963 s | 3,924 s |
+| make mutants | 189 s | 376 s | 193 s | 384 s |
+| .ci/run in all, package install included | 3,207 s (53 minutes) | 6,358 s (106 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
 
 `make model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
