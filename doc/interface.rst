@@ -89,12 +89,113 @@ permutation may only exchange bits below z, so that every row in range maps
 to a row in range. A configuration that breaks a rule of either table stops
 elaboration with an error (``sno_pkg::cfg_check``).
 
-The default build (``SNO_CFG_DEFAULT``) has 4 controllers of 16 collars,
-2 spare rows, 1 spare column, F = 4 and one repeater stage per link. Its 64
-collars mix all three port types, widths from 8 to 144, read latencies 1 to
-3, all mux factors, mirrored and plain collars, a 1,536-word collar
-(controller 0, collar 0) and a 16,384-word collar at RL 2 (controller 1,
-collar 0).
+Three builds are delivered, and each has 2 spare rows, 1 spare column,
+F = 4 and one repeater stage per link. The default build
+(``SNO_CFG_DEFAULT``) has 4 controllers of 16 collars. The reduced build
+for layout and gate-level simulation (``SNO_CFG_SMALL``,
+syn/sno_top_small.sv) has 1 controller of 4 collars, and the CAM build
+(``SNO_CFG_CAM``, rtl/builds/sno_top_cam.f) has 2 controllers of 3 collars.
+
+In the collar tables below, row_perm is written as the sno_pkg functions
+build it: identity, swap(a,b) with row bits a and b exchanged, or
+reverse(n) with row bits n−1 to 0 reversed. The RL of a CAM collar is its
+search latency SL, and its mux, row_perm and mirror hold MUX_NONE,
+perm_none() and MIRROR_NONE, shown as none.
+
+The collars of the default build are listed below.
+
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+Controller Local index Port type Depth  Width RL Mux  row_perm    Mirror Weight
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+0          0           2P        1,536  64    1  4    swap(0,1)   1      6
+0          1           2P        1,920  80    2  8    reverse(4)  0      6
+0          2           SP        512    32    1  4    identity    0      3
+0          3           SP        256    16    1  8    swap(0,2)   1      2
+0          4           2P        960    96    2  16   swap(0,1)   1      5
+0          5           DP        1,024  32    1  8    swap(0,2)   0      4
+0          6           SP        128    8     1  4    identity    0      1
+0          7           2P        768    72    3  4    swap(1,2)   1      5
+0          8           SP        64     144   1  4    identity    0      2
+0          9           DP        512    64    2  16   swap(0,1)   1      4
+0          10          2P        640    40    1  8    swap(0,1)   0      3
+0          11          SP        2,048  24    2  16   reverse(4)  1      3
+0          12          SP        320    12    1  4    identity    0      1
+0          13          2P        384    136   2  8    swap(0,3)   1      6
+0          14          DP        256    48    3  4    reverse(6)  0      3
+0          15          SP        96     20    1  8    swap(0,1)   1      1
+1          0           SP        16,384 64    2  16   swap(0,1)   1      16
+1          1           DP        4,096  128   2  8    reverse(5)  1      12
+1          2           DP        2,048  72    3  16   swap(2,3)   0      8
+1          3           SP        1,024  144   2  4    reverse(8)  1      8
+1          4           DP        512    96    1  8    identity    0      5
+1          5           SP        8,192  32    3  16   swap(0,2)   1      10
+1          6           2P        256    64    1  4    swap(0,1)   0      3
+1          7           DP        1,536  40    2  8    swap(0,5)   1      6
+1          8           SP        128    112   1  16   identity    0      2
+1          9           DP        192    24    3  4    reverse(4)  1      2
+1          10          2P        3,072  16    2  8    swap(1,6)   0      6
+1          11          SP        64     8     1  16   identity    1      1
+1          12          DP        1,024  64    1  4    reverse(7)  0      6
+1          13          SP        448    56    2  8    swap(0,2)   1      3
+1          14          2P        2,560  88    3  16   reverse(5)  0      8
+1          15          SP        160    36    1  4    identity    0      1
+2          0           SP        1,024  8     1  4    swap(0,1)   0      2
+2          1           SP        512    10    1  8    identity    1      1
+2          2           SP        256    18    2  4    swap(0,2)   0      1
+2          3           2P        4,096  144   3  16   swap(0,4)   1      14
+2          4           SP        2,048  12    1  8    reverse(8)  0      2
+2          5           SP        64     16    1  4    identity    1      1
+2          6           DP        128    20    2  8    swap(0,3)   0      2
+2          7           SP        1,536  14    2  16   swap(1,2)   1      2
+2          8           SP        768    9     1  4    reverse(6)  0      1
+2          9           2P        384    30    1  8    swap(0,2)   1      2
+2          10          SP        896    22    3  16   identity    0      2
+2          11          SP        192    11    1  4    swap(0,1)   1      1
+2          12          DP        320    26    2  4    reverse(4)  0      2
+2          13          SP        4,096  8     2  8    reverse(9)  1      3
+2          14          SP        96     13    1  8    identity    0      1
+2          15          2P        1,280  17    2  16   swap(0,1)   1      2
+3          0           2P        512    144   2  4    swap(0,1)   1      8
+3          1           2P        512    144   2  4    swap(0,1)   1      8
+3          2           2P        256    136   1  8    reverse(5)  0      6
+3          3           2P        256    136   1  8    reverse(5)  0      6
+3          4           DP        1,024  72    3  16   swap(0,2)   1      7
+3          5           DP        1,024  72    3  16   swap(0,2)   1      7
+3          6           2P        128    128   1  4    identity    0      4
+3          7           2P        128    128   1  4    identity    0      4
+3          8           SP        2,048  64    2  8    reverse(8)  1      6
+3          9           SP        640    104   1  16   swap(0,1)   0      5
+3          10          DP        256    80    2  4    reverse(6)  1      4
+3          11          2P        96     144   3  8    identity    0      3
+3          12          SP        1,152  48    1  4    swap(2,4)   1      4
+3          13          2P        576    120   2  16   swap(0,1)   0      6
+3          14          DP        64     96    1  4    identity    1      2
+3          15          SP        3,584  40    3  8    swap(0,3)   0      5
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+
+The collars of the reduced build are listed below.
+
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+Controller Local index Port type Depth  Width RL Mux  row_perm    Mirror Weight
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+0          0           SP        16,384 64    2  16   swap(0,1)   1      16
+0          1           DP        4,096  128   2  8    reverse(5)  1      12
+0          2           ROM       1,024  32    2  8    swap(0,2)   1      1
+0          3           CAM       64     32    2  none none        none   2
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+
+The collars of the CAM build are listed below.
+
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+Controller Local index Port type Depth  Width RL Mux  row_perm    Mirror Weight
+========== =========== ========= ====== ===== == ==== =========== ====== ======
+0          0           CAM       16     8     1  none none        none   1
+0          1           SP        1,536  72    2  4    reverse(7)  0      4
+0          2           ROM       64     8     1  4    swap(0,1)   1      1
+1          0           CAM       48     9     3  none none        none   1
+1          1           CAM       128    144   2  none none        none   4
+1          2           DP        1,024  32    3  8    swap(0,1)   1      3
+========== =========== ========= ====== ===== == ==== =========== ====== ======
 
 Ports
 =====
