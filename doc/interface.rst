@@ -778,7 +778,9 @@ Offset Name              Access Reset   Fields
 
 PAIR[0] resets to MATS+ on a solid background, row-fast, port A. The other
 pairs reset to zero, which is a user program on a solid background. A write
-to a read-only register is ILLEGAL. DIAG registers may be written while the
+to a read-only register is ILLEGAL. A MASK write with a bit set at or above
+collars_per_ctrl is ILLEGAL. RESULT[k] and ALLOC[k] for k at or above
+collars_per_ctrl read zero. DIAG registers may be written while the
 controller is STOPPED. The diagnosis
 modes (stop on the nth fail with resume, restart from an address and the
 repeat-read filter) and their register rules are given in the diagnosis
