@@ -870,6 +870,11 @@ Bits   Field        Values
                     during this grant, so held is a measurement
 ====== ============ =========================================================
 
+An ABORTED or DENIED result has bira NONE. ALLOC[k] of an ABORTED result
+holds the repair table entry that came with its grant. ALLOC[k] of a DENIED
+result holds the entry of the last grant the controller took since core
+reset, or zero when it has taken none.
+
 Test network
 ============
 
