@@ -442,7 +442,9 @@ rst_n low         All core state is reset: locks FREE, ring idle, node caches
                   invalid, controllers IDLE, FIFOs and counters empty, repair
                   table cleared, quiesce requests low. Every collar's shift
                   and update stage resets to all spares FREE with applied
-                  clear, so no redundancy pin is enabled. PREADY stays low and
+                  clear, so no redundancy pin is enabled. Each collar keeps
+                  passing functional requests to its macro (section 9.3)
+                  while the core is in reset. PREADY stays low and
                   Capture-DR reports NOT_READY until the core has left reset.
                   The TAP keeps its state. A TAP request that is already high
                   when the core leaves reset is answered NOT_READY and never
