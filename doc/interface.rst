@@ -586,7 +586,9 @@ lock held by the other source is LOCK, and then no bit of that write takes
 effect. A release by a non-owner is LOCK. A JTAG write with the force bit
 set first frees every lock in its acquire mask that APB holds, sets the
 controller's bit in LOCK_EVENT and raises INT_LOCK_FORCED, and then
-acquires. The force bit from APB is ILLEGAL.
+acquires. The force bit from APB is ILLEGAL. A controller that the build
+lacks is never owned, and LOCK_CTRL bits for it are ignored, so a RUN_START
+or RUN_ABORT that names it is LOCK.
 
 Register map
 ============
