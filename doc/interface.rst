@@ -594,8 +594,11 @@ Register map
 ============
 
 Every register is 32 bits. Bits not listed read zero and must be written
-zero. R is read-only, RW read-write, W write-only (reads zero), W1C
-write-one-to-clear.
+zero. On the hub page, a write to PERIOD or PERIOD_MASK with a nonzero bit
+outside its fields, or with a PERIOD_MASK bit of a controller that the
+build lacks, is ILLEGAL. FUSE_CTRL has its own rule (section 6.1), and the
+other hub registers ignore such bits. R is read-only, RW read-write, W
+write-only (reads zero), W1C write-one-to-clear.
 
 Hub page
 --------
