@@ -1453,6 +1453,14 @@ PAUSE is sent when its acknowledge is low and the controller was last told
 to run, and RESUME when it is high and the controller was last told to
 pause, so changes while the channel is busy are merged.
 
+One watchdog serves every run. Each start of a controller, by RUN_START,
+the power-on run or a period of the timer, restarts its count from zero.
+It counts clk cycles while any controller runs and compares the count with
+the present value of WATCHDOG, where 0 turns it off. When the count is at
+or above WATCHDOG, the hub sends ABORT with reason WATCHDOG to every running
+controller that has not already been sent ABORT and sets INT_WATCHDOG. The
+watchdog then stops until the next start.
+
 Errors
 ======
 
