@@ -719,6 +719,11 @@ Bit  Name         Set when
 8    PERIOD_SKIP  A period of the timer was skipped
 ==== ============ ============================================================
 
+A run is the set of controllers that start in one cycle, by a RUN_START
+write, the power-on run or a period of the timer. A RUN_START write and a
+period that start controllers in the same cycle form one run. A controller
+started again leaves its earlier run.
+
 error_o is high while any of bits 0, 2, 3, 5, 6 or 7 is set, whatever the
 enables.
 
