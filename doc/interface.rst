@@ -89,12 +89,12 @@ permutation may only exchange bits below z, so that every row in range maps
 to a row in range. A configuration that breaks a rule of either table stops
 elaboration with an error (``sno_pkg::cfg_check``).
 
-Three builds are delivered, and each has 2 spare rows, 1 spare column,
-F = 4 and one repeater stage per link. The default build
-(``SNO_CFG_DEFAULT``) has 4 controllers of 16 collars. The reduced build
-for layout and gate-level simulation (``SNO_CFG_SMALL``,
+The default build (``SNO_CFG_DEFAULT``) has 4 controllers of 16 collars.
+The reduced build for layout and gate-level simulation (``SNO_CFG_SMALL``,
 syn/sno_top_small.sv) has 1 controller of 4 collars, and the CAM build
 (``SNO_CFG_CAM``, rtl/builds/sno_top_cam.f) has 2 controllers of 3 collars.
+All three have 2 spare rows, 1 spare column, F = 4 and one repeater stage
+per link.
 
 In the collar tables below, row_perm is written as the sno_pkg functions
 build it: identity, swap(a,b) with row bits a and b exchanged, or
