@@ -341,15 +341,13 @@ rst_n low         All core state is reset: locks FREE, ring idle, node caches
                   invalid, controllers IDLE, FIFOs and counters empty, repair
                   table cleared, quiesce requests low. Every collar's shift
                   and update stage resets to all spares FREE with applied
-                  clear, so no redundancy pin is enabled. PREADY stays low and
-                  Capture-DR reports NOT_READY until the core has left reset.
-                  The TAP keeps its state. A TAP request that is already high
-                  when the core leaves reset is answered NOT_READY and never
-                  executed, even when the reset pulse was shorter than one
-                  tck period. An access the core executed just before
-                  the reset, whose acknowledge had not yet reached the
-                  TAP, is also reported NOT_READY, because the reset
-                  erased its effect.
+                  clear, so no redundancy pin is enabled. PREADY stays low
+                  until the core has left reset. The TAP keeps its state. A
+                  core reset of any length, also one shorter than a clk or
+                  tck period, ends a TAP access in flight NOT_READY with
+                  read data zero. If the core had executed the access, the
+                  reset clears its effect with the rest of the core state,
+                  and otherwise it is never executed.
 trst_n low        TAP state machine in Test-Logic-Reset, IR holds IDCODE,
                   OVERRUN clear, no access pending, tag 0. The core keeps its
                   state. An access the core is executing when its request
@@ -357,8 +355,13 @@ trst_n low        TAP state machine in Test-Logic-Reset, IR holds IDCODE,
                   owned by JTAG stay owned.
 ================= ==============================================================
 
-No port accepts a transfer while the logic behind it is in reset. An
-access in the first cycle after a reset ends is served normally.
+The core enters reset when rst_n_i falls and leaves it at the second clk
+rising edge after rst_n_i rises. No port accepts a transfer while the logic
+behind it is in reset. APB accesses are served from the first clk cycle
+after the core has left reset. A TAP access launched while the core is in
+reset, or at one of the first four tck rising edges after it has left
+reset, ends NOT_READY with read data zero and is never executed. From the
+fifth tck rising edge on, TAP accesses are served.
 
 Register access
 ===============
@@ -380,7 +383,8 @@ Status     Code  Meaning
 ========== ===== ===============================================================
 OK         0     Done
 PENDING    1     TAP only: an access is in flight
-NOT_READY  2     The core is in reset, or a request met the end of a core reset
+NOT_READY  2     The core is in reset or has just left it, or a core reset met
+                 the access
 DECODE     3     No register at this address
 LOCK       4     Write, destructive read or run command by a non-owner
 BUSY       5     Configuration write to a running controller, budget write
@@ -443,8 +447,11 @@ Bits     Field     Meaning
 The rules of the ACCESS register are the following.
 
 1. Update-DR with poll 0 launches an access when none is pending and the
-   Capture-DR of the same scan did not report PENDING. The access gets the
-   next tag (the tag toggles on every launch).
+   Capture-DR of the same scan did not report PENDING. The launch is the
+   tck rising edge that leaves Update-DR, and the access gets the next tag
+   (the tag toggles on every launch). The request reaches the core on the
+   first tck rising edge after the launch, so tck must run at least one
+   cycle after the launch. While tck is stopped the access stays PENDING.
 2. Update-DR with poll 0 is refused and sets OVERRUN when an access is
    pending, or when the Capture-DR of the same scan reported PENDING. The
    second case holds even when the access has finished by Update-DR, so a
@@ -454,8 +461,10 @@ The rules of the ACCESS register are the following.
    stays until the next launch replaces it.
 4. Capture-DR loads OVERRUN and then clears it, so it is reported exactly
    once.
-5. Capture-DR reports NOT_READY while the core is in reset. An access
-   launched then ends with NOT_READY and is never executed.
+5. In place of rule 3, Capture-DR reports NOT_READY while the core is in
+   reset and at the first four tck rising edges after it has left reset.
+   After the core enters reset, the report starts at the second tck rising
+   edge at the latest.
 
 Access arbitration and locks
 ----------------------------
