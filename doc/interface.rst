@@ -934,11 +934,13 @@ they leave out are described in the protocol model document.
    error is such a denial is ABORTED. RUN_STATUS error and INT_WATCHDOG
    show the watchdog in either case.
    After ABORT the controller stops issue at the end of the current
-   repeat-read group, lets the operations in flight finish, releases the
-   collar and sends RESULT with verdict ABORTED. A GRANT
+   repeat-read group, lets the operations in flight finish, runs the
+   restore or invalidate sweep where section 16.7 or 18.7 requires one,
+   releases the collar and sends RESULT with verdict ABORTED. A GRANT
    that arrives after ABORT is answered at once with such a RESULT without
-   touching the collar. A controller that is idle or has sent DONE ignores
-   ABORT, so an ABORT that crosses DONE never causes a second DONE.
+   touching the collar, so no sweep runs. A controller that is idle or has
+   sent DONE ignores ABORT, so an ABORT that crosses DONE never causes a
+   second DONE.
 4. PAUSE, RESUME and ABORT_COLLAR name a collar. The controller takes a
    message in the cycle after the hub sends it, and acts on these three
    only while that collar is granted to it and its RESULT is not yet
@@ -2325,9 +2327,13 @@ ends CAM-ML at the next operation. The sequencer then issues the invalidate
 sweep: a write with cam_valid 0 to every entry, 0 to n − 1, one per cycle.
 The sweep writes carry element 6, operation 0, the pair of the word being
 run and the all-zero word (solid background, not inverted), so an entry
-holds zero after the sweep. An abort taken before the first
-operation of CAM-ML also runs the sweep, and one taken after its last
-operation runs none, because CAM-ML has then left every entry invalid.
+holds zero after the sweep. An abort taken before the controller sees
+own_gnt runs no sweep, because no test operation has reached the collar.
+This covers a GRANT answered at once (section 8, rule 3) and an abort taken
+while the controller waits for own_gnt. From the first cycle in which the
+controller sees own_gnt, an abort runs the whole sweep, also before the
+first operation of CAM-ML. One taken after the last operation runs none,
+because CAM-ML has then left every entry invalid.
 The sweep ignores PAUSE, RESUME and a second abort, as the restore sweep of
 section 16.7 does. The controller drains the collar and sends the RESULT
 with verdict ABORTED and the reason of the first abort taken. The sweep adds
