@@ -1659,7 +1659,9 @@ operation of a test pass has been issued and before its last operation has
 been issued does not release the collar at once. For a message sent in
 cycle m (the ABORT of the watchdog included), the interrupted address is
 the address of the first operation of the test pass that is not on the
-test bus by cycle m + 4. From cycle m + 5 on, also when a PAUSE is in
+test bus by cycle m + 4. The interrupted element is the element of that
+operation, or the pause element ahead of it when a cycle of the pause is
+still due in cycle m + 5. From cycle m + 5 on, also when a PAUSE is in
 force, the test bus carries the remaining operations of that address with
 their spacing and then the restore sweep, with no other idle cycle. When
 the first operation not issued is the first of its address, no operation
