@@ -1990,7 +1990,9 @@ the controller enters STOPPED after the compare, with the collar owned and
 its RESULT not sent. RESUME_POINT then holds pair 0, element 1, repeat 0 and
 operation 0, and RESUME_ADDR holds 0. A resume sends the RESULT and the
 session goes on with the next collar. A resume written with the restart
-enable set acts there as a plain resume and is not a restart.
+enable set acts there as a plain resume and is not a restart. An abort
+taken while the collar is STOPPED there ends it with verdict ABORTED and
+keeps its signature record, SIG_LAST and SIG_LAST_INFO.
 
 A PAUSE during a signature pass stops issue as section 8 says, and the MISR
 keeps its state. RESUME continues from the resume point, so a paused pass
