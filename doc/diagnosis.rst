@@ -70,9 +70,11 @@ Stop and Resume
 DIAG_STOP = n stops issue when the fail that makes FAIL_COUNT equal to n is
 seen at the comparator. FAIL_COUNT counts from START, over every collar and
 verify pass of the session. The stop reaches the sequencer two cycles after
-the record is written. Operations already issued, and the rest of the current
-repeat group, complete and their fails are recorded as usual, so they can
-take FAIL_COUNT past n.
+the record is written. With the filter off, issue halts after the RL + 8
+test bus cycles that follow the read of that fail, so at most RL + 8
+operations follow it (RL is the read latency of the collar). Operations
+already issued, and the rest of the current repeat group, complete and
+their fails are recorded as usual, so they can take FAIL_COUNT past n.
 
 The controller keeps the collar owned and its grant open. STATUS shows
 STOPPED (state 2) once issue has halted and every operation in flight has
@@ -80,7 +82,8 @@ been compared. From then on the FIFO, the counters and the resume point no
 longer change. The resume point is the first operation not issued, given as
 pair, element, repeat pass, operation index and sweep index. When the stop
 falls in a pause element the resume point names the pause with operation 0,
-and the pause keeps the rest of its count for the resume.
+and the pause keeps the rest of its count for the resume. RESUME_ADDR then
+holds the sweep index of the last operation issued before the pause.
 
 A resume continues from the resume point on the next cycles. A stopped and
 resumed collar issues exactly the operations of an uninterrupted run, so
