@@ -166,9 +166,10 @@ Repeat-Read Filter
 ==================
 
 With R = 2 to 4 in DIAG_CTRL bits 3:1, each read is issued R times on
-consecutive cycles, and writes are issued once. R of 0 or 1 turns the filter
-off. The R reads of one operation form a group. The comparator merges them
-into one result, which fails when any read mismatches. The merged record
+consecutive cycles, and each write once. In an interaction element each of
+the R reads carries its paired write. R of 0 or 1 turns the filter off. The
+R reads of one operation form a group. The comparator merges them into one
+result, which fails when any read mismatches. The merged record
 carries the OR of the R syndromes, so its first bit, last bit and bit count
 cover every bit that failed in any read. It is marked intermittent (record
 word 1 bit 27) when the R syndromes are not all equal. FAIL_COUNT, the FIFO,
