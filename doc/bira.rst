@@ -145,8 +145,12 @@ steps are listed below, one per cycle.
    entries it leaves open are no more than the rows left. Each cycle tries
    all single columns together with one fixed first column, so one cycle
    suffices with up to 1 column left, and one cycle per list entry is added
-   with 2 columns left. No column is preferred to one, and one to two. When
-   no set fits, the outcome is UNREPAIRABLE.
+   with 2 columns left. No column is preferred to one, and one to two.
+   Which of several fitting sets of one size is taken is free. The unit
+   takes one column at the IO of the lowest list entry that fits, and two
+   columns at the lowest first entry that has a fitting second, with the
+   lowest such second. A new entry fills the lowest free list slot. When no
+   set fits, the outcome is UNREPAIRABLE.
 3. Rows. The rows of the open entries are allocated, the lowest entry's row
    first, one row per cycle.
 
