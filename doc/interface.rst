@@ -444,15 +444,13 @@ rst_n low         All core state is reset: locks FREE, ring idle, node caches
                   and update stage resets to all spares FREE with applied
                   clear, so no redundancy pin is enabled. Each collar keeps
                   passing functional requests to its macro (section 9.3)
-                  while the core is in reset. PREADY stays low and
-                  Capture-DR reports NOT_READY until the core has left reset.
-                  The TAP keeps its state. A TAP request that is already high
-                  when the core leaves reset is answered NOT_READY and never
-                  executed, even when the reset pulse was shorter than one
-                  tck period. An access the core executed just before
-                  the reset, whose acknowledge had not yet reached the
-                  TAP, is also reported NOT_READY, because the reset
-                  erased its effect.
+                  while the core is in reset. PREADY stays low until the
+                  core has left reset. The TAP keeps its state. A core reset
+                  of any length, also one shorter than a clk or tck period,
+                  ends a TAP access in flight NOT_READY with read data zero.
+                  If the core had executed the access, the reset clears its
+                  effect with the rest of the core state, and otherwise it
+                  is never executed.
 trst_n low        TAP state machine in Test-Logic-Reset, IR holds IDCODE,
                   OVERRUN clear, no access pending, tag 0. The core keeps its
                   state. An access the core is executing when its request
@@ -460,8 +458,13 @@ trst_n low        TAP state machine in Test-Logic-Reset, IR holds IDCODE,
                   owned by JTAG stay owned.
 ================= ==============================================================
 
-No port accepts a transfer while the logic behind it is in reset. An
-access in the first cycle after a reset ends is served normally.
+The core enters reset when rst_n_i falls and leaves it at the second clk
+rising edge after rst_n_i rises. No port accepts a transfer while the logic
+behind it is in reset. APB accesses are served from the first clk cycle
+after the core has left reset. A TAP access launched while the core is in
+reset, or at one of the first four tck rising edges after it has left
+reset, ends NOT_READY with read data zero and is never executed. From the
+fifth tck rising edge on, TAP accesses are served.
 
 Register access
 ===============
@@ -483,7 +486,8 @@ Status     Code  Meaning
 ========== ===== ===============================================================
 OK         0     Done
 PENDING    1     TAP only: an access is in flight
-NOT_READY  2     The core is in reset, or a request met the end of a core reset
+NOT_READY  2     The core is in reset or has just left it, or a core reset met
+                 the access
 DECODE     3     No register at this address
 LOCK       4     Write, destructive read or run command by a non-owner
 BUSY       5     Configuration write to a running controller, budget write
@@ -546,8 +550,11 @@ Bits     Field     Meaning
 The rules of the ACCESS register are the following.
 
 1. Update-DR with poll 0 launches an access when none is pending and the
-   Capture-DR of the same scan did not report PENDING. The access gets the
-   next tag (the tag toggles on every launch).
+   Capture-DR of the same scan did not report PENDING. The launch is the
+   tck rising edge that leaves Update-DR, and the access gets the next tag
+   (the tag toggles on every launch). The request reaches the core on the
+   first tck rising edge after the launch, so tck must run at least one
+   cycle after the launch. While tck is stopped the access stays PENDING.
 2. Update-DR with poll 0 is refused and sets OVERRUN when an access is
    pending, or when the Capture-DR of the same scan reported PENDING. The
    second case holds even when the access has finished by Update-DR, so a
@@ -557,8 +564,9 @@ The rules of the ACCESS register are the following.
    stays until the next launch replaces it.
 4. Capture-DR loads OVERRUN and then clears it, so it is reported exactly
    once.
-5. Capture-DR reports NOT_READY while the core is in reset. An access
-   launched then ends with NOT_READY and is never executed.
+5. In place of rule 3, Capture-DR reports NOT_READY from the second tck
+   rising edge after the core enters reset, or an earlier one, through the
+   reset and the first four tck rising edges after the core has left reset.
 
 Access arbitration and locks
 ----------------------------
@@ -1045,11 +1053,13 @@ they leave out are described in the protocol model document.
    error is such a denial is ABORTED. RUN_STATUS error and INT_WATCHDOG
    show the watchdog in either case.
    After ABORT the controller stops issue at the end of the current
-   repeat-read group, lets the operations in flight finish, releases the
-   collar and sends RESULT with verdict ABORTED. A GRANT
+   repeat-read group, lets the operations in flight finish, runs the
+   restore or invalidate sweep where section 16.7 or 18.7 requires one,
+   releases the collar and sends RESULT with verdict ABORTED. A GRANT
    that arrives after ABORT is answered at once with such a RESULT without
-   touching the collar. A controller that is idle or has sent DONE ignores
-   ABORT, so an ABORT that crosses DONE never causes a second DONE.
+   touching the collar, so no sweep runs. A controller that is idle or has
+   sent DONE ignores ABORT, so an ABORT that crosses DONE never causes a
+   second DONE.
 4. PAUSE, RESUME and ABORT_COLLAR name a collar. The controller takes a
    message in the cycle after the hub sends it, and acts on these three
    only while that collar is granted to it and its RESULT is not yet
@@ -1776,7 +1786,9 @@ operation of a test pass has been issued and before its last operation has
 been issued does not release the collar at once. For a message sent in
 cycle m (the ABORT of the watchdog included), the interrupted address is
 the address of the first operation of the test pass that is not on the
-test bus by cycle m + 4. From cycle m + 5 on, also when a PAUSE is in
+test bus by cycle m + 4. The interrupted element is the element of that
+operation, or the pause element ahead of it when a cycle of the pause is
+still due in cycle m + 5. From cycle m + 5 on, also when a PAUSE is in
 force, the test bus carries the remaining operations of that address with
 their spacing and then the restore sweep, with no other idle cycle. When
 the first operation not issued is the first of its address, no operation
@@ -2105,7 +2117,9 @@ the controller enters STOPPED after the compare, with the collar owned and
 its RESULT not sent. RESUME_POINT then holds pair 0, element 1, repeat 0 and
 operation 0, and RESUME_ADDR holds 0. A resume sends the RESULT and the
 session goes on with the next collar. A resume written with the restart
-enable set acts there as a plain resume and is not a restart.
+enable set acts there as a plain resume and is not a restart. An abort
+taken while the collar is STOPPED there ends it with verdict ABORTED and
+keeps its signature record, SIG_LAST and SIG_LAST_INFO.
 
 A PAUSE during a signature pass stops issue as section 8 says, and the MISR
 keeps its state. RESUME continues from the resume point, so a paused pass
@@ -2444,9 +2458,13 @@ ends CAM-ML at the next operation. The sequencer then issues the invalidate
 sweep: a write with cam_valid 0 to every entry, 0 to n − 1, one per cycle.
 The sweep writes carry element 6, operation 0, the pair of the word being
 run and the all-zero word (solid background, not inverted), so an entry
-holds zero after the sweep. An abort taken before the first
-operation of CAM-ML also runs the sweep, and one taken after its last
-operation runs none, because CAM-ML has then left every entry invalid.
+holds zero after the sweep. An abort taken before the controller sees
+own_gnt runs no sweep, because no test operation has reached the collar.
+This covers a GRANT answered at once (section 8, rule 3) and an abort taken
+while the controller waits for own_gnt. From the first cycle in which the
+controller sees own_gnt, an abort runs the whole sweep, also before the
+first operation of CAM-ML. One taken after the last operation runs none,
+because CAM-ML has then left every entry invalid.
 The sweep ignores PAUSE, RESUME and a second abort, as the restore sweep of
 section 16.7 does. The controller drains the collar and sends the RESULT
 with verdict ABORTED and the reason of the first abort taken. The sweep adds
