@@ -42,7 +42,6 @@ module sno_access #(
   logic            hs_ack;
   logic            hs_ack_tag;
   acc_rsp_t        hs_ack_rsp;
-  logic            core_ready;
 
   logic            jtag_valid;
   acc_req_t        jtag_req;
@@ -98,8 +97,7 @@ module sno_access #(
       .req_word_o    (hs_req_word),
       .ack_i         (hs_ack),
       .ack_tag_i     (hs_ack_tag),
-      .ack_rsp_i     (hs_ack_rsp),
-      .core_ready_i  (core_ready)
+      .ack_rsp_i     (hs_ack_rsp)
   );
 
   // ==========================================================================
@@ -110,20 +108,19 @@ module sno_access #(
       .acc_req_t(acc_req_t),
       .acc_rsp_t(acc_rsp_t)
   ) u_cdc_clk (
-      .clk_i       (clk_i),
-      .rst_n_i     (rst_n_i),
-      .req_i       (hs_req),
-      .req_tag_i   (hs_req_tag),
-      .req_word_i  (hs_req_word),
-      .ack_o       (hs_ack),
-      .ack_tag_o   (hs_ack_tag),
-      .ack_rsp_o   (hs_ack_rsp),
-      .core_ready_o(core_ready),
-      .valid_o     (jtag_valid),
-      .req_o       (jtag_req),
-      .ready_i     (jtag_ready),
-      .rsp_valid_i (jtag_rsp_valid),
-      .rsp_i       (arb_rsp)
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .req_i      (hs_req),
+      .req_tag_i  (hs_req_tag),
+      .req_word_i (hs_req_word),
+      .ack_o      (hs_ack),
+      .ack_tag_o  (hs_ack_tag),
+      .ack_rsp_o  (hs_ack_rsp),
+      .valid_o    (jtag_valid),
+      .req_o      (jtag_req),
+      .ready_i    (jtag_ready),
+      .rsp_valid_i(jtag_rsp_valid),
+      .rsp_i      (arb_rsp)
   );
 
   sno_apb_slave #(

@@ -14,7 +14,6 @@ module sno_access_cdc_clk #(
     output logic     ack_o,
     output logic     ack_tag_o,
     output acc_rsp_t ack_rsp_o,
-    output logic     core_ready_o,
     output logic     valid_o,
     output acc_req_t req_o,
     input  logic     ready_i,
@@ -44,7 +43,6 @@ module sno_access_cdc_clk #(
   logic                       ack_q;
   logic                       ack_tag_q;
   acc_rsp_t                   ack_rsp_q;
-  logic                       ready_q;
 
   // ==========================================================================
   // Request synchronizer
@@ -58,20 +56,6 @@ module sno_access_cdc_clk #(
       .d_i    (req_i),
       .q_o    (req_sync)
   );
-
-  // ==========================================================================
-  // Core ready flag for the TAP
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign core_ready_o = ready_q;
 
   // ==========================================================================
   // Handshake and execution

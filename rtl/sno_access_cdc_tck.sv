@@ -20,20 +20,20 @@ module sno_access_cdc_tck #(
     output acc_req_t    req_word_o,
     input  logic        ack_i,
     input  logic        ack_tag_i,
-    input  acc_rsp_t    ack_rsp_i,
-    input  logic        core_ready_i
+    input  acc_rsp_t    ack_rsp_i
 );
 
   import sno_pkg::*;
 
+  // The request is bit 1 of the phase
   typedef enum logic [1:0] {
-    PHASE_IDLE,
-    PHASE_ARM,
-    PHASE_REQ
+    PHASE_IDLE = 2'b00,
+    PHASE_ARM  = 2'b01,
+    PHASE_REQ  = 2'b10
   } phase_e;
 
   phase_e                       phase_q;
-  logic                         req_q;
+  logic                         alive_q;
   logic                         tag_q;
   acc_req_t                     word_q;
   acc_rsp_t                     result_q;
@@ -41,9 +41,10 @@ module sno_access_cdc_tck #(
   logic                         overrun_q;
   logic                         reported_pending_q;
 
-  logic                         ack_rst_n;
+  logic                         link_rst_n;
+  logic                         core_up;
+  logic                         core_ready;
   logic                         ack_sync;
-  logic                         core_ready_sync;
   logic                         pending;
   logic                         ack_match;
   logic                         launch;
@@ -55,20 +56,15 @@ module sno_access_cdc_tck #(
   // Synchronizers
   // ==========================================================================
 
-  // The core reset also clears the acknowledge synchronizer. It drops ack_i
-  // and resets the tag and response behind it at once, and the two flops
-  // would otherwise still show the old acknowledge next to reset values for
-  // up to two tck edges. The release is safe because ack_i stays low until
-  // the core has settled after its reset.
-  assign ack_rst_n = rst_n_i && core_rst_n_i;
+  assign link_rst_n = rst_n_i && core_rst_n_i;
 
-  sno_sync #(
-      .RESET_VALUE(1'b0)
-  ) u_ack_sync (
+  // core_up falls with the core reset, however short, and rises on the second
+  // tck edge after it. It is synchronized again for the flops that decide on
+  // it, because it falls between tck edges.
+  sno_rst_sync u_core_up_sync (
       .clk_i  (tck_i),
-      .rst_n_i(ack_rst_n),
-      .d_i    (ack_i),
-      .q_o    (ack_sync)
+      .rst_n_i(link_rst_n),
+      .rst_n_o(core_up)
   );
 
   sno_sync #(
@@ -76,8 +72,22 @@ module sno_access_cdc_tck #(
   ) u_core_ready_sync (
       .clk_i  (tck_i),
       .rst_n_i(rst_n_i),
-      .d_i    (core_ready_i),
-      .q_o    (core_ready_sync)
+      .d_i    (core_up),
+      .q_o    (core_ready)
+  );
+
+  // The core reset also clears the acknowledge synchronizer. It drops ack_i
+  // and resets the tag and response behind it at once, and the two flops
+  // would otherwise still show the old acknowledge next to reset values for
+  // up to two tck edges. The release is safe because ack_i stays low until
+  // the core has settled after its reset.
+  sno_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_ack_sync (
+      .clk_i  (tck_i),
+      .rst_n_i(link_rst_n),
+      .d_i    (ack_i),
+      .q_o    (ack_sync)
   );
 
   // ==========================================================================
@@ -88,7 +98,7 @@ module sno_access_cdc_tck #(
 
   always_comb begin
     capture_rdata = '0;
-    if (!core_ready_sync) begin
+    if (!core_ready) begin
       capture_status = ST_NOT_READY;
     end else if (pending) begin
       capture_status = ST_PENDING;
@@ -131,13 +141,28 @@ module sno_access_cdc_tck #(
   end
 
   // ==========================================================================
+  // Core reset since launch
+  // ==========================================================================
+
+  // Set at launch and cleared by a core reset of any length, so a pulse that
+  // falls between the launch and the request is not missed. It is set only
+  // with core_ready, which stays low until four edges after the reset ends,
+  // so the release of the clear never meets a set.
+  always_ff @(posedge tck_i or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      alive_q <= 1'b0;
+    end else if (launch && core_ready) begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Four-phase handshake
   // ==========================================================================
 
   always_ff @(posedge tck_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       phase_q    <= PHASE_IDLE;
-      req_q      <= 1'b0;
       tag_q      <= 1'b0;
       word_q     <= '0;
       result_q   <= '0;
@@ -146,45 +171,42 @@ module sno_access_cdc_tck #(
       unique case (phase_q)
         PHASE_IDLE: begin
           if (launch) begin
-            tag_q         <= !tag_q;
-            launched_q    <= 1'b1;
-            word_q.addr   <= update_word_i.addr;
-            word_q.wdata  <= update_word_i.wdata;
-            word_q.write  <= update_word_i.write;
-            word_q.source <= SRC_JTAG;
-            // The core is in reset: the access ends here and never runs.
-            if (!core_ready_sync) begin
-              result_q.status <= ST_NOT_READY;
-              result_q.rdata  <= '0;
-            end else begin
-              phase_q <= PHASE_ARM;
-            end
+            tag_q           <= !tag_q;
+            launched_q      <= 1'b1;
+            word_q.addr     <= update_word_i.addr;
+            word_q.wdata    <= update_word_i.wdata;
+            word_q.write    <= update_word_i.write;
+            word_q.source   <= SRC_JTAG;
+            result_q.status <= ST_NOT_READY;
+            result_q.rdata  <= '0;
+            if (core_ready) phase_q <= PHASE_ARM;
           end
         end
         PHASE_ARM: begin
-          if (!ack_sync) begin
-            req_q   <= 1'b1;
-            phase_q <= PHASE_REQ;
-          end
+          // A core reset clears alive_q and ack_sync between tck edges, so each
+          // phase bit is decided alone and any mix of sampled values leaves a
+          // state that ends NOT_READY. The result already reads NOT_READY.
+          phase_q <= phase_e'({alive_q && !ack_sync, alive_q && ack_sync});
         end
         PHASE_REQ: begin
           if (ack_match) begin
             result_q <= ack_rsp_i;
-            req_q    <= 1'b0;
             phase_q  <= PHASE_IDLE;
           end else if (ack_sync) begin
             // Not expected (ack_tag_match_a). Drop the request, wait for the
             // acknowledge to fall, and ask again.
-            req_q   <= 1'b0;
             phase_q <= PHASE_ARM;
           end
         end
-        default: phase_q <= PHASE_IDLE;
+        // Both bits are set only by a core reset that clears alive_q and
+        // ack_sync at an edge in PHASE_ARM. The request stays high, and the
+        // core answers it NOT_READY when it leaves reset.
+        default: phase_q <= PHASE_REQ;
       endcase
     end
   end
 
-  assign req_o      = req_q;
+  assign req_o      = phase_q[1];
   assign req_tag_o  = tag_q;
   assign req_word_o = word_q;
 
@@ -194,7 +216,7 @@ module sno_access_cdc_tck #(
 
 `ifndef SYNTHESIS
   req_word_stable_a :
-  assert property (@(posedge tck_i) disable iff (!rst_n_i) req_q |=> !req_q || ($stable(
+  assert property (@(posedge tck_i) disable iff (!rst_n_i) req_o |=> !req_o || ($stable(
       word_q
   ) && $stable(
       tag_q
@@ -202,7 +224,7 @@ module sno_access_cdc_tck #(
   else $error("request word changed while the request is high");
 
   req_after_ack_low_a :
-  assert property (@(posedge tck_i) disable iff (!rst_n_i) $rose(req_q) |-> !$past(ack_sync))
+  assert property (@(posedge tck_i) disable iff (!rst_n_i) $rose(req_o) |-> !$past(ack_sync))
   else $error("request raised while the acknowledge is high");
 
   // The core acknowledges only the request in flight, also across its reset
@@ -214,6 +236,28 @@ module sno_access_cdc_tck #(
   one_action_a :
   assert property (@(posedge tck_i) disable iff (!rst_n_i) !(capture_i && update_i))
   else $error("capture and update in one cycle");
+
+  logic result_not_ready;
+  assign result_not_ready = (result_q.status == ST_NOT_READY) && (result_q.rdata == '0);
+
+  phase_legal_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i)
+    phase_q inside {PHASE_IDLE, PHASE_ARM, PHASE_REQ})
+  else $error("phase out of range");
+
+  req_after_reset_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i) $rose(req_o) |-> $past(alive_q))
+  else $error("request raised after a core reset since its launch");
+
+  launch_not_ready_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i)
+    launch && !core_ready |=> (phase_q == PHASE_IDLE) && result_not_ready)
+  else $error("launch while the core is not ready not ended NOT_READY");
+
+  arm_drop_a :
+  assert property (@(posedge tck_i) disable iff (!rst_n_i)
+    (phase_q == PHASE_ARM) ##1 (phase_q == PHASE_IDLE) |-> result_not_ready)
+  else $error("access dropped before its request not ended NOT_READY");
 `endif
 
 endmodule
