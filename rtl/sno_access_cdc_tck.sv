@@ -145,13 +145,14 @@ module sno_access_cdc_tck #(
   // ==========================================================================
 
   // Set at launch and cleared by a core reset of any length, so a pulse that
-  // falls between the launch and the request is not missed. It is set only
-  // with core_ready, which stays low until four edges after the reset ends,
-  // so the release of the clear never meets a set.
+  // falls between the launch and the request is not missed. core_ready lags
+  // a pulse by two edges, so core_up also gates the set and a launch on the
+  // first two edges after a short pulse is not served. Both are low until
+  // after the release of the clear, so a set never meets that release.
   always_ff @(posedge tck_i or negedge link_rst_n) begin
     if (!link_rst_n) begin
       alive_q <= 1'b0;
-    end else if (launch && core_ready) begin
+    end else if (launch && core_ready && core_up) begin
       alive_q <= 1'b1;
     end
   end
