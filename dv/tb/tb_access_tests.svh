@@ -475,3 +475,444 @@ class test_ring_retry extends tb_env;
                         "node 0 NODE_REPLAY after four damaged sends");
   endtask
 endclass
+
+// ============================================================================
+// TAP accesses across short core resets
+// ============================================================================
+
+// Each case is judged from the times seen at the pins: the launch edge, the
+// fall and rise of rst_n_i, and the second clk rising edge after the rise,
+// where the core leaves reset. Runs on the min build.
+class test_tap_core_reset extends tb_env;
+  localparam logic [31:0] WRITE_VALUE  = 32'h4001;
+  localparam int unsigned READY_EDGES  = 4;
+  localparam int unsigned LAUNCH_EDGE  = 55;
+  localparam int unsigned CAPTURE_EDGE = 3;
+  localparam int unsigned PHASES       = 3;
+  localparam int unsigned MAX_EDGE     = 7;
+  localparam int unsigned PROBE_IDLE   = 10;
+  localparam int unsigned MAX_POLLS    = 40;
+  localparam int unsigned SHOWN        = 4;
+
+  // Sweeps
+  localparam int unsigned SWEEPS       = 5;
+  localparam int unsigned LAUNCH_RESET = 0;
+  localparam int unsigned RESET_LAUNCH = 1;
+  localparam int unsigned READY_LAUNCH = 2;
+  localparam int unsigned READY_PROBE  = 3;
+  localparam int unsigned READY_APB    = 4;
+
+  string       sweep_name   [SWEEPS];
+  int unsigned passed       [SWEEPS];
+  int unsigned failed       [SWEEPS];
+  int unsigned held_failed;
+  int unsigned held_cases;
+  bit          window_seen  [2][MAX_EDGE+1];
+  realtime     clk_period;
+  realtime     tck_period;
+
+  // Pulse on rst_n_i, started after scan edge pulse_edge (0 for none)
+  int unsigned scan_edge;
+  int unsigned pulse_edge;
+  int unsigned pulse_delay;
+  int unsigned pulse_cycles;
+  bit          pulse_done;
+  realtime     fall_time;
+  realtime     rise_time;
+  realtime     ready_time;
+  realtime     capture_time;
+  realtime     launch_time;
+  realtime     launch_lead;
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  // rst_n_i moves 1 ns after a clk rising edge. The clocks have edges on
+  // whole and half ns only, and these instants lie on neither a tck edge
+  // nor a clk rising edge, so no case depends on the order of events in one
+  // time step. A pulse of 0 cycles lasts 1 ns and covers no clk edge.
+  task automatic pulse();
+    repeat (pulse_delay + 1) @(posedge vif.clk);
+    #1 vif.rst_n = 1'b0;
+    fall_time = $realtime;
+    if (pulse_cycles == 0) #1;
+    else begin
+      repeat (pulse_cycles) @(posedge vif.clk);
+      #1;
+    end
+    vif.rst_n = 1'b1;
+    rise_time = $realtime;
+    repeat (2) @(posedge vif.clk);
+    ready_time = $realtime;
+    pulse_done = 1'b1;
+  endtask
+
+  task automatic clock_edge(bit tms, bit tdi, output bit tdo);
+    jtag_port.clock(tms, tdi, tdo);
+    scan_edge++;
+    if (scan_edge == pulse_edge) begin
+      fork
+        pulse();
+      join_none
+    end
+  endtask
+
+  // Idle clocks, then one ACCESS scan from Run-Test/Idle back to it. Edges
+  // count from 1, so the capture is edge idle + CAPTURE_EDGE and the launch
+  // edge idle + LAUNCH_EDGE.
+  task automatic scan(int unsigned idle, bit poll, logic [31:0] wdata,
+                      output sno_access_out_t captured);
+    sno_access_in_t         word;
+    logic [ACCESS_DR_W-1:0] shifted;
+    logic [ACCESS_DR_W-1:0] loaded;
+    bit                     tdo;
+    word.poll  = poll;
+    word.write = !poll;
+    word.addr  = hub(HUB_WATCHDOG);
+    word.wdata = wdata;
+    shifted    = word;
+    scan_edge  = 0;
+
+    repeat (idle) clock_edge(1'b0, 1'b0, tdo);
+    clock_edge(1'b1, 1'b0, tdo);
+    clock_edge(1'b0, 1'b0, tdo);
+    clock_edge(1'b0, 1'b0, tdo);
+    capture_time = $realtime;
+    for (int i = 0; i < ACCESS_DR_W; i++) begin
+      clock_edge(i == ACCESS_DR_W - 1, shifted[i], tdo);
+      loaded[i] = tdo;
+    end
+    clock_edge(1'b1, 1'b0, tdo);
+    clock_edge(1'b0, 1'b0, tdo);
+    captured = sno_access_out_t'(loaded);
+
+    if (!poll) begin
+      launch_time = $realtime;
+      if (captured.status === ST_PENDING) tb_fail("launch refused, an access was still pending");
+      else jtag_port.tag = ~jtag_port.tag;
+    end
+  endtask
+
+  // Idle clocks that put scan edge idle + last_edge at the wanted phase,
+  // measured as the time from the edge to the next clk rising edge. With a
+  // 3 ns clk and a 20 ns tck it is 0.5, 1.5 or 2.5 ns, and one tck edge
+  // moves it by 1 ns.
+  task automatic idle_for_phase(int unsigned phase, int unsigned last_edge,
+                                output int unsigned idle);
+    realtime start;
+    realtime lead;
+    realtime wanted;
+    realtime candidate;
+    bit      found;
+    @(posedge vif.tck);
+    start = $realtime;
+    @(posedge vif.clk);
+    lead   = $realtime - start;
+    wanted = (phase + 0.5) * clk_period / PHASES;
+    idle   = 0;
+    found  = 1'b0;
+    for (int i = 0; i < int'(PHASES); i++) begin
+      candidate = lead - (i + last_edge) * tck_period;
+      candidate = candidate - clk_period * $floor(candidate / clk_period);
+      if (candidate > wanted - 0.1 && candidate < wanted + 0.1) begin
+        idle        = i;
+        launch_lead = candidate;
+        found       = 1'b1;
+      end
+    end
+    tb_check(found, $sformatf("no tck edge %.1f ns before a clk rising edge", wanted));
+  endtask
+
+  task automatic poll_result(output sno_access_out_t captured);
+    int unsigned polls;
+    polls = 0;
+    do begin
+      scan(2, 1'b1, '0, captured);
+      polls++;
+    end while (captured.status === ST_PENDING && polls < MAX_POLLS);
+  endtask
+
+  // A finished OK access, so that a later capture tells the ready view from
+  // a NOT_READY result
+  task automatic known_result();
+    jtag_regs.read_check(hub(HUB_ID), HUB_ID_VALUE, "ID before a case");
+  endtask
+
+  // tck edges between the edge that starts a pulse of cycles clk cycles and
+  // the clk edge where the core leaves reset, less than cycles + 3 clk
+  // periods later
+  function int unsigned span(int unsigned cycles);
+    return int'($floor((cycles + 3) * clk_period / tck_period));
+  endfunction
+
+  // ==========================================================================
+  // Reference
+  // ==========================================================================
+
+  // tck rising edges after the core left reset, up to and including the edge
+  // at time t
+  function int unsigned edges_after_ready(realtime t);
+    if (t < ready_time) return 0;
+    return int'($ceil((t - ready_time) / tck_period));
+  endfunction
+
+  // The launch ends NOT_READY when the core is in reset at it, when it comes
+  // within the first four tck edges after the core left reset, or when a
+  // reset follows it before the answer
+  function sno_status_e expected_status();
+    if (fall_time > launch_time) return ST_NOT_READY;
+    if (ready_time > launch_time) return ST_NOT_READY;
+    if (edges_after_ready(launch_time) <= READY_EDGES) return ST_NOT_READY;
+    return ST_OK;
+  endfunction
+
+  function string at(realtime t);
+    realtime offset;
+    offset = t - launch_time;
+    return $sformatf("%s%.1f ns", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  endfunction
+
+  function string pulse_text();
+    return $sformatf("rst_n_i falls at %s and rises at %s (%s), core leaves reset at %s",
+                     at(fall_time), at(rise_time),
+                     pulse_cycles == 0 ? "1 ns" : $sformatf("%0d clk cycles", pulse_cycles),
+                     at(ready_time));
+  endfunction
+
+  function void judge(int unsigned sweep, bit match, string stimulus, string expected,
+                      string seen);
+    if (match) passed[sweep]++;
+    else begin
+      failed[sweep]++;
+      if (failed[sweep] <= SHOWN) begin
+        tb_fail($sformatf("%s: %s\n      expected %s\n      seen     %s", sweep_name[sweep],
+                          stimulus, expected, seen));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  // The WATCHDOG write with the launch edge at the given phase and the pulse
+  // started edges_before tck edges before it, then the result over JTAG and
+  // WATCHDOG over APB
+  task automatic launch_case(int unsigned sweep, int unsigned phase, int unsigned edges_before,
+                             int unsigned delay, int unsigned cycles,
+                             bit ready_capture = 1'b0);
+    sno_access_out_t captured;
+    sno_access_out_t result;
+    sno_status_e     expected;
+    logic [31:0]     watchdog;
+    logic [31:0]     expected_watchdog;
+    int unsigned     idle;
+    bit              match;
+    string           stimulus;
+    idle_for_phase(phase, LAUNCH_EDGE, idle);
+    pulse_edge   = idle + LAUNCH_EDGE - edges_before;
+    pulse_delay  = delay;
+    pulse_cycles = cycles;
+    pulse_done   = 1'b0;
+    scan(idle, 1'b0, WRITE_VALUE, captured);
+    pulse_edge = 0;
+    wait (pulse_done);
+
+    // Results are polled once the ready view is back, so that a capture
+    // of NOT_READY is the result of the access
+    repeat (READY_EDGES) @(posedge vif.tck);
+    poll_result(result);
+    apb_regs.read(hub(HUB_WATCHDOG), watchdog);
+
+    expected          = expected_status();
+    expected_watchdog = expected == ST_OK ? WRITE_VALUE : 32'h0;
+    match = result.status === expected && result.tag === jtag_port.tag &&
+        watchdog === expected_watchdog && (expected != ST_NOT_READY || result.rdata === '0);
+    stimulus = $sformatf("write of %h to WATCHDOG launched %.1f ns before a clk rising edge, %s",
+                         WRITE_VALUE, launch_lead, pulse_text());
+    if (ready_time < launch_time) begin
+      stimulus = {stimulus, $sformatf(", launch at tck edge %0d after it",
+                                      edges_after_ready(launch_time))};
+    end
+
+    // The capture of the launching scan came before the reset, so it shows
+    // the earlier OK read of ID
+    if (ready_capture) begin
+      match &= captured.status === ST_OK && captured.rdata === HUB_ID_VALUE &&
+          captured.tag === !jtag_port.tag;
+      stimulus = {stimulus, $sformatf(", capture of the launching scan %s read data %h",
+                                      captured.status.name(), captured.rdata)};
+    end
+    judge(sweep, match, stimulus,
+          $sformatf("%s, tag %0d, read data %s, WATCHDOG %h", expected.name(), jtag_port.tag,
+                    expected == ST_OK ? "any" : "0", expected_watchdog),
+          $sformatf("%s, tag %0d, read data %h, WATCHDOG %h", result.status.name(), result.tag,
+                    result.rdata, watchdog));
+    if (sweep == RESET_LAUNCH && rise_time > launch_time) begin
+      held_cases++;
+      if (!match) held_failed++;
+    end
+  endtask
+
+  // A launch at tck edge edges after the core left reset
+  task automatic window_case(int unsigned phase, int unsigned edges, int unsigned cycles,
+                             int unsigned length_index);
+    int unsigned seen_edges;
+    known_result();
+    launch_case(READY_LAUNCH, phase, edges + span(cycles), 0, cycles, 1'b1);
+    seen_edges = edges_after_ready(launch_time);
+    tb_check(seen_edges == edges,
+             $sformatf("launch at tck edge %0d after the core left reset, placed for %0d",
+                       seen_edges, edges));
+    if (seen_edges <= MAX_EDGE) window_seen[length_index][seen_edges] = 1'b1;
+  endtask
+
+  // A poll whose capture is tck edge edges after the core left reset
+  task automatic probe_case(int unsigned phase, int unsigned edges, int unsigned cycles);
+    sno_access_out_t captured;
+    int unsigned     idle;
+    int unsigned     seen_edges;
+    bit              ready;
+    bit              match;
+    logic            tag;
+    known_result();
+    tag = jtag_port.tag;
+    idle_for_phase(phase, PROBE_IDLE + CAPTURE_EDGE, idle);
+    idle += PROBE_IDLE;
+    pulse_edge   = idle + CAPTURE_EDGE - edges - span(cycles);
+    pulse_delay  = 0;
+    pulse_cycles = cycles;
+    pulse_done   = 1'b0;
+    scan(idle, 1'b1, '0, captured);
+    pulse_edge = 0;
+    wait (pulse_done);
+
+    launch_time = capture_time;
+    seen_edges  = edges_after_ready(capture_time);
+    tb_check(seen_edges == edges,
+             $sformatf("capture at tck edge %0d after the core left reset, placed for %0d",
+                       seen_edges, edges));
+    ready = seen_edges > READY_EDGES;
+    match = ready ? captured.status === ST_OK && captured.tag === tag &&
+        captured.rdata === HUB_ID_VALUE : captured.status === ST_NOT_READY;
+    judge(READY_PROBE, match,
+          {$sformatf("Capture-DR %.1f ns before a clk rising edge, at tck edge %0d after ",
+                     launch_lead, seen_edges), "the core left reset, ", pulse_text()},
+          ready ? $sformatf("OK, tag %0d, read data %h (the earlier read of ID)", tag,
+                            HUB_ID_VALUE) : "NOT_READY",
+          $sformatf("%s, tag %0d, read data %h", captured.status.name(), captured.tag,
+                    captured.rdata));
+    repeat (2 * READY_EDGES) @(posedge vif.tck);
+  endtask
+
+  // An APB access whose setup phase is in the first clk cycle after the core
+  // left reset
+  task automatic apb_case(bit write, int unsigned cycles);
+    sno_status_e status;
+    logic [31:0] data;
+    logic [31:0] watchdog;
+    int unsigned waits;
+    bit          match;
+    pulse_delay  = 0;
+    pulse_cycles = cycles;
+    pulse_done   = 1'b0;
+    pulse();
+    launch_time = ready_time;
+    apb_port.access(write, write ? hub(HUB_WATCHDOG) : hub(HUB_ID), WRITE_VALUE, status, data);
+    waits = apb_port.last_wait_states;
+    apb_regs.read(hub(HUB_WATCHDOG), watchdog);
+    match = status == ST_OK && (write ? watchdog === WRITE_VALUE : data === HUB_ID_VALUE);
+    judge(READY_APB, match,
+          $sformatf("APB %s in the first clk cycle after reset, %s",
+                    write ? "write of WATCHDOG" : "read of ID", pulse_text()),
+          write ? $sformatf("OK, WATCHDOG then reads %h", WRITE_VALUE) :
+                  $sformatf("OK, read data %h", HUB_ID_VALUE),
+          $sformatf("%s after %0d wait states, read data %h, WATCHDOG %h", status.name(), waits,
+                    data, watchdog));
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  virtual task body();
+    realtime start;
+    sweep_name = '{"launch then reset", "reset at the launch", "launch after reset",
+                   "capture after reset", "APB after reset"};
+    foreach (passed[i]) begin
+      passed[i] = 0;
+      failed[i] = 0;
+    end
+    held_failed = 0;
+    held_cases  = 0;
+    pulse_edge  = 0;
+
+    @(posedge vif.clk);
+    start = $realtime;
+    @(posedge vif.clk);
+    clk_period = $realtime - start;
+    @(posedge vif.tck);
+    start = $realtime;
+    @(posedge vif.tck);
+    tck_period = $realtime - start;
+    known_result();
+    apb_regs.read_check(hub(HUB_WATCHDOG), 32'h0, "WATCHDOG after reset");
+
+    // Reset falling 1.5 to 42.5 ns after the launch edge, 1 ns or 1 to 4
+    // cycles long. The request crosses at the first tck edge after the launch
+    // and the acknowledge needs two more to come back through its
+    // synchronizer, so the answer reaches the TAP 60 ns after the launch at
+    // the earliest and every reset here meets the access in flight.
+    for (int phase = 0; phase < int'(PHASES); phase++) begin
+      for (int delay = 0; delay <= 13; delay++) begin
+        for (int cycles = 0; cycles <= 4; cycles++) begin
+          launch_case(LAUNCH_RESET, phase, 0, delay, cycles);
+        end
+      end
+    end
+
+    // Reset falling 1.5 to 18.5 ns before the launch edge, 1 ns or 1 to 9
+    // cycles long
+    for (int phase = 0; phase < int'(PHASES); phase++) begin
+      for (int delay = 0; delay <= 5; delay++) begin
+        for (int cycles = 0; cycles <= 9; cycles++) begin
+          launch_case(RESET_LAUNCH, phase, 1, delay, cycles);
+        end
+      end
+    end
+
+    // Launch and capture at tck edges 1 to 7 after the core left reset. A
+    // capture at the first two edges after a short pulse is not checked,
+    // because the ready view may fall as late as the second edge after the
+    // reset.
+    for (int phase = 0; phase < int'(PHASES); phase++) begin
+      for (int edges = 1; edges <= int'(MAX_EDGE); edges++) begin
+        window_case(phase, edges, 2, 0);
+        window_case(phase, edges, 16, 1);
+        if (edges > 2) probe_case(phase, edges, 2);
+        probe_case(phase, edges, 16);
+      end
+    end
+    foreach (window_seen[i, n]) begin
+      if (n > 0) begin
+        tb_check(window_seen[i][n],
+                 $sformatf("no launch at tck edge %0d after a pulse of %0d cycles", n,
+                           i == 0 ? 2 : 16));
+      end
+    end
+
+    apb_case(1'b0, 0);
+    apb_case(1'b1, 0);
+    apb_case(1'b0, 4);
+    apb_case(1'b1, 4);
+
+    foreach (sweep_name[i]) begin
+      $display("MEASURE: %s: %0d of %0d cases passed, %0d failed", sweep_name[i], passed[i],
+               passed[i] + failed[i], failed[i]);
+      tb_check(failed[i] == 0, $sformatf("%s: %0d cases failed", sweep_name[i], failed[i]));
+    end
+    $display("MEASURE: reset at the launch, rst_n_i low at the launch edge: %0d of %0d failed",
+             held_failed, held_cases);
+  endtask
+endclass

@@ -117,6 +117,7 @@ package tb_top_pkg;
       `TB_TEST(scramble_both_ways)
       `TB_TEST(locks)
       `TB_TEST(resets)
+      `TB_TEST(tap_core_reset)
       `TB_TEST(ring_corrupt)
       `TB_TEST(robustness)
       `TB_TEST(run_lock_race)
