@@ -710,6 +710,7 @@ class test_tap_core_reset extends tb_env;
     int unsigned     idle;
     bit              match;
     string           stimulus;
+    string           expected_rdata;
     idle_for_phase(phase, LAUNCH_EDGE, idle);
     pulse_edge   = idle + LAUNCH_EDGE - edges_before;
     pulse_delay  = delay;
@@ -727,6 +728,8 @@ class test_tap_core_reset extends tb_env;
 
     expected          = expected_status();
     expected_watchdog = expected == ST_OK ? WRITE_VALUE : 32'h0;
+    if (expected == ST_OK) expected_rdata = "any";
+    else expected_rdata = "0";
     match = result.status === expected && result.tag === jtag_port.tag &&
         watchdog === expected_watchdog && (expected != ST_NOT_READY || result.rdata === '0);
     stimulus = $sformatf("write of %h to WATCHDOG launched %.1f ns before a clk rising edge, %s",
@@ -746,7 +749,7 @@ class test_tap_core_reset extends tb_env;
     end
     judge(sweep, match, stimulus,
           $sformatf("%s, tag %0d, read data %s, WATCHDOG %h", expected.name(), jtag_port.tag,
-                    expected == ST_OK ? "any" : "0", expected_watchdog),
+                    expected_rdata, expected_watchdog),
           $sformatf("%s, tag %0d, read data %h, WATCHDOG %h", result.status.name(), result.tag,
                     result.rdata, watchdog));
     if (sweep == RESET_LAUNCH && rise_time > launch_time) begin
@@ -814,6 +817,7 @@ class test_tap_core_reset extends tb_env;
     logic [31:0] watchdog;
     int unsigned waits;
     bit          match;
+    string       access;
     pulse_delay  = 0;
     pulse_cycles = cycles;
     pulse_done   = 1'b0;
@@ -823,9 +827,10 @@ class test_tap_core_reset extends tb_env;
     waits = apb_port.last_wait_states;
     apb_regs.read(hub(HUB_WATCHDOG), watchdog);
     match = status == ST_OK && (write ? watchdog === WRITE_VALUE : data === HUB_ID_VALUE);
+    if (write) access = "write of WATCHDOG";
+    else access = "read of ID";
     judge(READY_APB, match,
-          $sformatf("APB %s in the first clk cycle after reset, %s",
-                    write ? "write of WATCHDOG" : "read of ID", pulse_text()),
+          $sformatf("APB %s in the first clk cycle after reset, %s", access, pulse_text()),
           write ? $sformatf("OK, WATCHDOG then reads %h", WRITE_VALUE) :
                   $sformatf("OK, read data %h", HUB_ID_VALUE),
           $sformatf("%s after %0d wait states, read data %h, WATCHDOG %h", status.name(), waits,
