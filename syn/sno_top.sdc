@@ -28,8 +28,8 @@ set core_inputs  [get_ports -quiet {apb_req_i* otp_rsp_i* por_run_i fn_req_i* qu
                                     chain_i}]
 set core_outputs [get_ports -quiet {apb_rsp_o* otp_req_o* irq_o busy_o error_o repair_ready_o \
                                     fn_rsp_o* quiesce_req_o* mem_req_o* cam_fn_rsp_o* cam_req_o* \
-                                    ring_o* sb_down_o* \
-                                    sb_up_ready_o* chain_o chain_shift_o chain_update_o}]
+                                    ring_o* sb_down_o* sb_up_ready_o* \
+                                    chain_o chain_shift_o chain_update_o chain_capture_o}]
 
 set_input_delay  -clock clk -max [expr 0.30 * $core_period] $core_inputs
 set_input_delay  -clock clk -min [expr 0.05 * $core_period] $core_inputs
