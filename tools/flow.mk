@@ -92,7 +92,8 @@ SYNTH_CELL_PATHS   = python3 tools/cells_rpt.py $(1)
 
 # Messages listed after a run: latches, loops, undriven nets, constraints not
 # read and registers or ports without timing. The second set fails the run,
-# ports without delays (SDC-006) included.
+# ports without delays (SDC-006, four bits or more) included. A single port
+# bit without delays is caught by the unconstrained figure of summary.txt.
 SYNTH_FINDING     := \[(SV-22[67]|WIR-00[134]|SDC-00[236])\]
 SYNTH_FAULT       := \[(SV-22[67]|WIR-003|SDC-00[236])\]
 

@@ -130,6 +130,47 @@ foreach clock $option(clocks) {
 write_netlist $out/$top.v
 
 # ============================================================================
+# Untimed ports and registers
+# ============================================================================
+
+# gatesyn has no check_timing, and an unknown check_ command only warns, so
+# the ports are judged by their own slack. A port bit with a path but no
+# slack has no delay on a clock, whatever its width (SDC-006 tells only of
+# four bits or more). Unread inputs and constant outputs have no path, and
+# hold is not timed here, so these are left to the check after layout.
+set untimed {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_property $port slack_max] >= 1e30 &&
+      [llength [get_fanout -from $port -endpoints_only]] > 0} {
+    lappend untimed "input [get_full_name $port]"
+  }
+}
+foreach port [all_outputs] {
+  if {[get_property $port slack_max] >= 1e30 &&
+      [llength [get_fanin -to $port -startpoints_only]] > 0} {
+    lappend untimed "output [get_full_name $port]"
+  }
+}
+
+set clocked {}
+foreach clock [all_clocks] {
+  foreach cell [all_registers -cells -clock $clock] {
+    dict set clocked [get_full_name $cell] 1
+  }
+}
+foreach cell [all_registers -cells] {
+  if {![dict exists $clocked [get_full_name $cell]]} {
+    lappend untimed "register [get_full_name $cell]"
+  }
+}
+
+set channel [open $out/unconstrained.rpt w]
+foreach line $untimed {
+  puts $channel $line
+}
+close $channel
+
+# ============================================================================
 # Summary
 # ============================================================================
 
@@ -151,6 +192,7 @@ puts $summary "top $top"
 puts $summary "cells [find_figure $out/results.rpt "^cells $number\$"]"
 puts $summary "registers [find_figure $out/results.rpt "^registers $number\$"]"
 puts $summary "area [find_figure $out/results.rpt "^area $number\$"]"
+puts $summary "unconstrained [llength $untimed]"
 foreach clock $option(clocks) {
   puts $summary "slack_$clock [find_figure $out/ends_$clock.rpt "^Endpoint .*, slack $number"]"
 }
