@@ -1,5 +1,5 @@
 # ============================================================================
-# signoff.tcl : slack by corner and routing state after layout
+# signoff.tcl : slack, constraint gaps and routing state after layout
 # ============================================================================
 
 # Writes signoff.txt into the reports folder, one "name value" line each.
@@ -16,6 +16,52 @@ foreach corner $::env(CORNERS) {
   puts $report "setup_$corner [format %.1f $setup]"
   puts $report "hold_$corner [format %.1f $hold]"
 }
+
+# ============================================================================
+# Constraints
+# ============================================================================
+
+# The pins of each check go to constraints.rpt. A count that disagrees with
+# the pins listed or with the result of check_setup is written as "unparsed",
+# which fails the run.
+proc count_unconstrained {check path} {
+  set clean [check_setup -verbose $check > $path.part]
+  set channel [open $path.part r]
+  set lines [split [string trimright [read $channel]] \n]
+  close $channel
+  file delete $path.part
+
+  set warned 0
+  set listed 0
+  set unread 0
+  foreach line $lines {
+    if {[regexp {^Warning: There (?:is|are) ([0-9]+) } $line -> count]} {
+      incr warned $count
+    } elseif {[regexp {^  \S} $line]} {
+      incr listed
+    } elseif {[string trim $line] ne ""} {
+      incr unread
+    }
+  }
+
+  set channel [open $path a]
+  puts $channel "# $check"
+  foreach line $lines {
+    puts $channel $line
+  }
+  close $channel
+
+  if {$unread > 0 || $warned != $listed || $clean != ($warned == 0)} {
+    return unparsed
+  }
+  return $warned
+}
+
+set constraints $::env(REPORTS_DIR)/constraints.rpt
+close [open $constraints w]
+puts $report "inputs_without_delay [count_unconstrained -no_input_delay $constraints]"
+puts $report "outputs_without_delay [count_unconstrained -no_output_delay $constraints]"
+puts $report "unconstrained_endpoints [count_unconstrained -unconstrained_endpoints $constraints]"
 
 # ============================================================================
 # Nets without wires
