@@ -387,8 +387,8 @@ endif
 # ============================================================================
 
 # The full default build against the slow corner. The run fails on negative
-# setup slack, on a figure missing from the summary and on the faults listed
-# in SYNTH_FAULT.
+# setup slack, on untimed port bits or registers, on a figure missing from the
+# summary and on the faults listed in SYNTH_FAULT.
 SYNTH_TOP     := sno_top
 SYNTH_CLOCKS  := clk tck
 SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
@@ -443,12 +443,15 @@ status=0; summary=$(1)/summary.txt; \
 [ -s $$summary ] || { echo "synth: no summary in $(1)"; exit 1; }; \
 grep -E '$(SYNTH_FINDING)' $(1)/synth.log | cut -c1-200 || true; \
 if grep -Eq '$(SYNTH_FAULT)' $(1)/synth.log; then echo "synth: latch, loop or timing fault in $(1)/synth.log"; status=1; fi; \
-for name in cells registers area $(addprefix slack_,$(2)); do \
+for name in cells registers area unconstrained $(addprefix slack_,$(2)); do \
   value=$$(awk -v name=$$name '$$1 == name { print $$2 }' $$summary); \
   if ! [[ "$$value" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then \
     echo "synth: $$name not found ($${value:-missing})"; status=1; \
   elif [[ $$name == slack_* ]] && [[ "$$value" == -* ]]; then \
     printf '  %-16s %12s ps  NEGATIVE, see $(1)/paths_%s.rpt\n' $$name $$value $${name#slack_}; status=1; \
+  elif [[ $$name == unconstrained ]] && [[ "$$value" != 0 ]]; then \
+    printf '  %-16s %12s  FAIL, untimed ports and registers in $(1)/unconstrained.rpt\n' $$name $$value; \
+    head -n 20 $(1)/unconstrained.rpt | sed 's/^/    /'; status=1; \
   else \
     printf '  %-16s %12s\n' $$name $$value; \
   fi; \
@@ -520,8 +523,9 @@ endef
 # syn/sno_top_small.sv (1 controller of 4 collars, every array in flops) and
 # the hub of the default build alone, whose repair table and fuse shadow are
 # register file macros. A run fails on an unrouted net, a router DRC
-# violation, negative setup or hold slack at either corner, or a routed
-# netlist that is not proved equal to the RTL.
+# violation, negative setup or hold slack at either corner, a port without a
+# minimum or maximum delay, an unconstrained endpoint, or a routed netlist
+# that is not proved equal to the RTL.
 PNR_TOPS      := sno_top_small sno_hub
 PNR_CLOCKS    := clk_i tck_i
 PNR_SOURCES.sno_top_small := syn/sno_top_small.f
@@ -548,20 +552,24 @@ $(PNR_TARGETS): pnr-%:
 	@DESIGN_NAME=$* $(call LAYOUT_RUN,syn/config.mk,$(PNR_DIR)/flow,$(PNR_DIR)/synth/$*.v,$(SYNTH_SDC)) \
 	  > $(PNR_DIR)/layout.log 2>&1 || { tail -n 20 $(PNR_DIR)/layout.log; echo "pnr: FAILED in layout"; exit 1; }
 	@status=0; signoff=$(PNR_REPORTS)/signoff.txt; \
-	for name in setup_WC hold_WC setup_BC hold_BC unrouted_nets macros; do \
+	for name in setup_WC hold_WC setup_BC hold_BC unrouted_nets macros \
+	            inputs_without_delay outputs_without_delay unconstrained_endpoints; do \
 	  value=$$(awk -v name=$$name '$$1 == name { print $$2 }' $$signoff 2>/dev/null); \
-	  if ! [[ "$$value" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then echo "pnr: $$name not found"; status=1; \
-	  elif [[ $$name == unrouted_nets && $$value != 0 ]] || [[ "$$value" == -* ]]; then \
-	    printf '  %-16s %12s  FAIL\n' $$name $$value; status=1; \
-	  else printf '  %-16s %12s\n' $$name $$value; fi; \
+	  if ! [[ "$$value" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then echo "pnr: $$name not found ($${value:-missing})"; status=1; \
+	  elif [[ $$name =~ ^(unrouted_nets|.*_without_delay|unconstrained_endpoints)$$ && $$value != 0 ]] \
+	       || [[ "$$value" == -* ]]; then \
+	    printf '  %-24s %12s  FAIL\n' $$name $$value; status=1; \
+	  else printf '  %-24s %12s\n' $$name $$value; fi; \
 	done; \
+	if grep -q '^Warning' $(PNR_REPORTS)/constraints.rpt 2>/dev/null; then \
+	  grep -v '^#' $(PNR_REPORTS)/constraints.rpt | head -n 20 | sed 's/^/    /'; fi; \
 	drc=$(PNR_REPORTS)/5_route_drc.rpt; \
 	if [ ! -f $$drc ]; then echo "pnr: no router DRC report"; status=1; \
 	elif [ -s $$drc ]; then echo "pnr: router DRC violations in $$drc"; status=1; \
-	else printf '  %-16s %12s\n' route_drc 0; fi; \
+	else printf '  %-24s %12s\n' route_drc 0; fi; \
 	echo "pnr: equivalence of the routed netlist, log in $(PNR_DIR)/equiv/run.log"; \
 	if $(call EQUIV_RUN,$(PNR_DIR)/equiv,$*,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_CLOCKS),$(PNR_SOURCES.$*)); \
-	then echo "  equivalence      proved"; else echo "  equivalence      FAIL"; status=1; fi; \
+	then echo "  equivalence              proved"; else echo "  equivalence              FAIL"; status=1; fi; \
 	[ $$status -eq 0 ] && echo "pnr $*: clean" || { echo "pnr $*: FAILED"; exit 1; }
 
 # ============================================================================
