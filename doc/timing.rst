@@ -18,8 +18,12 @@ the TAP. The two are asynchronous and meet only in synchronizers, so
 ``syn/sno_top.sdc`` declares them as asynchronous clock groups.
 
 The clocks and port delays of ``syn/sno_top.sdc`` are listed below. Every
-port has a separate minimum and maximum delay, the resets included. Times are
-in picoseconds, the unit of the ASAP7 libraries.
+port other than the two clocks has a separate minimum and maximum delay, the
+resets included. Times are in picoseconds, the unit of the ASAP7 libraries.
+Synthesis fails on a single port bit that has a timing path but no delay on
+a clock, and on a register that no clock reaches. After layout, the run
+fails on an input or output without a minimum or a maximum delay, unread
+inputs included, and on an unconstrained endpoint.
 
 ======================  ===========  ==============  ==============
 Clock or ports          Period (ps)  Max delay (ps)  Min delay (ps)
@@ -54,9 +58,9 @@ at a MISR width of 144 bits are timed, and the CAM sweep build
 (``sno_top_cam``, ``SNO_CFG_CAM``, 2 controllers of 3 collars, three of them
 CAM collars), so that the CAM collars and the CAM-ML logic of the
 controllers are timed. The run fails on negative setup slack, on a figure
-it cannot read, on a latch or combinational loop, and on a constraint that
-was not applied. The tools and their settings are described in
-``tools/README.rst``.
+it cannot read, on a latch or combinational loop, on a constraint that
+was not applied, and on an untimed port or register. The tools and their
+settings are described in ``tools/README.rst``.
 
 The figures of the last ``make synth`` run, on the RTL with collar ports
 of their own macro kind, are given below. With ``SYNTH_THREADS=4`` on a
@@ -110,10 +114,9 @@ sequencer path to the transparent sequencer's first word described below,
 which the synthesis of the ROM build now meets by 413 ps against 647 ps in
 release 1.3, although that logic did not change. Release 1.3 had the CAM
 fields in the same port structures as the RAM fields, so the CAM ports were
-timed. The present CAM port group got its port delays in ``syn/sno_top.sdc``
-with the change. A run without them reported 2,616 port bits without
-delays and still passed, so ``make synth`` now fails on a port without
-delays.
+timed. The present CAM port group has its port delays in
+``syn/sno_top.sdc``, and ``make synth`` fails on a port without them
+(section 1).
 
 The slacks of the table take the clocks as ideal and estimate wires by
 fan-out. The worst such path runs from the next pair entry of a sequencer
@@ -321,7 +324,8 @@ The macros are placed by the flow's macro placer with a halo of 2 um, their
 LEF and Liberty views are added to the platform's, and their power pins are
 joined to the grid on M4 and M5. The routed netlist is then proved equal to
 the RTL. A run fails on an unrouted net, a router DRC violation, negative
-setup or hold slack at either corner, or a failed proof.
+setup or hold slack at either corner, a port without a minimum or maximum
+delay, an unconstrained endpoint, or a failed proof.
 
 In release 1.3 the reduced build had 11,126 port bits, because every collar
 port carried the ``cam`` fields. Pins on every second track of the die edge
