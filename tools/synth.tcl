@@ -138,18 +138,44 @@ write_netlist $out/$top.v
 # slack has no delay on a clock, whatever its width (SDC-006 tells only of
 # four bits or more). Unread inputs and constant outputs have no path, and
 # hold is not timed here, so these are left to the check after layout.
-set untimed {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_property $port slack_max] >= 1e30 &&
-      [llength [get_fanout -from $port -endpoints_only]] > 0} {
-    lappend untimed "input [get_full_name $port]"
+proc untimed_ports {ports} {
+  set untimed {}
+  foreach port $ports {
+    if {[get_property $port slack_max] >= 1e30} {
+      lappend untimed $port
+    }
   }
+  return $untimed
 }
-foreach port [all_outputs] {
-  if {[get_property $port slack_max] >= 1e30 &&
-      [llength [get_fanin -to $port -startpoints_only]] > 0} {
-    lappend untimed "output [get_full_name $port]"
+
+# A query of one port took about 1.5 ms on the 120,000 port bits of the full
+# build, so the list is queried whole and halved only where a path is found.
+proc with_paths {ports direction} {
+  if {[llength $ports] == 0} {
+    return {}
   }
+  if {$direction eq "input"} {
+    set found [get_fanout -from $ports -endpoints_only]
+  } else {
+    set found [get_fanin -to $ports -startpoints_only]
+  }
+  if {[llength $found] == 0} {
+    return {}
+  }
+  if {[llength $ports] == 1} {
+    return $ports
+  }
+  set half [expr {[llength $ports] / 2}]
+  return [concat [with_paths [lrange $ports 0 [expr {$half - 1}]] $direction] \
+                 [with_paths [lrange $ports $half end] $direction]]
+}
+
+set untimed {}
+foreach port [with_paths [untimed_ports [all_inputs -no_clocks]] input] {
+  lappend untimed "input [get_full_name $port]"
+}
+foreach port [with_paths [untimed_ports [all_outputs]] output] {
+  lappend untimed "output [get_full_name $port]"
 }
 
 set clocked {}
