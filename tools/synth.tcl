@@ -130,6 +130,73 @@ foreach clock $option(clocks) {
 write_netlist $out/$top.v
 
 # ============================================================================
+# Untimed ports and registers
+# ============================================================================
+
+# gatesyn has no check_timing, and an unknown check_ command only warns, so
+# the ports are judged by their own slack. A port bit with a path but no
+# slack has no delay on a clock, whatever its width (SDC-006 tells only of
+# four bits or more). Unread inputs and constant outputs have no path, and
+# hold is not timed here, so these are left to the check after layout.
+proc untimed_ports {ports} {
+  set untimed {}
+  foreach port $ports {
+    if {[get_property $port slack_max] >= 1e30} {
+      lappend untimed $port
+    }
+  }
+  return $untimed
+}
+
+# A query of one port took about 1.5 ms on the 120,000 port bits of the full
+# build, so the list is queried whole and halved only where a path is found.
+proc with_paths {ports direction} {
+  if {[llength $ports] == 0} {
+    return {}
+  }
+  if {$direction eq "input"} {
+    set found [get_fanout -from $ports -endpoints_only]
+  } else {
+    set found [get_fanin -to $ports -startpoints_only]
+  }
+  if {[llength $found] == 0} {
+    return {}
+  }
+  if {[llength $ports] == 1} {
+    return $ports
+  }
+  set half [expr {[llength $ports] / 2}]
+  return [concat [with_paths [lrange $ports 0 [expr {$half - 1}]] $direction] \
+                 [with_paths [lrange $ports $half end] $direction]]
+}
+
+set untimed {}
+foreach port [with_paths [untimed_ports [all_inputs -no_clocks]] input] {
+  lappend untimed "input [get_full_name $port]"
+}
+foreach port [with_paths [untimed_ports [all_outputs]] output] {
+  lappend untimed "output [get_full_name $port]"
+}
+
+set clocked {}
+foreach clock [all_clocks] {
+  foreach cell [all_registers -cells -clock $clock] {
+    dict set clocked [get_full_name $cell] 1
+  }
+}
+foreach cell [all_registers -cells] {
+  if {![dict exists $clocked [get_full_name $cell]]} {
+    lappend untimed "register [get_full_name $cell]"
+  }
+}
+
+set channel [open $out/unconstrained.rpt w]
+foreach line $untimed {
+  puts $channel $line
+}
+close $channel
+
+# ============================================================================
 # Summary
 # ============================================================================
 
@@ -151,6 +218,7 @@ puts $summary "top $top"
 puts $summary "cells [find_figure $out/results.rpt "^cells $number\$"]"
 puts $summary "registers [find_figure $out/results.rpt "^registers $number\$"]"
 puts $summary "area [find_figure $out/results.rpt "^area $number\$"]"
+puts $summary "unconstrained [llength $untimed]"
 foreach clock $option(clocks) {
   puts $summary "slack_$clock [find_figure $out/ends_$clock.rpt "^Endpoint .*, slack $number"]"
 }
