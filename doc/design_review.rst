@@ -39,10 +39,11 @@ DR-03 high     An abort crosses a grant in flight, so the grant is    Each admis
                never answered and the quiesce and weight are held. A  in one result. Weight and quiesce are released only on and 2, formal sched.safety and
                watchdog abort crossing a result releases the weight   the result or a denial. Weight-sum assertion.          sched.order, Murphi sideband
                twice.
-DR-04 high     A core reset shorter than one TCK leaves the TAP       Tagged handshake. A request already high when the core access_all (rst_sweep),
-               request high and a FIFO pop executes after reset.      leaves reset gets NOT_READY. A request that falls      top_resets
-               After a TAP reset the old result is taken for the new  during execution has its result discarded.
-               access.
+DR-04 high     A core reset shorter than one TCK leaves the TAP       Tagged handshake. A core reset of any length between   access_all (rst_sweep),
+               request high and a FIFO pop executes after reset.      a TAP launch and its answer ends the access            top_resets,
+               After a TAP reset the old result is taken for the new  NOT_READY, and a launch in reset or on the first four  top_tap_core_reset
+               access.                                                tck edges after it is never executed. A request that
+                                                                      falls during execution has its result discarded.
 DR-05 high     A controller read is not done by the next Capture-DR,  Capture reports PENDING. Update-DR while pending is    access_all, access-openocd
                so a stale result is captured and a back-to-back       refused and sets OVERRUN. Poll flag launches nothing.
                Update-DR tears the access word.
