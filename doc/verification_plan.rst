@@ -310,6 +310,9 @@ top_budget                 1    X              A collar above BUDGET denied, two
                                                write BUSY during a run
 top_resets                 1    X              Core reset alone in mid test, short core resets across a TAP write,
                                                TAP reset alone
+top_tap_core_reset         1    X              TAP writes with core resets of 1 ns to 9 cycles before, at and after
+                                               the launch edge, launches and Capture-DR on tck edges 1 to 7 after
+                                               the core leaves reset, and APB in its first cycle (min build)
 top_locks                  1    X              Lock rules, JTAG force, LOCK_EVENT, irq_o, PSTRB, DECODE and diagnosis
                                                writes to an idle controller
 top_ring_corrupt           1    X              Register traffic with 1 packet in 500 corrupted, a burst past the
@@ -727,9 +730,10 @@ The reset and access features are listed below.
 ====================================== ================================== ======================== ======================================
 Feature                                Tests                              Proofs and models        Cover points
 ====================================== ================================== ======================== ======================================
-Core reset alone                       access, net, top_resets            ring model (node reset)  cg_node_response.not_ready,
-                                                                                                   cg_tap_capture.not_ready
-Access in the first cycle after reset  access_all, top_resets             None                     cg_access_status
+Core reset alone                       access, net, top_resets,           ring model (node reset)  cg_node_response.not_ready,
+                                       top_tap_core_reset                                          cg_tap_capture.not_ready
+Access in the first cycle after reset  access_all, top_resets,            None                     cg_access_status
+                                       top_tap_core_reset
 TAP reset alone                        access, top_resets                 None                     cg_tap_capture.idle
 Status codes per source                access, top_locks,                 None                     cg_access_status, cg_tap_capture
                                        top_ring_corrupt
