@@ -237,10 +237,11 @@ module sno_bira #(
             (&col_req && col_pick_second == '0);
   end
 
-  // Spares taken this cycle
-  assign row_write     = (row_req && !short && !fail_search) ? row_pick : '0;
-  assign col_write     = (!short && !fail_search) ? col_grant : '0;
-  assign col_write_bit = (!short && !fail_search) ? col_grant_bit : '0;
+  // Spares taken this cycle. A failed search requests no spare, and
+  // fail_search is left out here to keep the column search off these paths.
+  assign row_write     = (row_req && !short) ? row_pick : '0;
+  assign col_write     = !short ? col_grant : '0;
+  assign col_write_bit = !short ? col_grant_bit : '0;
 
   // ==========================================================================
   // Registers

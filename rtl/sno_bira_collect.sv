@@ -216,11 +216,13 @@ module sno_bira_collect #(
   logic                  over_bound;
   logic                  over_list;
 
+  // Only an update appends, and in its cycle invalidate_i is upd_drop. The
+  // drop is used here directly to keep the final search off the list write.
   always_comb begin
-    open_slots = (LIST_SIZE > 0) ? (~list_valid_q | invalidate_i) : '0;
+    open_slots = (LIST_SIZE > 0) ? (~list_valid_q | upd_drop) : '0;
     slot_first = lowest(open_slots);
     slot_second = lowest(open_slots & ~slot_first);
-    list_after = tally(list_valid_q & ~invalidate_i) + tally_t'(upd_append[0]) +
+    list_after = tally(list_valid_q & ~upd_drop) + tally_t'(upd_append[0]) +
         tally_t'(upd_append[1]);
     over_bound = |upd_append && list_after > bound_i;
     over_list = |upd_append && !over_bound && list_after > tally_t'(LIST_SIZE);

@@ -56,25 +56,26 @@ module sno_bira_control #(
     return pick;
   endfunction
 
-  phase_e     phase_q;
-  logic       first_en_q;
-  slot_mask_t first_q;
+  phase_e                 phase_q;
+  logic                   first_en_q;
+  slot_mask_t             first_q;
+  logic       [BIT_W-1:0] first_io_q;
 
   // ==========================================================================
   // Final search
   // ==========================================================================
 
-  slot_mask_t must_row;
-  slot_mask_t must_row_group;
-  slot_mask_t must_col;
-  slot_mask_t must_col_group;
-  logic       found;
-  logic       second_en;
-  slot_mask_t second;
-  logic       second_same;
-  slot_mask_t covered;
-  slot_mask_t lead;
-  slot_mask_t lead_group;
+  slot_mask_t             must_row;
+  slot_mask_t             must_row_group;
+  slot_mask_t             must_col;
+  slot_mask_t             must_col_group;
+  logic                   found;
+  logic                   second_en;
+  slot_mask_t             second;
+  logic                   second_same;
+  slot_mask_t             covered;
+  slot_mask_t             lead;
+  slot_mask_t             lead_group;
 
   sno_bira_search #(
       .CFG(CFG)
@@ -85,7 +86,7 @@ module sno_bira_control #(
       .rows_left_i     (rows_left_i),
       .cols_left_i     (cols_left_i),
       .first_en_i      (first_en_q),
-      .first_i         (first_q),
+      .first_io_i      (first_io_q),
       .must_row_o      (must_row),
       .must_row_group_o(must_row_group),
       .must_col_o      (must_col),
@@ -101,7 +102,7 @@ module sno_bira_control #(
 
   logic       [ROW_W-1:0] must_row_addr;
   logic       [BIT_W-1:0] must_col_io;
-  logic       [BIT_W-1:0] first_io;
+  logic       [BIT_W-1:0] next_first_io;
   logic       [BIT_W-1:0] second_io;
   logic       [ROW_W-1:0] lead_row;
   slot_mask_t             next_first;
@@ -109,13 +110,13 @@ module sno_bira_control #(
   always_comb begin
     must_row_addr = '0;
     must_col_io   = '0;
-    first_io      = '0;
+    next_first_io = '0;
     second_io     = '0;
     lead_row      = '0;
     for (int i = 0; i < int'(SLOTS); i++) begin
       if (must_row[i]) must_row_addr = list_row_i[i];
       if (must_col[i]) must_col_io = list_io_i[i];
-      if (first_q[i]) first_io = list_io_i[i];
+      if (next_first[i]) next_first_io = list_io_i[i];
       if (second[i]) second_io = list_io_i[i];
       if (lead[i]) lead_row = list_row_i[i];
     end
@@ -181,7 +182,7 @@ module sno_bira_control #(
         PHASE_SEARCH: begin
           if (found) begin
             col_req[0]    = first_en_q;
-            col_req_io[0] = first_io;
+            col_req_io[0] = first_io_q;
             col_req[1]    = second_en && !second_same;
             col_req_io[1] = second_io;
             invalidate    = covered;
@@ -213,18 +214,23 @@ module sno_bira_control #(
       phase_q    <= PHASE_IDLE;
       first_en_q <= 1'b0;
       first_q    <= '0;
+      first_io_q <= '0;
     end else if (start_i) begin
       phase_q    <= PHASE_COLLECT;
       first_en_q <= 1'b0;
       first_q    <= '0;
+      first_io_q <= '0;
     end else begin
       phase_q <= phase_next;
       if (phase_q == PHASE_COLLECT && finish_i) phase_q <= PHASE_CASCADE;
       if (phase_q == PHASE_FINAL) phase_q <= PHASE_IDLE;
 
+      // The list holds still during the search, so the first column's IO is
+      // taken once here rather than selected from the list every cycle.
       if (search_step) begin
         first_en_q <= 1'b1;
         first_q    <= next_first;
+        first_io_q <= next_first_io;
       end
     end
   end

@@ -7,24 +7,24 @@ module sno_bira_search #(
     localparam int unsigned       SLOTS   = (CFG.fail_list > 0) ? int'(CFG.fail_list) : 1,
     localparam int unsigned       TALLY_W = 6
 ) (
-    input  logic [SLOTS-1:0]                     valid_i,
-    input  logic [SLOTS-1:0][sno_pkg::ROW_W-1:0] row_i,
-    input  logic [SLOTS-1:0][sno_pkg::BIT_W-1:0] io_i,
-    input  logic [      2:0]                     rows_left_i,
-    input  logic [      1:0]                     cols_left_i,
-    input  logic                                 first_en_i,
-    input  logic [SLOTS-1:0]                     first_i,
-    output logic [SLOTS-1:0]                     must_row_o,
-    output logic [SLOTS-1:0]                     must_row_group_o,
-    output logic [SLOTS-1:0]                     must_col_o,
-    output logic [SLOTS-1:0]                     must_col_group_o,
-    output logic                                 found_o,
-    output logic                                 second_en_o,
-    output logic [SLOTS-1:0]                     second_o,
-    output logic                                 second_same_o,
-    output logic [SLOTS-1:0]                     covered_o,
-    output logic [SLOTS-1:0]                     lead_o,
-    output logic [SLOTS-1:0]                     lead_group_o
+    input  logic [         SLOTS-1:0]                     valid_i,
+    input  logic [         SLOTS-1:0][sno_pkg::ROW_W-1:0] row_i,
+    input  logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] io_i,
+    input  logic [               2:0]                     rows_left_i,
+    input  logic [               1:0]                     cols_left_i,
+    input  logic                                          first_en_i,
+    input  logic [sno_pkg::BIT_W-1:0]                     first_io_i,
+    output logic [         SLOTS-1:0]                     must_row_o,
+    output logic [         SLOTS-1:0]                     must_row_group_o,
+    output logic [         SLOTS-1:0]                     must_col_o,
+    output logic [         SLOTS-1:0]                     must_col_group_o,
+    output logic                                          found_o,
+    output logic                                          second_en_o,
+    output logic [         SLOTS-1:0]                     second_o,
+    output logic                                          second_same_o,
+    output logic [         SLOTS-1:0]                     covered_o,
+    output logic [         SLOTS-1:0]                     lead_o,
+    output logic [         SLOTS-1:0]                     lead_group_o
 );
 
   typedef logic [SLOTS-1:0] slot_mask_t;
@@ -100,9 +100,8 @@ module sno_bira_search #(
   logic                 second_allowed;
 
   always_comb begin
-    first_cover = '0;
     for (int i = 0; i < int'(SLOTS); i++) begin
-      if (first_en_i && first_i[i]) first_cover = same_io[i];
+      first_cover[i] = first_en_i && io_i[i] == first_io_i;
     end
   end
 
