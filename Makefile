@@ -394,9 +394,10 @@ SYNTH_CLOCKS  := clk tck
 SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_SDC     := syn/$(SYNTH_TOP).sdc
 
-# The sweep builds SNO_CFG_ROM and SNO_CFG_CAM are synthesized too, so the
-# ROM collar, the signature logic at M = 144 and the CAM collars are timed.
-SYNTH_SWEEPS    ?= sno_top_rom sno_top_cam
+# The sweep builds SNO_CFG_ROM, SNO_CFG_CAM and SNO_CFG_EDGE are synthesized
+# too, so the ROM collar, the signature logic at M = 144, the CAM collars and
+# the redundancy analysis at 4 spare rows, 2 spare columns and F = 16 are timed.
+SYNTH_SWEEPS    ?= sno_top_rom sno_top_cam sno_top_edge
 SYNTH_SWEEP_DIRS = $(addprefix $(BUILD)/synth/,$(SYNTH_SWEEPS))
 
 # The flat netlist has no modules, so the cells of each unit are counted in a
