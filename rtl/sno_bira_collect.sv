@@ -148,6 +148,7 @@ module sno_bira_collect #(
   logic       [BITS-1:0] bit_listed;
   logic       [BITS-1:0] bit_fresh;
   tally_t                row_count;
+  tally_t     [BITS-1:0] io_count;
   tally_t     [BITS-1:0] col_count;
   logic                  upd_active;
   logic                  upd_row_must;
@@ -191,7 +192,8 @@ module sno_bira_collect #(
     upd_row_must = upd_active && !row_covered && (upd_wide_q || row_count > tally_t'(cols_free0_i));
 
     for (int b = 0; b < int'(BITS); b++) begin
-      col_count[b] = tally(io_hit[b]) + tally_t'(bit_fresh[b]);
+      io_count[b] = tally(io_hit[b]);
+      col_count[b] = io_count[b] + tally_t'(bit_fresh[b]);
       upd_col_must[b] = upd_active && !row_covered && !upd_row_must && bit_live[b] &&
                         col_count[b] > tally_t'(rows_free0_i);
       upd_append[b]   = upd_active && !row_covered && !upd_row_must && bit_fresh[b] &&
@@ -208,33 +210,61 @@ module sno_bira_collect #(
   // Fail list write
   // ==========================================================================
 
-  slot_mask_t            open_slots;
-  slot_mask_t            slot_first;
-  slot_mask_t            slot_second;
+  slot_mask_t            free_slots;
+  slot_mask_t            free_first;
+  slot_mask_t            free_second;
+  slot_mask_t [BITS-1:0] drop_first;
+  tally_t                valid_count;
+  logic                  one_over_bound;
+  logic                  two_over_bound;
+  logic                  one_over_list;
+  logic                  two_over_list;
+  logic       [BITS-1:0] drop_over_bound;
+  logic       [BITS-1:0] drop_over_list;
   slot_mask_t [BITS-1:0] write_slot;
-  tally_t                list_after;
   logic                  over_bound;
   logic                  over_list;
 
-  // Only an update appends, and in its cycle invalidate_i is upd_drop. The
-  // drop is used here directly to keep the final search off the list write.
+  // An append of both bits meets no drop, and an append of one bit meets at
+  // most the drop of the other bit's column. The list size and the first
+  // free slot are found for each of these cases from the list and the slot
+  // hits, and the must-repair results only select among them. The drop is
+  // taken from this stage rather than from invalidate_i, which equals it in
+  // an update cycle, to keep the final search off the list write.
   always_comb begin
-    open_slots = (LIST_SIZE > 0) ? (~list_valid_q | upd_drop) : '0;
-    slot_first = lowest(open_slots);
-    slot_second = lowest(open_slots & ~slot_first);
-    list_after = tally(list_valid_q & ~upd_drop) + tally_t'(upd_append[0]) +
-        tally_t'(upd_append[1]);
-    over_bound = |upd_append && list_after > bound_i;
-    over_list = |upd_append && !over_bound && list_after > tally_t'(LIST_SIZE);
-    write_slot = '0;
-    if (!over_bound && !over_list) begin
-      if (upd_append[0]) begin
-        write_slot[0] = slot_first;
-        if (upd_append[1]) write_slot[1] = slot_second;
-      end else if (upd_append[1]) begin
-        write_slot[1] = slot_first;
-      end
+    free_slots     = (LIST_SIZE > 0) ? ~list_valid_q : '0;
+    free_first     = lowest(free_slots);
+    free_second    = lowest(free_slots & ~free_first);
+    valid_count    = tally(list_valid_q);
+    one_over_bound = valid_count + tally_t'(1) > bound_i;
+    two_over_bound = valid_count + tally_t'(2) > bound_i;
+    one_over_list  = valid_count + tally_t'(1) > tally_t'(LIST_SIZE);
+    two_over_list  = valid_count + tally_t'(2) > tally_t'(LIST_SIZE);
+    for (int b = 0; b < int'(BITS); b++) begin
+      drop_first[b]      = lowest((LIST_SIZE > 0) ? (~list_valid_q | io_hit[b]) : '0);
+      drop_over_bound[b] = valid_count + tally_t'(1) > bound_i + io_count[b];
+      drop_over_list[b]  = valid_count + tally_t'(1) > tally_t'(LIST_SIZE) + io_count[b];
     end
+
+    over_bound = 1'b0;
+    over_list  = 1'b0;
+    write_slot = '0;
+    if (upd_append[0] && upd_append[1]) begin
+      over_bound    = two_over_bound;
+      over_list     = two_over_list;
+      write_slot[0] = free_first;
+      write_slot[1] = free_second;
+    end else if (upd_append[0]) begin
+      over_bound    = upd_col_must[1] ? drop_over_bound[1] : one_over_bound;
+      over_list     = upd_col_must[1] ? drop_over_list[1] : one_over_list;
+      write_slot[0] = upd_col_must[1] ? drop_first[1] : free_first;
+    end else if (upd_append[1]) begin
+      over_bound    = upd_col_must[0] ? drop_over_bound[0] : one_over_bound;
+      over_list     = upd_col_must[0] ? drop_over_list[0] : one_over_list;
+      write_slot[1] = upd_col_must[0] ? drop_first[0] : free_first;
+    end
+    over_list = over_list && !over_bound;
+    if (over_bound || over_list) write_slot = '0;
   end
 
   // ==========================================================================
@@ -291,6 +321,33 @@ module sno_bira_collect #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  slot_mask_t list_kept;
+  tally_t     list_after;
+  slot_mask_t open_slots;
+  slot_mask_t open_first;
+  slot_mask_t open_second;
+
+  // Fail list write as one formula, to check the write by cases
+  assign list_kept   = list_valid_q & ~invalidate_i;
+  assign list_after  = tally(list_kept) + tally_t'(upd_append[0]) + tally_t'(upd_append[1]);
+  assign open_slots  = (LIST_SIZE > 0) ? ~list_kept : '0;
+  assign open_first  = lowest(open_slots);
+  assign open_second = lowest(open_slots & ~open_first);
+
+  append_meets_own_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) |upd_append |-> invalidate_i == upd_drop);
+
+  list_checks_by_case :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    |upd_append |-> over_bound == (list_after > bound_i) &&
+                    over_list == (!over_bound && list_after > tally_t'(LIST_SIZE)));
+
+  writes_by_case :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    |upd_append && !over_bound && !over_list |->
+    write_slot[0] == (upd_append[0] ? open_first : '0) &&
+    write_slot[1] == (&upd_append ? open_second : upd_append[1] ? open_first : '0));
+
   list_within_size :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) 32'($countones(
       list_valid_q
