@@ -51,6 +51,8 @@ module sno_bira #(
   logic        [NR-1:0][ROW_W-1:0] row_new_addr_q;
   logic        [NC-1:0]            col_new_q;
   logic        [NC-1:0][BIT_W-1:0] col_new_io_q;
+  logic        [   2:0]            rows_left_q;
+  logic        [   1:0]            cols_left_q;
 
   // ==========================================================================
   // Spares
@@ -67,6 +69,8 @@ module sno_bira #(
   logic        [   2:0]            rows_left;
   logic        [   1:0]            cols_left;
 
+  // The search takes the counts of spares left from rows_left_q and
+  // cols_left_q, which follow the writes, to keep the adders off its paths.
   // A USED spare covers its line only while it is not in the collar. Fails
   // read through an applied spare are entered like any other fail.
   always_comb begin
@@ -108,6 +112,9 @@ module sno_bira #(
   slot_mask_t                        list_valid;
   logic       [SLOTS-1:0][ROW_W-1:0] list_row;
   logic       [SLOTS-1:0][BIT_W-1:0] list_io;
+  slot_mask_t [SLOTS-1:0]            same_row;
+  slot_mask_t [SLOTS-1:0]            same_io;
+  logic                              pairs_ready;
   logic                              over_bound;
   logic                              over_list;
 
@@ -156,6 +163,9 @@ module sno_bira #(
       .list_valid_o   (list_valid),
       .list_row_o     (list_row),
       .list_io_o      (list_io),
+      .same_row_o     (same_row),
+      .same_io_o      (same_io),
+      .pairs_ready_o  (pairs_ready),
       .over_bound_o   (over_bound),
       .over_list_o    (over_list)
   );
@@ -172,11 +182,14 @@ module sno_bira #(
       .start_i       (start_i),
       .finish_i      (finish_i),
       .unrepairable_i(unrepairable_q),
-      .rows_left_i   (rows_left),
-      .cols_left_i   (cols_left),
+      .rows_left_i   (rows_left_q),
+      .cols_left_i   (cols_left_q),
       .list_valid_i  (list_valid),
       .list_row_i    (list_row),
       .list_io_i     (list_io),
+      .same_row_i    (same_row),
+      .same_io_i     (same_io),
+      .pairs_ready_i (pairs_ready),
       .upd_valid_i   (upd_valid),
       .upd_row_i     (upd_row),
       .upd_bit_i     (upd_bit),
@@ -273,6 +286,8 @@ module sno_bira #(
       row_new_addr_q <= '0;
       col_new_q      <= '0;
       col_new_io_q   <= '0;
+      rows_left_q    <= '0;
+      cols_left_q    <= '0;
     end else if (start_i) begin
       entry_q        <= entry_i;
       rows_free0_q   <= start_rows_free;
@@ -282,8 +297,12 @@ module sno_bira #(
       overflowed_q   <= 1'b0;
       row_new_q      <= '0;
       col_new_q      <= '0;
+      rows_left_q    <= start_rows_free;
+      cols_left_q    <= start_cols_free;
     end else begin
       if (short || fail_search) unrepairable_q <= 1'b1;
+      rows_left_q <= rows_left_q - 3'($countones(row_write));
+      cols_left_q <= cols_left_q - 2'($countones(col_write));
       for (int k = 0; k < int'(NR); k++) begin
         if (row_write[k]) begin
           row_new_q[k]      <= 1'b1;
@@ -392,6 +411,10 @@ module sno_bira #(
   new_spares_were_free :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     !idle |-> (row_new_q & ~row_present) == '0 && (col_new_q & ~col_present) == '0);
+
+  spares_left_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    !idle |-> rows_left_q == rows_left && cols_left_q == cols_left);
 
   rows_left_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)

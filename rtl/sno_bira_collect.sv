@@ -39,6 +39,9 @@ module sno_bira_collect #(
     output logic [         SLOTS-1:0]                     list_valid_o,
     output logic [         SLOTS-1:0][sno_pkg::ROW_W-1:0] list_row_o,
     output logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_o,
+    output logic [         SLOTS-1:0][         SLOTS-1:0] same_row_o,
+    output logic [         SLOTS-1:0][         SLOTS-1:0] same_io_o,
+    output logic                                          pairs_ready_o,
     output logic                                          over_bound_o,
     output logic                                          over_list_o
 );
@@ -140,6 +143,8 @@ module sno_bira_collect #(
   logic       [  NC-1:0] fwd_col_q;
   logic       [  NC-1:0] fwd_col_bit_q;
 
+  slot_mask_t            row_same;
+  slot_mask_t [BITS-1:0] io_same;
   slot_mask_t            row_hit;
   slot_mask_t [BITS-1:0] io_hit;
   logic                  row_covered;
@@ -160,12 +165,12 @@ module sno_bira_collect #(
 
   always_comb begin
     for (int i = 0; i < int'(SLOTS); i++) begin
-      row_hit[i] = list_valid_q[i] &&
-                   ((fwd_slot_q[0][i] || fwd_slot_q[1][i]) ? upd_prev_row_q : upd_list_row_q[i]);
+      row_same[i] = (fwd_slot_q[0][i] || fwd_slot_q[1][i]) ? upd_prev_row_q : upd_list_row_q[i];
+      row_hit[i]  = list_valid_q[i] && row_same[i];
       for (int b = 0; b < int'(BITS); b++) begin
-        io_hit[b][i] = list_valid_q[i] &&
-                       (fwd_slot_q[0][i] ? upd_prev_io_q[b][0] :
-                        fwd_slot_q[1][i] ? upd_prev_io_q[b][1] : upd_list_io_q[b][i]);
+        io_same[b][i] = fwd_slot_q[0][i] ? upd_prev_io_q[b][0] :
+                        fwd_slot_q[1][i] ? upd_prev_io_q[b][1] : upd_list_io_q[b][i];
+        io_hit[b][i] = list_valid_q[i] && io_same[b][i];
       end
     end
 
@@ -268,6 +273,30 @@ module sno_bira_collect #(
   end
 
   // ==========================================================================
+  // Slot pairs
+  // ==========================================================================
+
+  // The final search reads which slots share a row or an IO from registers,
+  // compared from the list one cycle late. They lag a list write by one
+  // cycle, and pairs_ready_o tells when they are current.
+  slot_mask_t [SLOTS-1:0] same_row_q;
+  slot_mask_t [SLOTS-1:0] same_io_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      same_row_q <= '1;
+      same_io_q  <= '1;
+    end else begin
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          same_row_q[i][j] <= list_row_q[i] == list_row_q[j];
+          same_io_q[i][j]  <= list_io_q[i] == list_io_q[j];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
@@ -313,6 +342,9 @@ module sno_bira_collect #(
   assign list_valid_o   = list_valid_q;
   assign list_row_o     = list_row_q;
   assign list_io_o      = list_io_q;
+  assign same_row_o     = same_row_q;
+  assign same_io_o      = same_io_q;
+  assign pairs_ready_o  = fwd_slot_q == '0;
   assign over_bound_o   = over_bound;
   assign over_list_o    = over_list;
 
@@ -347,6 +379,27 @@ module sno_bira_collect #(
     |upd_append && !over_bound && !over_list |->
     write_slot[0] == (upd_append[0] ? open_first : '0) &&
     write_slot[1] == (&upd_append ? open_second : upd_append[1] ? open_first : '0));
+
+  // Slot pairs against a full compare of the list
+  always @(posedge clk_i) begin
+    if (rst_n_i) begin
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        if (upd_valid_q) begin
+          assert (row_same[i] == (list_row_q[i] == upd_row_q))
+          else $error("sno_bira: row compare of slot %0d is stale", i);
+          for (int b = 0; b < int'(BITS); b++) begin
+            assert (io_same[b][i] == (list_io_q[i] == upd_bit_q[b]))
+            else $error("sno_bira: IO compare of slot %0d is stale", i);
+          end
+        end
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          assert (fwd_slot_q != '0 || (same_row_q[i][j] == (list_row_q[i] == list_row_q[j]) &&
+                                       same_io_q[i][j] == (list_io_q[i] == list_io_q[j])))
+          else $error("sno_bira: slot pair (%0d, %0d) is stale", i, j);
+        end
+      end
+    end
+  end
 
   list_within_size :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) 32'($countones(

@@ -17,6 +17,9 @@ module sno_bira_control #(
     input  logic [         SLOTS-1:0]                     list_valid_i,
     input  logic [         SLOTS-1:0][sno_pkg::ROW_W-1:0] list_row_i,
     input  logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_i,
+    input  logic [         SLOTS-1:0][         SLOTS-1:0] same_row_i,
+    input  logic [         SLOTS-1:0][         SLOTS-1:0] same_io_i,
+    input  logic                                          pairs_ready_i,
     input  logic                                          upd_valid_i,
     input  logic [sno_pkg::ROW_W-1:0]                     upd_row_i,
     input  logic [          BITS-1:0][sno_pkg::BIT_W-1:0] upd_bit_i,
@@ -60,6 +63,7 @@ module sno_bira_control #(
   logic                   first_en_q;
   slot_mask_t             first_q;
   logic       [BIT_W-1:0] first_io_q;
+  slot_mask_t             first_cover_q;
 
   // ==========================================================================
   // Final search
@@ -81,12 +85,12 @@ module sno_bira_control #(
       .CFG(CFG)
   ) u_search (
       .valid_i         (list_valid_i),
-      .row_i           (list_row_i),
-      .io_i            (list_io_i),
+      .same_row_i      (same_row_i),
+      .same_io_i       (same_io_i),
       .rows_left_i     (rows_left_i),
       .cols_left_i     (cols_left_i),
       .first_en_i      (first_en_q),
-      .first_io_i      (first_io_q),
+      .first_cover_i   (first_cover_q),
       .must_row_o      (must_row),
       .must_row_group_o(must_row_group),
       .must_col_o      (must_col),
@@ -103,20 +107,23 @@ module sno_bira_control #(
   logic       [ROW_W-1:0] must_row_addr;
   logic       [BIT_W-1:0] must_col_io;
   logic       [BIT_W-1:0] next_first_io;
+  slot_mask_t             next_first_cover;
   logic       [BIT_W-1:0] second_io;
   logic       [ROW_W-1:0] lead_row;
   slot_mask_t             next_first;
 
   always_comb begin
-    must_row_addr = '0;
-    must_col_io   = '0;
-    next_first_io = '0;
-    second_io     = '0;
-    lead_row      = '0;
+    must_row_addr    = '0;
+    must_col_io      = '0;
+    next_first_io    = '0;
+    next_first_cover = '0;
+    second_io        = '0;
+    lead_row         = '0;
     for (int i = 0; i < int'(SLOTS); i++) begin
       if (must_row[i]) must_row_addr = list_row_i[i];
       if (must_col[i]) must_col_io = list_io_i[i];
       if (next_first[i]) next_first_io = list_io_i[i];
+      if (next_first[i]) next_first_cover = same_io_i[i];
       if (second[i]) second_io = list_io_i[i];
       if (lead[i]) lead_row = list_row_i[i];
     end
@@ -171,13 +178,17 @@ module sno_bira_control #(
       phase_next = PHASE_FINAL;
     end else begin
       unique case (phase_q)
+        // The slot pairs lag a list write by one cycle, and the cascade
+        // waits for them.
         PHASE_CASCADE: begin
-          row_req       = |must_row;
-          row_req_addr  = must_row_addr;
-          col_req[0]    = |must_col;
-          col_req_io[0] = must_col_io;
-          invalidate    = must_row_group | must_col_group;
-          if (!(|must_row) && !(|must_col)) phase_next = PHASE_SEARCH;
+          if (pairs_ready_i) begin
+            row_req       = |must_row;
+            row_req_addr  = must_row_addr;
+            col_req[0]    = |must_col;
+            col_req_io[0] = must_col_io;
+            invalidate    = must_row_group | must_col_group;
+            if (!(|must_row) && !(|must_col)) phase_next = PHASE_SEARCH;
+          end
         end
         PHASE_SEARCH: begin
           if (found) begin
@@ -215,22 +226,25 @@ module sno_bira_control #(
       first_en_q <= 1'b0;
       first_q    <= '0;
       first_io_q <= '0;
+      first_cover_q <= '0;
     end else if (start_i) begin
       phase_q    <= PHASE_COLLECT;
       first_en_q <= 1'b0;
       first_q    <= '0;
       first_io_q <= '0;
+      first_cover_q <= '0;
     end else begin
       phase_q <= phase_next;
       if (phase_q == PHASE_COLLECT && finish_i) phase_q <= PHASE_CASCADE;
       if (phase_q == PHASE_FINAL) phase_q <= PHASE_IDLE;
 
-      // The list holds still during the search, so the first column's IO is
-      // taken once here rather than selected from the list every cycle.
+      // The list holds still during the search, so the first column's IO and
+      // the entries it covers are taken once here, not found every cycle.
       if (search_step) begin
         first_en_q <= 1'b1;
         first_q    <= next_first;
         first_io_q <= next_first_io;
+        first_cover_q <= next_first_cover;
       end
     end
   end
@@ -244,5 +258,15 @@ module sno_bira_control #(
   assign col_req_io_o   = col_req_io;
   assign invalidate_o   = invalidate;
   assign fail_search_o  = fail_search;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  search_reads_current_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    phase_q inside {PHASE_SEARCH, PHASE_ROWS} |-> pairs_ready_i && !upd_valid_i);
+`endif
 
 endmodule

@@ -7,24 +7,24 @@ module sno_bira_search #(
     localparam int unsigned       SLOTS   = (CFG.fail_list > 0) ? int'(CFG.fail_list) : 1,
     localparam int unsigned       TALLY_W = 6
 ) (
-    input  logic [         SLOTS-1:0]                     valid_i,
-    input  logic [         SLOTS-1:0][sno_pkg::ROW_W-1:0] row_i,
-    input  logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] io_i,
-    input  logic [               2:0]                     rows_left_i,
-    input  logic [               1:0]                     cols_left_i,
-    input  logic                                          first_en_i,
-    input  logic [sno_pkg::BIT_W-1:0]                     first_io_i,
-    output logic [         SLOTS-1:0]                     must_row_o,
-    output logic [         SLOTS-1:0]                     must_row_group_o,
-    output logic [         SLOTS-1:0]                     must_col_o,
-    output logic [         SLOTS-1:0]                     must_col_group_o,
-    output logic                                          found_o,
-    output logic                                          second_en_o,
-    output logic [         SLOTS-1:0]                     second_o,
-    output logic                                          second_same_o,
-    output logic [         SLOTS-1:0]                     covered_o,
-    output logic [         SLOTS-1:0]                     lead_o,
-    output logic [         SLOTS-1:0]                     lead_group_o
+    input  logic [SLOTS-1:0]            valid_i,
+    input  logic [SLOTS-1:0][SLOTS-1:0] same_row_i,
+    input  logic [SLOTS-1:0][SLOTS-1:0] same_io_i,
+    input  logic [      2:0]            rows_left_i,
+    input  logic [      1:0]            cols_left_i,
+    input  logic                        first_en_i,
+    input  logic [SLOTS-1:0]            first_cover_i,
+    output logic [SLOTS-1:0]            must_row_o,
+    output logic [SLOTS-1:0]            must_row_group_o,
+    output logic [SLOTS-1:0]            must_col_o,
+    output logic [SLOTS-1:0]            must_col_group_o,
+    output logic                        found_o,
+    output logic                        second_en_o,
+    output logic [SLOTS-1:0]            second_o,
+    output logic                        second_same_o,
+    output logic [SLOTS-1:0]            covered_o,
+    output logic [SLOTS-1:0]            lead_o,
+    output logic [SLOTS-1:0]            lead_group_o
 );
 
   typedef logic [SLOTS-1:0] slot_mask_t;
@@ -46,22 +46,6 @@ module sno_bira_search #(
   endfunction
 
   // ==========================================================================
-  // Equality matrices
-  // ==========================================================================
-
-  slot_mask_t [SLOTS-1:0] same_row;
-  slot_mask_t [SLOTS-1:0] same_io;
-
-  always_comb begin
-    for (int i = 0; i < int'(SLOTS); i++) begin
-      for (int j = 0; j < int'(SLOTS); j++) begin
-        same_row[i][j] = row_i[i] == row_i[j];
-        same_io[i][j]  = io_i[i] == io_i[j];
-      end
-    end
-  end
-
-  // ==========================================================================
   // Must-repair lines with the spares left
   // ==========================================================================
 
@@ -70,8 +54,8 @@ module sno_bira_search #(
 
   always_comb begin
     for (int i = 0; i < int'(SLOTS); i++) begin
-      row_over[i] = valid_i[i] && tally(valid_i & same_row[i]) > TALLY_W'(cols_left_i);
-      col_over[i] = valid_i[i] && tally(valid_i & same_io[i]) > TALLY_W'(rows_left_i);
+      row_over[i] = valid_i[i] && tally(valid_i & same_row_i[i]) > TALLY_W'(cols_left_i);
+      col_over[i] = valid_i[i] && tally(valid_i & same_io_i[i]) > TALLY_W'(rows_left_i);
     end
   end
 
@@ -82,8 +66,8 @@ module sno_bira_search #(
     must_row_group_o = '0;
     must_col_group_o = '0;
     for (int i = 0; i < int'(SLOTS); i++) begin
-      if (must_row_o[i]) must_row_group_o = valid_i & same_row[i];
-      if (must_col_o[i]) must_col_group_o = valid_i & same_io[i];
+      if (must_row_o[i]) must_row_group_o = valid_i & same_row_i[i];
+      if (must_col_o[i]) must_col_group_o = valid_i & same_io_i[i];
     end
   end
 
@@ -99,11 +83,7 @@ module sno_bira_search #(
   logic       [SLOTS:0] fits;
   logic                 second_allowed;
 
-  always_comb begin
-    for (int i = 0; i < int'(SLOTS); i++) begin
-      first_cover[i] = first_en_i && io_i[i] == first_io_i;
-    end
-  end
+  assign first_cover = first_en_i ? first_cover_i : '0;
 
   assign second_allowed = first_en_i ? (cols_left_i >= 2'd2) : (cols_left_i >= 2'd1);
 
@@ -112,10 +92,10 @@ module sno_bira_search #(
       slot_mask_t open;
       column_cover[candidate] = first_cover;
       if (candidate < int'(SLOTS))
-        column_cover[candidate] = column_cover[candidate] | same_io[candidate];
+        column_cover[candidate] = column_cover[candidate] | same_io_i[candidate];
       open = valid_i & ~column_cover[candidate];
       for (int i = 0; i < int'(SLOTS); i++) begin
-        leaders[candidate][i] = open[i] && ((open & same_row[i] & ((slot_mask_t'(1) << i) - 1)) == '0);
+        leaders[candidate][i] = open[i] && ((open & same_row_i[i] & ((slot_mask_t'(1) << i) - 1)) == '0);
       end
       fits[candidate] = tally(leaders[candidate]) <= TALLY_W'(rows_left_i);
       if (candidate < int'(SLOTS)) begin
@@ -153,7 +133,7 @@ module sno_bira_search #(
   always_comb begin
     lead_group_o = '0;
     for (int i = 0; i < int'(SLOTS); i++) begin
-      if (lead_o[i]) lead_group_o = valid_i & same_row[i];
+      if (lead_o[i]) lead_group_o = valid_i & same_row_i[i];
     end
   end
 
