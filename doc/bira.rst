@@ -129,6 +129,16 @@ stage these results replace the match bits of the list slots and spares that
 were written in the previous cycle. Back-to-back fails on the same row or IO
 therefore never allocate a spare twice or enter a bit twice.
 
+An append of both bits of a fail never meets a removal, and an append of one
+bit meets at most the removal of the other bit's IO. The update stage finds
+the list size and the lowest free slot for each of these cases from the list
+and the slot matches, and the must-repair results only select among them.
+
+The final search reads which list entries share a row or an IO from
+registers, which are compared from the list one cycle after it changes. The
+cascade therefore waits one cycle when the list was written in the cycle
+before. The counts of spares left are also kept in registers.
+
 Final search
 ============
 
@@ -174,10 +184,23 @@ Timing
 ======
 
 The fail inputs must come from flops of the controller, because the match
-stage compares them with the list in the cycle they arrive. Synthesis meets
-3.0 ns at the ASAP7 slow corner for the 2/1 build with F = 4 and for the 4/2
-build with F = 16. In the 4/2 build the longest path runs from the list
-through the column search to the list valid bits.
+stage compares them with the list in the cycle they arrive. The worst setup
+slack of each synthesized build at the ASAP7 slow corner, with a clock of
+3.0 ns, is given below.
+
+=============================== ============ =========== ============================================
+Build                           Spares, F    Slack       Measured by
+=============================== ============ =========== ============================================
+``sno_top`` (default)           2/1, F = 4   +371.8 ps   make synth
+``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +255.3 ps   make synth
+``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  -133.7 ps   make build/synth/sno_top_max/summary.txt
+=============================== ============ =========== ============================================
+
+The worst path of the default build lies outside this unit. In the edge
+build it runs through the column search, from the first column registers to
+the covered entries of the next first column. In the max build it runs from
+the list valid bits through the update stage to the list write, and the
+miss is listed among the known issues.
 
 done_o rises a number of cycles after the edge that takes finish_i, which
 is given below for the worst case over the spare counts.
@@ -185,9 +208,13 @@ is given below for the worst case over the spare counts.
 ===================== ========= ===============================================
 Spares (rows/columns) Cycles    Made up of
 ===================== ========= ===============================================
-2/1, F = 4            7         1 start, 3 cascade, 1 search, 1 row, 1 result
-4/2, F = 16           28        1 start, 5 cascade, 17 search, 4 rows, 1 result
+2/1, F = 4            8         1 start, 1 wait, 3 cascade, 1 search, 1 row,
+                                1 result
+4/2, F = 16           29        1 start, 1 wait, 5 cascade, 17 search, 4 rows,
+                                1 result
 ===================== ========= ===============================================
 
-The 4/2 figure is an upper bound from the step counts. The most seen in the
-unit testbench is 7 cycles at 2/1 and 20 at 4/2.
+The wait cycle is taken only when the list was written in the cycle before
+the cascade. The 4/2 figure is an upper bound from the step counts. The
+most seen in the unit testbench (make test, bira_unit and bira_unit_maps17)
+is 8 cycles at 2/1 and 21 at 4/2.

@@ -137,6 +137,16 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     is activity and a quieter machine all count in the
                                     difference, which was not divided among them. No run on
                                     eight cores was made for the present tree.
+Setup slack of the max build        The max build (SNO_CFG_MAX, 8 controllers, 4 spare rows,
+                                    2 spare columns, F = 16) misses 3.0 ns at the slow corner
+                                    by 133.7 ps (make build/synth/sno_top_max/summary.txt,
+                                    787,960 cells). The worst path runs from the fail list
+                                    valid bits through the slot hits and the must-repair
+                                    counts of the update stage to the list write. The edge
+                                    build holds the same analysis logic and meets the clock
+                                    with 255.3 ps to spare (make synth). In the max build the
+                                    list valid bits leave their flops at a slew of 446 ps.
+                                    make synth does not time the max build.
 =================================== ==========================================================
 
 Weaknesses
