@@ -39,6 +39,9 @@ module sno_bira_collect #(
     output logic [         SLOTS-1:0]                     list_valid_o,
     output logic [         SLOTS-1:0][sno_pkg::ROW_W-1:0] list_row_o,
     output logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_o,
+    output logic [         SLOTS-1:0][         SLOTS-1:0] same_row_o,
+    output logic [         SLOTS-1:0][         SLOTS-1:0] same_io_o,
+    output logic                                          pairs_ready_o,
     output logic                                          over_bound_o,
     output logic                                          over_list_o
 );
@@ -140,6 +143,8 @@ module sno_bira_collect #(
   logic       [  NC-1:0] fwd_col_q;
   logic       [  NC-1:0] fwd_col_bit_q;
 
+  slot_mask_t            row_same;
+  slot_mask_t [BITS-1:0] io_same;
   slot_mask_t            row_hit;
   slot_mask_t [BITS-1:0] io_hit;
   logic                  row_covered;
@@ -148,6 +153,7 @@ module sno_bira_collect #(
   logic       [BITS-1:0] bit_listed;
   logic       [BITS-1:0] bit_fresh;
   tally_t                row_count;
+  tally_t     [BITS-1:0] io_count;
   tally_t     [BITS-1:0] col_count;
   logic                  upd_active;
   logic                  upd_row_must;
@@ -159,12 +165,12 @@ module sno_bira_collect #(
 
   always_comb begin
     for (int i = 0; i < int'(SLOTS); i++) begin
-      row_hit[i] = list_valid_q[i] &&
-                   ((fwd_slot_q[0][i] || fwd_slot_q[1][i]) ? upd_prev_row_q : upd_list_row_q[i]);
+      row_same[i] = (fwd_slot_q[0][i] || fwd_slot_q[1][i]) ? upd_prev_row_q : upd_list_row_q[i];
+      row_hit[i]  = list_valid_q[i] && row_same[i];
       for (int b = 0; b < int'(BITS); b++) begin
-        io_hit[b][i] = list_valid_q[i] &&
-                       (fwd_slot_q[0][i] ? upd_prev_io_q[b][0] :
-                        fwd_slot_q[1][i] ? upd_prev_io_q[b][1] : upd_list_io_q[b][i]);
+        io_same[b][i] = fwd_slot_q[0][i] ? upd_prev_io_q[b][0] :
+                        fwd_slot_q[1][i] ? upd_prev_io_q[b][1] : upd_list_io_q[b][i];
+        io_hit[b][i] = list_valid_q[i] && io_same[b][i];
       end
     end
 
@@ -191,7 +197,8 @@ module sno_bira_collect #(
     upd_row_must = upd_active && !row_covered && (upd_wide_q || row_count > tally_t'(cols_free0_i));
 
     for (int b = 0; b < int'(BITS); b++) begin
-      col_count[b] = tally(io_hit[b]) + tally_t'(bit_fresh[b]);
+      io_count[b] = tally(io_hit[b]);
+      col_count[b] = io_count[b] + tally_t'(bit_fresh[b]);
       upd_col_must[b] = upd_active && !row_covered && !upd_row_must && bit_live[b] &&
                         col_count[b] > tally_t'(rows_free0_i);
       upd_append[b]   = upd_active && !row_covered && !upd_row_must && bit_fresh[b] &&
@@ -208,29 +215,83 @@ module sno_bira_collect #(
   // Fail list write
   // ==========================================================================
 
-  slot_mask_t            open_slots;
-  slot_mask_t            slot_first;
-  slot_mask_t            slot_second;
+  slot_mask_t            free_slots;
+  slot_mask_t            free_first;
+  slot_mask_t            free_second;
+  slot_mask_t [BITS-1:0] drop_first;
+  tally_t                valid_count;
+  logic                  one_over_bound;
+  logic                  two_over_bound;
+  logic                  one_over_list;
+  logic                  two_over_list;
+  logic       [BITS-1:0] drop_over_bound;
+  logic       [BITS-1:0] drop_over_list;
   slot_mask_t [BITS-1:0] write_slot;
-  tally_t                list_after;
   logic                  over_bound;
   logic                  over_list;
 
+  // An append of both bits meets no drop, and an append of one bit meets at
+  // most the drop of the other bit's column. The list size and the first
+  // free slot are found for each of these cases from the list and the slot
+  // hits, and the must-repair results only select among them. The drop is
+  // taken from this stage rather than from invalidate_i, which equals it in
+  // an update cycle, to keep the final search off the list write.
   always_comb begin
-    open_slots = (LIST_SIZE > 0) ? (~list_valid_q | invalidate_i) : '0;
-    slot_first = lowest(open_slots);
-    slot_second = lowest(open_slots & ~slot_first);
-    list_after = tally(list_valid_q & ~invalidate_i) + tally_t'(upd_append[0]) +
-        tally_t'(upd_append[1]);
-    over_bound = |upd_append && list_after > bound_i;
-    over_list = |upd_append && !over_bound && list_after > tally_t'(LIST_SIZE);
+    free_slots     = (LIST_SIZE > 0) ? ~list_valid_q : '0;
+    free_first     = lowest(free_slots);
+    free_second    = lowest(free_slots & ~free_first);
+    valid_count    = tally(list_valid_q);
+    one_over_bound = valid_count + tally_t'(1) > bound_i;
+    two_over_bound = valid_count + tally_t'(2) > bound_i;
+    one_over_list  = valid_count + tally_t'(1) > tally_t'(LIST_SIZE);
+    two_over_list  = valid_count + tally_t'(2) > tally_t'(LIST_SIZE);
+    for (int b = 0; b < int'(BITS); b++) begin
+      drop_first[b]      = lowest((LIST_SIZE > 0) ? (~list_valid_q | io_hit[b]) : '0);
+      drop_over_bound[b] = valid_count + tally_t'(1) > bound_i + io_count[b];
+      drop_over_list[b]  = valid_count + tally_t'(1) > tally_t'(LIST_SIZE) + io_count[b];
+    end
+
+    over_bound = 1'b0;
+    over_list  = 1'b0;
     write_slot = '0;
-    if (!over_bound && !over_list) begin
-      if (upd_append[0]) begin
-        write_slot[0] = slot_first;
-        if (upd_append[1]) write_slot[1] = slot_second;
-      end else if (upd_append[1]) begin
-        write_slot[1] = slot_first;
+    if (upd_append[0] && upd_append[1]) begin
+      over_bound    = two_over_bound;
+      over_list     = two_over_list;
+      write_slot[0] = free_first;
+      write_slot[1] = free_second;
+    end else if (upd_append[0]) begin
+      over_bound    = upd_col_must[1] ? drop_over_bound[1] : one_over_bound;
+      over_list     = upd_col_must[1] ? drop_over_list[1] : one_over_list;
+      write_slot[0] = upd_col_must[1] ? drop_first[1] : free_first;
+    end else if (upd_append[1]) begin
+      over_bound    = upd_col_must[0] ? drop_over_bound[0] : one_over_bound;
+      over_list     = upd_col_must[0] ? drop_over_list[0] : one_over_list;
+      write_slot[1] = upd_col_must[0] ? drop_first[0] : free_first;
+    end
+    over_list = over_list && !over_bound;
+    if (over_bound || over_list) write_slot = '0;
+  end
+
+  // ==========================================================================
+  // Slot pairs
+  // ==========================================================================
+
+  // The final search reads which slots share a row or an IO from registers,
+  // compared from the list one cycle late. They lag a list write by one
+  // cycle, and pairs_ready_o tells when they are current.
+  slot_mask_t [SLOTS-1:0] same_row_q;
+  slot_mask_t [SLOTS-1:0] same_io_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      same_row_q <= '1;
+      same_io_q  <= '1;
+    end else begin
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          same_row_q[i][j] <= list_row_q[i] == list_row_q[j];
+          same_io_q[i][j]  <= list_io_q[i] == list_io_q[j];
+        end
       end
     end
   end
@@ -281,6 +342,9 @@ module sno_bira_collect #(
   assign list_valid_o   = list_valid_q;
   assign list_row_o     = list_row_q;
   assign list_io_o      = list_io_q;
+  assign same_row_o     = same_row_q;
+  assign same_io_o      = same_io_q;
+  assign pairs_ready_o  = fwd_slot_q == '0;
   assign over_bound_o   = over_bound;
   assign over_list_o    = over_list;
 
@@ -289,6 +353,54 @@ module sno_bira_collect #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  slot_mask_t list_kept;
+  tally_t     list_after;
+  slot_mask_t open_slots;
+  slot_mask_t open_first;
+  slot_mask_t open_second;
+
+  // Fail list write as one formula, to check the write by cases
+  assign list_kept   = list_valid_q & ~invalidate_i;
+  assign list_after  = tally(list_kept) + tally_t'(upd_append[0]) + tally_t'(upd_append[1]);
+  assign open_slots  = (LIST_SIZE > 0) ? ~list_kept : '0;
+  assign open_first  = lowest(open_slots);
+  assign open_second = lowest(open_slots & ~open_first);
+
+  append_meets_own_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) |upd_append |-> invalidate_i == upd_drop);
+
+  list_checks_by_case :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    |upd_append |-> over_bound == (list_after > bound_i) &&
+                    over_list == (!over_bound && list_after > tally_t'(LIST_SIZE)));
+
+  writes_by_case :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    |upd_append && !over_bound && !over_list |->
+    write_slot[0] == (upd_append[0] ? open_first : '0) &&
+    write_slot[1] == (&upd_append ? open_second : upd_append[1] ? open_first : '0));
+
+  // Slot pairs against a full compare of the list
+  always @(posedge clk_i) begin
+    if (rst_n_i) begin
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        if (upd_valid_q) begin
+          assert (row_same[i] == (list_row_q[i] == upd_row_q))
+          else $error("sno_bira: row compare of slot %0d is stale", i);
+          for (int b = 0; b < int'(BITS); b++) begin
+            assert (io_same[b][i] == (list_io_q[i] == upd_bit_q[b]))
+            else $error("sno_bira: IO compare of slot %0d is stale", i);
+          end
+        end
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          assert (fwd_slot_q != '0 || (same_row_q[i][j] == (list_row_q[i] == list_row_q[j]) &&
+                                       same_io_q[i][j] == (list_io_q[i] == list_io_q[j])))
+          else $error("sno_bira: slot pair (%0d, %0d) is stale", i, j);
+        end
+      end
+    end
+  end
+
   list_within_size :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) 32'($countones(
       list_valid_q
