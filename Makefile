@@ -394,10 +394,11 @@ SYNTH_CLOCKS  := clk tck
 SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_SDC     := syn/$(SYNTH_TOP).sdc
 
-# The sweep builds SNO_CFG_ROM, SNO_CFG_CAM and SNO_CFG_EDGE are synthesized
-# too, so the ROM collar, the signature logic at M = 144, the CAM collars and
-# the redundancy analysis at 4 spare rows, 2 spare columns and F = 16 are timed.
-SYNTH_SWEEPS    ?= sno_top_rom sno_top_cam sno_top_edge
+# The sweep builds SNO_CFG_ROM, SNO_CFG_CAM, SNO_CFG_EDGE and SNO_CFG_MAX are
+# synthesized too, so the ROM collar, the signature logic at M = 144, the CAM
+# collars and the redundancy analysis at 4 spare rows, 2 spare columns and
+# F = 16 are timed, the last also in the largest build of 8 controllers.
+SYNTH_SWEEPS    ?= sno_top_rom sno_top_cam sno_top_edge sno_top_max
 SYNTH_SWEEP_DIRS = $(addprefix $(BUILD)/synth/,$(SYNTH_SWEEPS))
 
 # The flat netlist has no modules, so the cells of each unit are counted in a
