@@ -153,7 +153,9 @@ Weaknesses
 ==========
 
 The weaknesses listed below were found by reasoning, by review or by the
-tools. None of them gives a wrong verdict, corrupts data or hangs.
+tools. Apart from the TAP result at a core reset edge and the lost RUN_DONE,
+which are described in their rows, none of them gives a wrong verdict,
+corrupts data or hangs.
 
 =================================== ==========================================================
 Weakness                            Detail
@@ -269,6 +271,29 @@ Verilator run time                  Under Verilator with coverage a top-level te
                                     loops of the background generators. The simulator
                                     evaluates only what changes and is several times faster
                                     on these tests.
+TAP result at a core reset edge     A core reset clears the acknowledge synchronizer of the
+                                    TAP and the response behind it asynchronously. When it
+                                    asserts within the setup window of the tck edge at which
+                                    the TAP takes an acknowledge, the result register can
+                                    load part of the response and part of the reset value,
+                                    so one access can report OK with some read data bits
+                                    zero. Simulation cannot show this race, and no test
+                                    makes it. Loading the result one tck edge after the
+                                    acknowledge, from core registers that the reset leaves
+                                    alone, would remove it.
+Lost RUN_DONE                       When the last running controller of a run sends DONE in
+                                    the cycle in which RUN_START or a period starts a
+                                    finished controller of the same run again, RUN_DONE of
+                                    that run is never raised, because
+                                    sno_sched_run counts the restarted controller among the
+                                    run's running ones in that cycle. Found by reading the
+                                    RTL. No test makes this case, and software that waits
+                                    for RUN_DONE alone would wait for ever. Masking the
+                                    started controllers out of that check would mend it.
+ALLOC of a DENIED result            ALLOC[k] of a DENIED result holds the entry of the last
+                                    grant the controller took since core reset, which can
+                                    belong to another collar (section 6.5 of the interface
+                                    specification states it).
 Stuck cells of                      top_transparent_fault_overflow places its two stuck cells
 top_transparent_fault_overflow      in one word. Two stuck cells in different words can cancel
                                     in the MISR, and the test checks that every pair
@@ -297,8 +322,8 @@ SIG_EXPECT write at START           top_sig_expect_start and top_sig_expect_done
                                     taken, which the rule executes. The write lands in the
                                     first running cycle, before any pass reads the entry, and
                                     the assertion now allows it.
-Function calls in wait conditions  Verilator 5.052 evaluates a function call inside a wait
-                                    condition once, before the wait, and never again.
+Function calls in wait              Verilator 5.052 evaluates a function call inside a wait
+conditions                          condition once, before the wait, and never again.
                                     top_sig_fifo_fill waited on the scoreboard's record count
                                     that way, so under Verilator it went on only at its time
                                     limit, after the FIFO had filled, and failed its own
