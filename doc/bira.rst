@@ -192,19 +192,20 @@ stage compares them with the list in the cycle they arrive. The worst setup
 slack of each synthesized build at the ASAP7 slow corner, with a clock of
 3.0 ns, is given below.
 
-=============================== ============ =========== ============================================
+=============================== ============ =========== ============
 Build                           Spares, F    Slack       Measured by
-=============================== ============ =========== ============================================
-``sno_top`` (default)           2/1, F = 4   +371.8 ps   make synth
-``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +255.3 ps   make synth
-``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  -133.7 ps   make build/synth/sno_top_max/summary.txt
-=============================== ============ =========== ============================================
+=============================== ============ =========== ============
+``sno_top`` (default)           2/1, F = 4   +369.8 ps   make synth
+``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +255.8 ps   make synth
+``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  +2.3 ps     make synth
+=============================== ============ =========== ============
 
 The worst path of the default build lies outside this unit. In the edge
-build it runs through the column search, from the first column registers to
-the covered entries of the next first column. In the max build it runs from
-the list valid bits through the update stage to the list write, and the
-miss is listed among the known issues.
+build it runs from the first column registers of the column search to the
+count of spare rows left. In the max build it runs from the list valid bits
+through the update stage to the list write, which the edge build meets by
+292.8 ps, so the margin there depends on how synthesis buffers the list
+valid bits in the larger build.
 
 done_o rises a number of cycles after the edge that takes finish_i, which
 is given below for the worst case over the spare counts.

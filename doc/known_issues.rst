@@ -137,16 +137,6 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     is activity and a quieter machine all count in the
                                     difference, which was not divided among them. No run on
                                     eight cores was made for the present tree.
-Setup slack of the max build        The max build (SNO_CFG_MAX, 8 controllers, 4 spare rows,
-                                    2 spare columns, F = 16) misses 3.0 ns at the slow corner
-                                    by 133.7 ps (make build/synth/sno_top_max/summary.txt,
-                                    787,960 cells). The worst path runs from the fail list
-                                    valid bits through the slot hits and the must-repair
-                                    counts of the update stage to the list write. The edge
-                                    build holds the same analysis logic and meets the clock
-                                    with 255.3 ps to spare (make synth). In the max build the
-                                    list valid bits leave their flops at a slew of 446 ps.
-                                    make synth does not time the max build.
 =================================== ==========================================================
 
 Weaknesses
@@ -294,6 +284,18 @@ ALLOC of a DENIED result            ALLOC[k] of a DENIED result holds the entry 
                                     grant the controller took since core reset, which can
                                     belong to another collar (section 6.5 of the interface
                                     specification states it).
+Setup margin of the max build       make synth meets 3.0 ns in the max build (SNO_CFG_MAX) by
+                                    2.3 ps, on the fail list write of the redundancy analysis,
+                                    which the edge build with the same spares meets by
+                                    292.8 ps. The list valid bits drive that path, and in the
+                                    max build synthesis leaves them with a slew of several
+                                    hundred ps, so a small change elsewhere can move the
+                                    margin either way.
+Planted fault M21                   M21 changes the sum of spare rows left in sno_bira. The
+                                    final search now reads the registered count, so the sum
+                                    feeds only the assertion that compares the two
+                                    (spares_left_registered), and bira_unit kills M21 through
+                                    that assertion.
 Stuck cells of                      top_transparent_fault_overflow places its two stuck cells
 top_transparent_fault_overflow      in one word. Two stuck cells in different words can cancel
                                     in the MISR, and the test checks that every pair

@@ -57,30 +57,42 @@ three of them ROM collars), so that the ROM collar and the signature logic
 at a MISR width of 144 bits are timed, and the CAM sweep build
 (``sno_top_cam``, ``SNO_CFG_CAM``, 2 controllers of 3 collars, three of them
 CAM collars), so that the CAM collars and the CAM-ML logic of the
-controllers are timed. The run fails on negative setup slack, on a figure
+controllers are timed. The edge build (``sno_top_edge``, ``SNO_CFG_EDGE``)
+and the max build (``sno_top_max``, ``SNO_CFG_MAX``, 8 controllers of 16
+collars) are synthesized so that the redundancy analysis is timed at its
+largest spare counts, 4 spare rows and 2 spare columns with a fail list of
+16 entries. The run fails on negative setup slack, on a figure
 it cannot read, on a latch or combinational loop, on a constraint that
 was not applied, and on an untimed port or register. The tools and their
 settings are described in ``tools/README.rst``.
 
-The figures of the last ``make synth`` run, on the RTL with collar ports
-of their own macro kind, are given below. With ``SYNTH_THREADS=4`` on a
-shared machine of eight cores, the three builds took 86 s, 20 s and 21 s,
-and the second run of the default build for the cells per unit (section
-2.1) took 77 s.
+The figures of the last ``make synth`` run, on the present RTL, are given
+below. With ``SYNTH_THREADS=4`` on a machine of eight cores that also ran
+a layout, the five builds took 68 s, 13 s, 16 s, 21 s and 158 s, and the
+second run of the default build for the cells per unit (section 2.1) took
+70 s.
 
-================================  ==============  ===============  ===============
-Figure                            ``sno_top``     ``sno_top_rom``  ``sno_top_cam``
-================================  ==============  ===============  ===============
-Cells                             360,665         85,327           84,371
-Registers                         68,156          19,746           19,872
-Cell area, macros included        52,673 um2      13,129 um2       13,183 um2
-Register file macros              4 (917 um2)     0                0
-Worst setup slack, clk            +407 ps         +413 ps          +708 ps
-Worst setup slack, tck            +3,901 ps       +3,903 ps        +3,903 ps
-Layout estimate, clk              +151 ps         +553 ps          +357 ps
-Latch, loop or undriven warnings  none            none             none
-Unconstrained ports or flops      none            none             none
-================================  ==============  ===============  ===============
+================================  ============  ===============  ===============  ================  ===============
+Figure                            ``sno_top``   ``sno_top_rom``  ``sno_top_cam``  ``sno_top_edge``  ``sno_top_max``
+================================  ============  ===============  ===============  ================  ===============
+Cells                             360,826       85,656           85,250           113,925           787,314
+Registers                         68,290        19,813           19,939           22,336            139,309
+Cell area, macros included        52,798 um2    13,185 um2       13,244 um2       17,039 um2        114,127 um2
+Register file macros              4 (917 um2)   0                0                0                 8 (1,834 um2)
+Worst setup slack, clk            +370 ps       +423 ps          +588 ps          +256 ps           +2 ps
+Worst setup slack, tck            +3,901 ps     +3,903 ps        +3,903 ps        +3,903 ps         +3,900 ps
+Layout estimate, clk              +233 ps       +456 ps          +515 ps          +227 ps           +9 ps
+Latch, loop or undriven warnings  none          none             none             none              none
+Untimed ports or registers        none          none             none             none              none
+================================  ============  ===============  ===============  ================  ===============
+
+The worst path of the edge build ends at the count of spare rows left in
+the redundancy analysis (``u_bira.rows_left_q``), and that of the max build
+runs from the fail list valid bits through the update stage to the list
+write (``u_bira.u_collect.list_io_q``), which it meets by 2.3 ps. The same
+path in the edge build meets the clock by 293 ps, so its slack depends on
+how synthesis buffers the list valid bits in the larger build. The
+redundancy analysis datasheet describes the pipeline behind these paths.
 
 The release 1.3 figures of the same target are listed below with the change
 to the present RTL.
@@ -88,15 +100,15 @@ to the present RTL.
 ==========================  ===============  ============  ========
 Figure                      Build            Release 1.3   Change
 ==========================  ===============  ============  ========
-Cells                       ``sno_top``      388,437       -27,772
-Worst setup slack, clk      ``sno_top``      +407 ps       0 ps
-Layout estimate, clk        ``sno_top``      +7 ps         +144 ps
-Cells                       ``sno_top_rom``  87,838        -2,511
-Worst setup slack, clk      ``sno_top_rom``  +647 ps       -234 ps
-Layout estimate, clk        ``sno_top_rom``  +727 ps       -174 ps
-Cells                       ``sno_top_cam``  88,537        -4,166
-Worst setup slack, clk      ``sno_top_cam``  +613 ps       +95 ps
-Layout estimate, clk        ``sno_top_cam``  +438 ps       -81 ps
+Cells                       ``sno_top``      388,437       -27,611
+Worst setup slack, clk      ``sno_top``      +407 ps       -37 ps
+Layout estimate, clk        ``sno_top``      +7 ps         +226 ps
+Cells                       ``sno_top_rom``  87,838        -2,182
+Worst setup slack, clk      ``sno_top_rom``  +647 ps       -224 ps
+Layout estimate, clk        ``sno_top_rom``  +727 ps       -271 ps
+Cells                       ``sno_top_cam``  88,537        -3,287
+Worst setup slack, clk      ``sno_top_cam``  +613 ps       -25 ps
+Layout estimate, clk        ``sno_top_cam``  +438 ps       +77 ps
 ==========================  ===============  ============  ========
 
 In release 1.3 every collar port carried the CAM fields (298 bits of
@@ -105,13 +117,13 @@ synthesis drove each constant output bit through a buffer of its own.
 RAM and ROM collars now have ports without CAM fields, and CAM collars
 ports without RAM fields, each kind numbered by its own slot (section 3 of
 the interface specification), so the 64 collars of the default build lost
-27,772 cells. The ROM build has no CAM collar, and its ROM collars still
+about 27,700 cells. The ROM build has no CAM collar, and its ROM collars still
 carry the write data, bit-write enables, port b and redundancy pins of the
 RAM port structure, which they hold at zero.
 
 The worst paths of the ROM build moved. Its least setup slack is still the
 sequencer path to the transparent sequencer's first word described below,
-which the synthesis of the ROM build now meets by 413 ps against 647 ps in
+which the synthesis of the ROM build now meets by 423 ps against 647 ps in
 release 1.3, although that logic did not change. Release 1.3 had the CAM
 fields in the same port structures as the RAM fields, so the CAM ports were
 timed. The present CAM port group has its port delays in
@@ -119,22 +131,25 @@ timed. The present CAM port group has its port delays in
 (section 1).
 
 The slacks of the table take the clocks as ideal and estimate wires by
-fan-out. The worst such path runs from the next pair entry of a sequencer
-(``u_seq.next_entry_q``) through the element lookup to the first word and
-read map of the first element in the transparent sequencer
-(``u_transp.first_word_q`` and ``first_map_q``), in all three builds. The
+fan-out. In the default, ROM and CAM builds the worst such path runs from
+the next pair entry of a sequencer (``u_seq.next_entry_q``) through the
+element lookup to the first word and read map of the first element in the
+transparent sequencer (``u_transp.first_word_q`` and ``first_map_q``). The
 layout estimate also counts a clock tree, port buffers and wire loads by
-area. In the default build its worst path runs from the operation register
-of a collar (``g_collar[59].u_collar.op_q``) through the background expander
-to a macro request port (``mem_req_o``), which has an output delay of
-900 ps. This estimate was +7 ps in release 1.3, with the constant CAM bits
-on the same ports, and is +151 ps now. In the CAM build the worst path runs
-from the collar select of the run control (``u_run.collar_q``) to a macro
-request port. The layout of the reduced build holds the same
-path in each of its RAM collars and meets it by more than 900 ps (section
-3), so this path stays the one to watch when the full build is laid out.
-In the ROM build the estimate's worst path runs from a functional port
-(``fn_req_i``) to a macro port.
+area. In the default build its worst path runs from the collar select of a
+controller's run control (``u_run.collar_q``) over the test bus to the
+update stage of a collar's repair register (``g_collar[47]``
+``u_repair.update_q``). The next paths run from the operation register of a
+collar (``u_collar.op_q``) through the background expander to a macro
+request port (``mem_req_o``), which has an output delay of 900 ps. The
+layout of the reduced build holds both paths in each of its RAM collars and
+meets them by more than 900 ps (section 3), so they stay the ones to watch
+when the full build is laid out. In the CAM build the estimate's worst path
+runs from a CAM collar's operation register to its request port
+(``cam_req_o``), in the ROM build it is the transparent sequencer path
+above, in the edge build the fail list write of the redundancy analysis,
+and in the max build the weight sum of the scheduler
+(``u_serve.weight_sum_q``).
 
 Cells per Unit
 --------------
@@ -163,35 +178,36 @@ order of the printed lines.
 =============================  ===========  ===========
 Unit                           Release 1.3  Present
 =============================  ===========  ===========
-Collars                        118,604      118,428
-Collar repair registers        29,355       29,125
-Comparator                     23,593       23,870
-Signature compare              7,674        7,658
-MISR                           2,928        2,957
-Fail FIFO                      30,230       30,675
-Sequencer                      11,446       12,063
-Transparent sequencer          2,487        2,498
-Program store                  9,475        9,193
-Controller registers           27,493       27,327
-SIG_EXPECT table               34,035       34,385
-Run control                    8,192        8,478
-Controller result              2,495        2,525
-BIRA                           7,600        7,692
-Controller node and rest       9,888        9,995
-Scheduler                      4,950        5,122
-Period timer                   414          446
-Hub registers                  822          860
-Fuse and repair table          6,312        6,375
-Access, network and rest       111,352      84,151
-Total                          449,345      423,823
-Flat netlist                   388,437      360,665
+Collars                        118,604      118,077
+Collar repair registers        29,355       29,623
+Comparator                     23,593       23,736
+Signature compare              7,674        7,692
+MISR                           2,928        3,003
+Fail FIFO                      30,230       30,169
+Sequencer                      11,446       11,846
+Transparent sequencer          2,487        2,461
+Program store                  9,475        9,156
+Controller registers           27,493       28,464
+SIG_EXPECT table               34,035       34,111
+Run control                    8,192        8,271
+Controller result              2,495        2,595
+BIRA                           7,600        8,421
+Controller node and rest       9,888        10,261
+Scheduler                      4,950        5,203
+Period timer                   414          417
+Hub registers                  822          817
+Fuse and repair table          6,312        6,320
+Access, network and rest       111,352      83,898
+Total                          449,345      424,541
+Flat netlist                   388,437      360,826
 =============================  ===========  ===========
 
-The total is 15.7 % above the flat netlist in release 1.3 and 17.5 % in
-the present run. Of the 25,522 cells less in all, 27,201 are in the access,
+The total is 15.7 % above the flat netlist in release 1.3 and 17.7 % in
+the present run. Of the 24,804 cells less in all, 27,454 are in the access,
 network and rest unit, which holds the buffers of the constant output bits
-of the collar ports at the top level. Release 1.2 (``106c8cf``) was
-counted from the same kind of run by summing its cell report outside the
+of the collar ports at the top level. The BIRA unit grew by 821 cells with
+the slot pairs and counts that its final search now reads from registers.
+Release 1.2 (``106c8cf``) was counted from the same kind of run by summing its cell report outside the
 make targets, which gave 420,305 cells in all and 83,780 in the access,
 network and rest unit. Nearly all of the growth since then is in that unit,
 and it is the buffers of the constant ``cam`` output bits of the collar
@@ -247,34 +263,36 @@ Worst Core Clock Paths
 ----------------------
 
 The ten endpoints with the least setup slack on ``clk`` in the last
-``make synth`` run of the default build are listed below. They are the
+``make synth`` run of the default build are listed below. Eight are the
 registered first element of the next pass in the transparent sequencer
-(``u_seq.u_transp.first_word_q`` and ``first_map_q``). The path starts at
+(``u_seq.u_transp.first_word_q`` and ``first_map_q``). That path starts at
 the next pair entry (``u_seq.next_entry_q``) and runs through the built-in
 element table, the read map of a prediction pass and the pause skip
-(``rtl/sno_seq_transp.sv``). It meets the clock.
+(``rtl/sno_seq_transp.sv``). The other two are macro request ports of a
+collar, reached from its operation register. All meet the clock.
 
 =====  ==============================================  ===========
 Rank   Endpoint                                        Slack (ps)
 =====  ==============================================  ===========
-1      ``g_ctrl[1]`` ``u_transp.first_word_q[21]``     +406.9
-2      ``g_ctrl[1]`` ``u_transp.first_word_q[22]``     +426.6
-3      ``g_ctrl[1]`` ``u_transp.first_map_q[0]``       +430.9
-4      ``g_ctrl[1]`` ``u_transp.first_map_q[6]``       +450.6
-5      ``g_ctrl[1]`` ``u_transp.first_map_q[8]``       +450.6
-6      ``g_ctrl[1]`` ``u_transp.first_map_q[13]``      +453.1
-7      ``g_ctrl[1]`` ``u_transp.first_map_q[12]``      +453.5
-8      ``g_ctrl[1]`` ``u_transp.first_map_q[7]``       +464.7
-9      ``g_ctrl[1]`` ``u_transp.first_map_q[4]``       +465.2
-10     ``g_ctrl[1]`` ``u_transp.first_map_q[18]``      +468.3
+1      ``g_ctrl[2]`` ``u_transp.first_map_q[1]``       +369.8
+2      ``g_ctrl[2]`` ``u_transp.first_map_q[11]``      +370.8
+3      ``g_ctrl[2]`` ``u_transp.first_map_q[4]``       +379.1
+4      ``g_ctrl[2]`` ``u_transp.first_map_q[2]``       +381.8
+5      ``mem_req_o[3008]`` (``g_collar[4]``)           +391.4
+6      ``mem_req_o[3010]`` (``g_collar[4]``)           +392.3
+7      ``g_ctrl[2]`` ``u_transp.first_map_q[10]``      +396.6
+8      ``g_ctrl[2]`` ``u_transp.first_word_q[21]``     +401.3
+9      ``g_ctrl[2]`` ``u_transp.first_word_q[22]``     +407.9
+10     ``g_ctrl[2]`` ``u_transp.first_map_q[5]``       +411.8
 =====  ==============================================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 2,118 nets of the default build are over the slew limit and
-27 over the capacitance limit of the libraries (570 and 3 in the ROM build,
-580 and 3 in the CAM build). The largest is the synchronized core reset,
+Before layout, 2,101 nets of the default build are over the slew limit and
+23 over the capacitance limit of the libraries (538 and 2 in the ROM build,
+604 and 2 in the CAM build, 775 and 3 in the edge build, 6,588 and 130 in
+the max build). The largest is the synchronized core reset,
 which is left unbuffered before placement. The layout flow buffers these
 nets.
 
@@ -334,28 +352,33 @@ every track (``PLACE_PINS_ARGS``), which gives about 12,200. The present
 ports are fewer, and the setting was kept.
 
 The results of the last ``make pnr`` run are given below. It was made on
-the RTL with collar ports of their own macro kind, one part after the
-other, on 4 cores (``NUM_CORES=4``), proofs included, and took about ten
-minutes for both parts on a machine shared with other jobs. The layout estimate of ``make synth``
-named the collar's write data to the macro port as its worst path, and the
-reduced build holds that path in both of its RAM collars. It meets the
-clock with the margin listed.
+the present RTL, one part after the other, on 4 cores (``NUM_CORES=4``),
+proofs included, and took about one minute for the hub and two for the
+reduced build on a machine that also ran synthesis. The reduced build holds
+both paths that the layout estimate of ``make synth`` names for the default
+build in each of its RAM collars, the test bus to the repair register and
+the operation register to the macro port, and meets the clock with the
+margin listed. After layout the constraint check finds no input without a
+delay, no output without a delay and no unconstrained endpoint in either
+part.
 
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +950.4 ps           +1,143.4 ps
-Worst hold slack, WC            +56.0 ps            +31.0 ps
-Worst setup slack, BC           +1,072.7 ps         +1,656.4 ps
-Worst hold slack, BC            +21.8 ps            +16.1 ps
-Cells after synthesis           52,062              17,456
-Standard cells after layout     61,709              22,553
+Worst setup slack, WC           +933.1 ps           +1,064.7 ps
+Worst hold slack, WC            +57.9 ps            +30.3 ps
+Worst setup slack, BC           +1,042.7 ps         +1,620.0 ps
+Worst hold slack, BC            +22.1 ps            +13.9 ps
+Cells after synthesis           52,085              17,420
+Standard cells after layout     61,389              22,464
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  8,720 um2           4,109 um2
-Core utilization                43%                 44%
+Area after layout, with macros  8,691 um2           4,095 um2
+Core utilization                43%                 43%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
 Antenna violations              0                   0
+Ports without delays            0                   0
+Unconstrained endpoints         0                   0
 Equivalence                     proved              proved, 4 boxes
 ==============================  ==================  ==================
 
@@ -364,7 +387,8 @@ after layout and 8,861 um2, with +932.1 ps of setup slack at WC and
 +24.3 ps of hold slack at BC. Of those 54,001 cells, 4,270 were buffers
 that drove constant output bits from one tie cell, such as the ``cam``
 fields of the RAM and ROM collars and the data bits above the width of each
-collar. The hub did not change.
+collar. The hub of release 1.3 had 17,456 cells after synthesis, +1,143.4 ps
+of setup slack at WC and +16.1 ps of hold slack at BC.
 
 Equivalence
 -----------
@@ -404,8 +428,8 @@ before March C-, so its RESULT is FAIL in both sessions.
 The same test runs in ``make test`` on the RTL as
 ``top_gate_session_ports``.
 
-The results of the last ``make gate`` run, on the RTL with collar ports of
-their own macro kind, are given below.
+The results of the last ``make gate`` run, on the present RTL, are given
+below.
 
 ====================================  ============  ============
 Check                                 RTL           Netlist
@@ -414,7 +438,7 @@ Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
 ROM collar fails its signature        pass          pass
 CAM collar fails CAM-ML               pass          pass
-Wall time of the run                  15 s          68 s
+Wall time of the run                  10 s          49 s
 ====================================  ============  ============
 
 Open Items
