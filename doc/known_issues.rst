@@ -12,8 +12,8 @@ and tested at the top level, transparent March and in-field runs (section
 16), the ROM and register-file signature test (section 17) and the CAM
 match-line test (section 18) included. Their closure steps were run on the
 present RTL: the fault-detection measurements, the cover points, the
-proofs, the planted faults, synthesis of the default, ROM and CAM builds,
-layout of the reduced build with its ROM and CAM collars and of the hub,
+proofs, the planted faults, synthesis of the default, ROM, CAM, edge and
+max builds, layout of the reduced build with its ROM and CAM collars and of the hub,
 and the gate-level run. What those runs do not reach is listed below.
 Neighborhood-pattern-sensitive algorithms and shared-bus collars are not
 built.

@@ -91,8 +91,8 @@ targets are the customer's.
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build, ROM and CAM sweep builds | 3.0 ns | +407 ps, +413 ps and +708 ps slack (360,665, 85,327 and 84,371 cells) | make synth |
-| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed | clean at both corners, worst setup +950.4 ps, worst hold +16.1 ps, every net routed, no DRC violation, routed netlists proved equal to the RTL | make pnr |
+| Core clock, slow corner, full build, ROM, CAM, edge (4 spare rows, 2 spare columns, F = 16) and max sweep builds | 3.0 ns | +370 ps, +423 ps, +588 ps, +256 ps and +2 ps slack (360,826, 85,656, 85,250, 113,925 and 787,314 cells), no untimed port or register | make synth |
+| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed, a minimum and maximum delay on every port | clean at both corners, worst setup +933.1 ps, worst hold +13.9 ps, every net routed, no DRC violation, no port without delays and no unconstrained endpoint, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
@@ -139,14 +139,15 @@ doc/verification_plan.rst.
 their versions, are listed in tools/README.rst.
 
 Synthesis and layout also run outside CI. `make synth` synthesizes and times
-the full default build and the ROM and CAM sweep builds, and prints the cells
-of each unit of the default build from a second run that keeps its modules.
-`make pnr` lays out two
-parts of the design, the reduced build of syn/sno_top_small.sv (1
-controller of 4 collars, one of them a ROM and one a CAM, configuration
-SNO_CFG_SMALL)
-and the hub of the default build alone, which holds the register file macros, and
-proves each routed netlist equal to its RTL. `make gate` runs a top-level
+the full default build and the ROM, CAM, edge and max sweep builds, fails on
+negative slack and on an untimed port or register, and prints the cells of
+each unit of the default build from a second run that keeps its modules.
+`make pnr` lays out two parts of the design, the reduced build of
+syn/sno_top_small.sv (1 controller of 4 collars, one of them a ROM and one a
+CAM, configuration SNO_CFG_SMALL) and the hub of the default build alone,
+which holds the register file macros. It fails on a port without delays or
+an unconstrained endpoint after layout, and proves each routed netlist
+equal to its RTL. `make gate` runs a top-level
 session with checks at the ports only on the RTL of the reduced build and
 then on its synthesized netlist from X. doc/timing.rst gives the results.
 
