@@ -1190,7 +1190,7 @@ its own build. The ALL pattern at the last entry is excluded because CAM-ML
 searches for ALL only in M2, at entry 0, and that search expects every
 entry to match.
 
-``make coverage`` is part of ``make ci`` and runs 64 of the 230 tests: the
+``make coverage`` is part of ``make ci`` and runs 64 of the 231 tests: the
 unit tests but those of the collar and transparent comparator testbenches
 and of the fuse unit on the small and CAM builds, six unit tests that reach
 nothing the others miss and the model checks, the ROM sessions of
@@ -1435,7 +1435,7 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 145 tests marked nocov (doc/known_issues.rst),
+Coverage                             make coverage leaves out the 167 tests marked nocov (doc/known_issues.rst),
                                      so code that only they reach, among them the sweep, reduced, ports-only and
                                      ring builds, is not counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
