@@ -564,9 +564,9 @@ The rules of the ACCESS register are the following.
    stays until the next launch replaces it.
 4. Capture-DR loads OVERRUN and then clears it, so it is reported exactly
    once.
-5. In place of rule 3, Capture-DR reports NOT_READY from the second tck
-   rising edge after the core enters reset, or an earlier one, through the
-   reset and the first four tck rising edges after the core has left reset.
+5. In place of rule 3, Capture-DR reports NOT_READY from the third tck
+   rising edge after the core enters reset at the latest, through the reset
+   and the first four tck rising edges after the core has left reset.
 
 Access arbitration and locks
 ----------------------------
