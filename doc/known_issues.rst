@@ -27,9 +27,9 @@ that are not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 64 of the 230 tests of the list under
-                                    Verilator, which count 91.8 % of lines and 94.7 % of
-                                    branches. The 166 marked nocov in dv/tests.list run once
+Tests left out of coverage          make coverage runs 64 of the 231 tests of the list under
+                                    Verilator, which count 91.6 % of lines and 94.6 % of
+                                    branches. The 167 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
@@ -126,17 +126,19 @@ Tests left out of coverage          make coverage runs 64 of the 230 tests of th
 make ci on two cores                The aim is 30 minutes on a machine of two cores, the limit
                                     60 minutes and 110 CPU minutes. .ci/run on a clean clone
                                     with an empty HOME, confined to two cores (taskset) with
-                                    nothing else running, took 3,207 s (53 minutes) and 6,358
-                                    CPU seconds (106 minutes) and passed 230 of 230 tests, so
-                                    the limit is met and the aim is missed. The stages took
-                                    69 s (lint), 3 s (elab), 218 s (formal), 1 s
-                                    (access-openocd), 1,365 s (coverage), 1,356 s (test-rest)
-                                    and 189 s (mutants). Release 1.3 measured 4,100 s and
-                                    8,135 CPU seconds the same way. The collar ports without
-                                    the other kind's fields, monitors that sleep until there
-                                    is activity and a quieter machine all count in the
-                                    difference, which was not divided among them. No run on
-                                    eight cores was made for the present tree.
+                                    nothing else running, took 3,955 s (66 minutes) and 7,856
+                                    CPU seconds (131 minutes) and passed 231 of 231 tests, so
+                                    the limit and the aim are missed. The stages took 76 s
+                                    (lint), 4 s (elab), 281 s (formal), 1 s
+                                    (access-openocd), 1,518 s (coverage), 1,818 s
+                                    (test-rest) and 252 s (mutants). The same tree took
+                                    1,241 s on eight cores of the same machine. The last tree
+                                    before it measured 3,207 s and 6,358 CPU seconds on two
+                                    cores of a machine of the same kind. Every stage took
+                                    longer, the formal proofs by 29 % and lint by 15 % in CPU
+                                    time although they changed little, so part of the
+                                    difference is the machine. The difference was not
+                                    divided further.
 =================================== ==========================================================
 
 Weaknesses

@@ -1050,7 +1050,7 @@ Repair analysis                At least 98 % of the repairable  make test (bira_
                                unrepairable map called
                                repairable
 Robustness                     Correct result or reported error make test (top_robustness_1  Every session correct or reported,
-                               within 2 ms                      and 2)                       worst 15,197 cycles
+                               within 2 ms                      and 2)                       worst 15,115 cycles
 Power-up fuse load             Within 2 ms (666,000 cycles),    make test (fuse_unit_1 to 3) 14,950 to 20,157 cycles
                                readback included
 Transparent cycles on 16,384   Grant to result within 12n, 22n  make test                    12n + 19, 22n + 19, 38n + 19, no
@@ -1070,8 +1070,8 @@ Content check                  FAIL for each of 1,000           make test       
 CAM fault detection            At least 99 % of 1,000 faults    make test                    1,000 of 1,000 (100.00 %), every
                                drawn before the run, an entry   (cam_fault_detection)        record equal to the model's
                                fault named by a record
-Line and branch coverage       90 % of rtl/ each                make coverage                91.8 % of lines, 94.7 % of
-                                                                                             branches over 64 of the 230
+Line and branch coverage       90 % of rtl/ each                make coverage                91.6 % of lines, 94.6 % of
+                                                                                             branches over 64 of the 231
                                                                                              tests
 Cover points                   Every bin hit or excluded        make coverage                292 of 296 hit, 4 excluded,
                                                                                              none missed

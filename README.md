@@ -89,14 +89,14 @@ targets are the customer's.
 | Fault detection in transparent sessions, 4,000 faults drawn before the run, random content, classes credited per transparent built-in, MISR aliasing counted as a miss | at least 99% | 100.00% (7,394 of 7,394 credited faults), none aliased | make test (fault_detection_transp_1 to _8) |
 | Neighbor bridges in transparent sessions, scramble on / off | report | 100% / 100% (400 of 400 each) | make test (fault_detection_transp_1 to _8) |
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
-| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,197 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
+| Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,115 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
 | Core clock, slow corner, full build, ROM, CAM, edge (4 spare rows, 2 spare columns, F = 16) and max sweep builds | 3.0 ns | +370 ps, +423 ps, +588 ps, +256 ps and +2 ps slack (360,826, 85,656, 85,250, 113,925 and 787,314 cells), no untimed port or register | make synth |
 | Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed, a minimum and maximum delay on every port | clean at both corners, worst setup +933.1 ps, worst hold +13.9 ps, every net routed, no DRC violation, no port without delays and no unconstrained endpoint, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.8% lines, 94.7% branches | make coverage |
+| Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.6% lines, 94.6% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
-| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 53 minutes and 106 CPU minutes on two cores, so the limit is met and the aim missed (doc/known_issues.rst); not measured on eight cores for the present tree | .ci/run |
+| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 66 minutes and 131 CPU minutes on two cores, so the limit and the aim are missed (doc/known_issues.rst); 21 minutes on eight cores | .ci/run |
 | Formal proofs, 39 tasks | every task proved | 39 of 39 | make formal |
 | Planted faults, 57 rows (three removed when their lines were replaced) | each killed, proved equivalent or waived, at most two waived | 47 killed, 8 equivalent, 2 waived | make mutants |
 
@@ -116,23 +116,23 @@ The top-level tests are classes selected by `+test`, so each testbench is
 built once per build configuration. `make test` runs the whole list in the
 simulator and is not part of CI.
 
-The stage times of .ci/run on a clean clone with an empty HOME, confined to
-two cores (taskset) with nothing else running, are listed below for the
-present tree and for release 1.3. CPU is user plus system time, as .ci/run
-prints it. The present run passed all 230 tests. A run on eight cores was
-not made for the present tree. The verification plan is
-doc/verification_plan.rst.
+The stage times of .ci/run on a clean clone with an empty HOME are listed
+below for the present tree, confined to two cores (taskset) and on all
+eight cores of the same machine, each with nothing else running, and for
+release 1.3 on two cores. CPU is user plus system time, as .ci/run prints
+it. Both runs of the present tree passed all 231 tests. The verification
+plan is doc/verification_plan.rst.
 
-| Stage | Two cores, wall | Two cores, CPU | Release 1.3, two cores, wall | Release 1.3, two cores, CPU |
-|---|---|---|---|---|
-| make lint | 69 s | 123 s | 92 s | 171 s |
-| make elab | 3 s | 5 s | 4 s | 6 s |
-| make formal | 218 s | 424 s | 292 s | 561 s |
-| make access-openocd | 1 s | 1 s | 1 s | 0 s |
-| make coverage | 1,365 s | 2,713 s | 1,551 s | 3,085 s |
-| make test-rest | 1,356 s | 2,710 s | 1,963 s | 3,924 s |
-| make mutants | 189 s | 376 s | 193 s | 384 s |
-| .ci/run in all, package install included | 3,207 s (53 minutes) | 6,358 s (106 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
+| Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU | Release 1.3, two cores, wall | Release 1.3, two cores, CPU |
+|---|---|---|---|---|---|---|
+| make lint | 76 s | 141 s | 50 s | 124 s | 92 s | 171 s |
+| make elab | 4 s | 8 s | 2 s | 5 s | 4 s | 6 s |
+| make formal | 281 s | 546 s | 87 s | 501 s | 292 s | 561 s |
+| make access-openocd | 1 s | 0 s | 1 s | 1 s | 1 s | 0 s |
+| make coverage | 1,518 s | 3,020 s | 519 s | 2,820 s | 1,551 s | 3,085 s |
+| make test-rest | 1,818 s | 3,632 s | 509 s | 3,897 s | 1,963 s | 3,924 s |
+| make mutants | 252 s | 503 s | 69 s | 509 s | 193 s | 384 s |
+| .ci/run in all, package install included | 3,955 s (66 minutes) | 7,856 s (131 minutes) | 1,241 s (21 minutes) | 7,862 s (131 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
 
 `make model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
