@@ -113,7 +113,8 @@ module sno_sched_run #(
             error_q[c]        <= 1'b1;
             run_error_event_o <= 1'b1;
           end
-          if ((running_next & group_q[c]) == '0) run_done_event_o <= 1'b1;
+          // A member started again in this cycle has left the run
+          if ((running_next & group_q[c] & ~start_now) == '0) run_done_event_o <= 1'b1;
         end
 
         // A controller leaves the group of its earlier run when it starts again
