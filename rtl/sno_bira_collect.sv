@@ -41,7 +41,6 @@ module sno_bira_collect #(
     output logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_o,
     output logic [         SLOTS-1:0][         SLOTS-1:0] same_row_o,
     output logic [         SLOTS-1:0][         SLOTS-1:0] same_io_o,
-    output logic                                          pairs_ready_o,
     output logic                                          over_bound_o,
     output logic                                          over_list_o
 );
@@ -276,23 +275,53 @@ module sno_bira_collect #(
   // Slot pairs
   // ==========================================================================
 
-  // The final search reads which slots share a row or an IO from registers,
-  // compared from the list one cycle late. They lag a list write by one
-  // cycle, and pairs_ready_o tells when they are current.
+  // The final search reads which slots share a row or an IO from registers.
+  // The compares of an update are kept for one cycle, and the slots written
+  // by it take their pairs from them until the registers have caught up, so
+  // the pairs are current in every cycle and stay off the list write.
   slot_mask_t [SLOTS-1:0] same_row_q;
   slot_mask_t [SLOTS-1:0] same_io_q;
+  slot_mask_t             fwd_row_same_q;
+  slot_mask_t [ BITS-1:0] fwd_io_same_q;
+  logic                   fwd_bits_same_q;
+  slot_mask_t             fwd_any;
+  slot_mask_t [SLOTS-1:0] same_row;
+  slot_mask_t [SLOTS-1:0] same_io;
+
+  always_comb begin
+    fwd_any = fwd_slot_q[0] | fwd_slot_q[1];
+    for (int i = 0; i < int'(SLOTS); i++) begin
+      for (int j = 0; j < int'(SLOTS); j++) begin
+        if (fwd_any[i] && fwd_any[j]) begin
+          same_row[i][j] = 1'b1;
+          same_io[i][j]  = (fwd_slot_q[1][i] == fwd_slot_q[1][j]) || fwd_bits_same_q;
+        end else if (fwd_any[i]) begin
+          same_row[i][j] = fwd_row_same_q[j];
+          same_io[i][j]  = fwd_slot_q[1][i] ? fwd_io_same_q[1][j] : fwd_io_same_q[0][j];
+        end else if (fwd_any[j]) begin
+          same_row[i][j] = fwd_row_same_q[i];
+          same_io[i][j]  = fwd_slot_q[1][j] ? fwd_io_same_q[1][i] : fwd_io_same_q[0][i];
+        end else begin
+          same_row[i][j] = same_row_q[i][j];
+          same_io[i][j]  = same_io_q[i][j];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      same_row_q <= '1;
-      same_io_q  <= '1;
+      same_row_q      <= '1;
+      same_io_q       <= '1;
+      fwd_row_same_q  <= '0;
+      fwd_io_same_q   <= '0;
+      fwd_bits_same_q <= 1'b0;
     end else begin
-      for (int i = 0; i < int'(SLOTS); i++) begin
-        for (int j = 0; j < int'(SLOTS); j++) begin
-          same_row_q[i][j] <= list_row_q[i] == list_row_q[j];
-          same_io_q[i][j]  <= list_io_q[i] == list_io_q[j];
-        end
-      end
+      same_row_q      <= same_row;
+      same_io_q       <= same_io;
+      fwd_row_same_q  <= row_same;
+      fwd_io_same_q   <= io_same;
+      fwd_bits_same_q <= upd_bit_q[0] == upd_bit_q[1];
     end
   end
 
@@ -342,9 +371,8 @@ module sno_bira_collect #(
   assign list_valid_o   = list_valid_q;
   assign list_row_o     = list_row_q;
   assign list_io_o      = list_io_q;
-  assign same_row_o     = same_row_q;
-  assign same_io_o      = same_io_q;
-  assign pairs_ready_o  = fwd_slot_q == '0;
+  assign same_row_o     = same_row;
+  assign same_io_o      = same_io;
   assign over_bound_o   = over_bound;
   assign over_list_o    = over_list;
 
@@ -393,8 +421,8 @@ module sno_bira_collect #(
           end
         end
         for (int j = 0; j < int'(SLOTS); j++) begin
-          assert (fwd_slot_q != '0 || (same_row_q[i][j] == (list_row_q[i] == list_row_q[j]) &&
-                                       same_io_q[i][j] == (list_io_q[i] == list_io_q[j])))
+          assert (same_row[i][j] == (list_row_q[i] == list_row_q[j]) &&
+                  same_io[i][j] == (list_io_q[i] == list_io_q[j]))
           else $error("sno_bira: slot pair (%0d, %0d) is stale", i, j);
         end
       end

@@ -52,6 +52,13 @@ module tb_bira;
     return 100 + 10 * rows + cols;
   endfunction
 
+  // done_o bounds of the datasheet, at the spare counts it gives them for
+  function automatic int unsigned grid_bound(int rows, int cols);
+    if (rows == 2 && cols == 1) return 7;
+    if (rows == 4 && cols == 2) return 28;
+    return 0;
+  endfunction
+
   function automatic string digit(int value);
     case (value)
       0:       return "0";
@@ -82,7 +89,7 @@ module tb_bira;
       .MAPS    (1200),
       .SEED    (11),
       .DIRECTED(1'b1),
-      .BOUND   (10)
+      .BOUND   (7)
   ) u_default (
       .clk_i       (clk),
       .rst_n_i     (rst_n),
@@ -100,10 +107,11 @@ module tb_bira;
       localparam int UNIT = 1 + rows * GRID_COLS + cols;
 
       tb_bira_unit #(
-          .CFG (bira_cfg(rows, cols, 2 * rows * cols)),
-          .NAME({digit(rows), "/", digit(cols)}),
-          .MAPS(grid_maps(rows, cols)),
-          .SEED(grid_seed(rows, cols))
+          .CFG  (bira_cfg(rows, cols, 2 * rows * cols)),
+          .NAME ({digit(rows), "/", digit(cols)}),
+          .MAPS (grid_maps(rows, cols)),
+          .SEED (grid_seed(rows, cols)),
+          .BOUND(grid_bound(rows, cols))
       ) u_unit (
           .clk_i       (clk),
           .rst_n_i     (rst_n),

@@ -103,11 +103,13 @@ module tb_bira_unit #(
     end
   endtask
 
+  // A tight map takes finish in the cycle after its last fail, so the last
+  // list write comes just before the cascade.
   task automatic run_map(bira_map map, output sno_bira_e result, output sno_repair_t allocation,
-                         output bit allocated, output int cycles);
+                         output bit allocated, output int cycles, input bit tight = 1'b0);
     begin_collar(map);
     send_fails(map);
-    if (gaps.chance(30)) repeat (gaps.range(1, 2)) @(negedge clk_i);
+    if (!tight && gaps.chance(30)) repeat (gaps.range(1, 2)) @(negedge clk_i);
     finish = 1'b1;
     @(negedge clk_i);
     finish = 1'b0;
@@ -121,6 +123,11 @@ module tb_bira_unit #(
     result     = status;
     allocation = repair;
     allocated  = new_alloc;
+    if (cycles > int'(max_cycles_o)) max_cycles_o = cycles;
+    if (BOUND != 0 && cycles > int'(BOUND)) begin
+      $error("%s: done %0d cycles after finish, more than %0d", map.name, cycles, BOUND);
+      errors_o++;
+    end
   endtask
 
   // ==========================================================================
@@ -169,7 +176,8 @@ module tb_bira_unit #(
     cell_t         open       [$];
     model = new();
 
-    // List bound fixed at collar start
+    // List bound fixed at collar start, with finish right after the last
+    // list write, which is the slowest case at 2/1
     map   = new("DR-07 bound", SPARE_ROWS, SPARE_COLS, 16);
     map.add(10, 5);
     map.add(20, 5);
@@ -180,7 +188,7 @@ module tb_bira_unit #(
     map.add_record(20, 5, 5, 1);
     map.add_record(30, 1, 2, 2);
     map.add_record(40, 7, 7, 1);
-    run_map(map, result, allocation, allocated, cycles);
+    run_map(map, result, allocation, allocated, cycles, 1'b1);
     map.open_cells(open);
     errors_o += check_result(map, result, allocation, allocated, model.fits(open, 2, 1), LIST_SIZE);
     expect_status(map, result, BIRA_REPAIRABLE);
@@ -294,11 +302,6 @@ module tb_bira_unit #(
       run_map(map, result, allocation, allocated, cycles);
       errors_o += check_result(map, result, allocation, allocated, repairable, LIST_SIZE);
       maps_o++;
-      if (cycles > int'(max_cycles_o)) max_cycles_o = cycles;
-      if (BOUND != 0 && cycles > int'(BOUND)) begin
-        $error("%s: done %0d cycles after finish, more than %0d", map.name, cycles, BOUND);
-        errors_o++;
-      end
       if (result == BIRA_OVERFLOWED) overflowed_o++;
       if (repairable) begin
         repairable_o++;
