@@ -369,6 +369,9 @@ top_readback_power_on_run  1    X              Recovery by the power-on run afte
 top_readback_reload_rand   5    sno_top        top_readback_reload from random state
 top_sideband_cross         1    X              PAUSE, RESUME and ABORT_COLLAR swept across the RESULT of a collar,
                                                crossings counted and classed
+top_run_done_restart       1    X              RUN_DONE of a run whose finished controller is started again by
+                                               RUN_START or by a period in every cycle from 8 before to 8 after
+                                               its last DONE, and of the restart, each within 16 cycles (edge build)
 top_watchdog_quiesce       1    X              Run watchdog with a client that never acknowledges, then a clean rerun
 top_watchdog_ring          1    X              Run watchdog while a ring node gets no requests, LINK below the node-
                                                down limit, then clean reruns

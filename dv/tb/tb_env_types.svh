@@ -349,3 +349,17 @@ localparam int unsigned PORT_SETTLE_CYCLES = 8;
 // ============================================================================
 
 typedef logic [31:0] entry_words_t[4];
+
+// ============================================================================
+// RUN_DONE of a run whose finished member starts again
+// ============================================================================
+
+// The specification gives no latency from the last DONE of a run to RUN_DONE.
+// The hub takes DONE from a registered channel and sets one bit, so 16 cycles
+// leave room for a few register stages and stay far below the length of a run.
+localparam int unsigned RUN_DONE_MAX = 16;
+
+// Restart START aimed at every cycle this far either side of the last DONE
+localparam int unsigned RESTART_SPAN = 8;
+
+localparam int unsigned RESTART_ATTEMPTS = 3;

@@ -616,3 +616,288 @@ class test_pause_start_transp_abort extends tb_env;
                 one_transparent(1, 9, '{make_pair(ALG_MATS_PLUS)}), 9, 1'b0);
   endtask
 endclass
+
+// ============================================================================
+// RUN_DONE when a finished member of the run starts again
+// ============================================================================
+
+// Run 1 holds controller 0 with an empty mask, which sends DONE at once, and
+// controller 1 on its smallest memory. Controller 0 is started again on its
+// own smallest memory in every cycle around the DONE of controller 1, by a
+// RUN_START write and then by a period of the timer. Run 1 must end with that
+// DONE whichever comes first, and the restart must end with its own RUN_DONE.
+class test_run_done_restart extends tb_env;
+  session_cfg  lone;
+  session_cfg  idle;
+  session_cfg  rerun;
+  longint      irq_rises [$];
+  longint      lone_done;
+  longint      duration;
+  longint      latency_low;
+  longint      latency_high;
+  int unsigned period_units;
+  int unsigned first;
+  int unsigned second;
+  int unsigned deltas [longint];
+
+  virtual task body();
+    longint called;
+    longint returned;
+    longint latency;
+    tb_check(NUM_CTRL >= 2, "the test needs two controllers");
+    first        = smallest_ram(0);
+    second       = smallest_ram(1);
+    latency_low  = -1;
+    latency_high = -1;
+    fork
+      watch_irq();
+    join_none
+    apb_regs.lock(8'h03);
+    apb_regs.write(hub(HUB_INT_ENABLE), 32'(1 << INT_RUN_DONE));
+    apb_regs.write(hub(HUB_INT_STATUS), INT_STATUS_ALL);
+
+    // Run 1 alone
+    lone  = one_collar(1, second, '{make_pair(ALG_MATS_PLUS)});
+    rerun = one_collar(0, first, '{make_pair(ALG_MATS_PLUS)});
+    idle  = without_collars(rerun);
+    configure(apb_regs, lone);
+    configure(apb_regs, idle);
+    sb.expect_session(idle);
+    sb.expect_session(lone);
+    mark_dones();
+    @(negedge vif.clk);
+    called = vif.cycle;
+    apb_regs.write(hub(HUB_RUN_START), 32'h3);
+    returned = vif.cycle;
+    wait_dones(8'h03, 20000, "run 1 alone");
+    duration  = returned - called;
+    write_lag = start_cycle[0] - returned;
+    lone_done = done_cycle[1] - returned;
+    tb_check(done_cycle[0] < done_cycle[1], $sformatf("run 1 alone: controller 0 sent DONE at %0d, after controller 1 at %0d",
+                                                      done_cycle[0], done_cycle[1]));
+    expect_run_done(done_cycle[1], returned, "run 1 alone", latency);
+    check_results(apb_regs, lone);
+    check_fifo(apb_regs, 1);
+    apb_regs.write(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_DONE));
+    $display("MEASURE: run 1 alone: START %0d and DONE of controller 1 %0d cycles after the return of RUN_START, RUN_DONE %0d cycles after that DONE, the write takes %0d cycles",
+             write_lag, lone_done, latency, duration);
+
+    // Restart by RUN_START
+    sweep(1'b0);
+
+    // Restart by a period, which starts a transparent session in the field
+    rerun = one_transparent(0, first, '{make_pair(ALG_MATS_PLUS)});
+    idle  = without_collars(rerun);
+    configure(apb_regs, rerun);
+    period_units = int'((lone_done + duration + RESTART_SPAN + 64) / PERIOD_UNIT) + 1;
+    apb_regs.write(hub(HUB_PERIOD_MASK), 32'h1);
+    sb.expect_session(rerun);
+    mark_dones();
+    arm_timer(period_units);
+    catch_start(1, '{rerun}, "period of controller 0 alone");
+    stop_timer();
+    wait_dones(8'h01, 20000, "period of controller 0 alone");
+    expect_run_done(done_cycle[0], timer_base, "period of controller 0 alone", latency);
+    check_results(apb_regs, rerun);
+    check_fifo(apb_regs, 0);
+    apb_regs.write(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_DONE));
+    sweep(1'b1);
+    check_counters("after the restarts by the timer");
+  endtask
+
+  // Local index of the RAM collar of the controller with the fewest words
+  function int unsigned smallest_ram(int unsigned ctrl);
+    int unsigned best;
+    int unsigned gidx;
+    best = PER_CTRL;
+    for (int k = 0; k < PER_CTRL; k++) begin
+      gidx = ctrl * PER_CTRL + k;
+      if (!(CFG.collar[gidx].port_type inside {PORT_SP, PORT_2P, PORT_DP})) continue;
+      if (best == PER_CTRL || CFG.collar[gidx].depth < CFG.collar[ctrl*PER_CTRL+best].depth) best = k;
+    end
+    if (best == PER_CTRL) begin
+      tb_fail($sformatf("controller %0d has no RAM collar", ctrl));
+      best = 0;
+    end
+    return best;
+  endfunction
+
+  function session_cfg without_collars(session_cfg session);
+    session_cfg copy;
+    copy             = new(session.ctrl);
+    copy.pairs       = session.pairs;
+    copy.scramble    = session.scramble;
+    copy.transparent = session.transparent;
+    copy.mask        = '0;
+    return copy;
+  endfunction
+
+  // First cycle of every rise of irq_o, which INT_ENABLE limits to RUN_DONE
+  task watch_irq();
+    forever begin
+      @(posedge vif.irq);
+      @(negedge vif.clk);
+      if (vif.irq === 1'b1) irq_rises.push_back(vif.cycle);
+    end
+  endtask
+
+  // RUN_DONE rises after the last DONE of a run and within RUN_DONE_MAX of
+  // it, and not between from and that DONE
+  task expect_run_done(longint done, longint from, string what, output longint latency);
+    logic [31:0] status;
+    logic [31:0] state;
+    latency = -1;
+    wait_until(done + RUN_DONE_MAX + 1);
+    foreach (irq_rises[i]) begin
+      if (irq_rises[i] <= from) continue;
+      if (irq_rises[i] <= done) begin
+        tb_fail($sformatf("%s: RUN_DONE at cycle %0d, before the last DONE of the run at %0d", what,
+                          irq_rises[i], done));
+      end else if (latency < 0 && irq_rises[i] <= done + RUN_DONE_MAX) begin
+        latency = irq_rises[i] - done;
+      end
+    end
+    if (latency < 0) begin
+      apb_regs.read(hub(HUB_INT_STATUS), status);
+      apb_regs.read(hub(HUB_RUN_STATUS), state);
+      tb_fail($sformatf("%s: RUN_DONE not set within %0d cycles of the last DONE of the run at cycle %0d, INT_STATUS %h RUN_STATUS %h",
+                        what, RUN_DONE_MAX, done, status, state));
+      return;
+    end
+    if (latency_low < 0 || latency < latency_low) latency_low = latency;
+    if (latency > latency_high) latency_high = latency;
+  endtask
+
+  function string latency_text(longint latency);
+    return latency < 0 ? "missing" : $sformatf("%0d cycles", latency);
+  endfunction
+
+  task wait_issue(longint target, string what);
+    tb_check(vif.cycle < target, $sformatf("%s: write due at cycle %0d, reached at %0d", what, target,
+                                           vif.cycle));
+    wait_until(target);
+  endtask
+
+  task wait_events(int unsigned ctrl, int unsigned dones_due, int unsigned starts_due, string what,
+                   output bit ok);
+    longint limit;
+    limit = vif.cycle + 20000;
+    while ((dones[ctrl] < dones_due || starts[0] < starts_due) && vif.cycle < limit) @(negedge vif.clk);
+    ok = dones[ctrl] >= dones_due && starts[0] >= starts_due;
+    tb_check(ok, $sformatf("%s: %0d of %0d DONE of controller %0d and %0d of %0d START of controller 0 after 20000 cycles",
+                           what, dones[ctrl], dones_due, ctrl, starts[0], starts_due));
+  endtask
+
+  // Restart START aimed at aim cycles after the DONE of controller 1, and
+  // the distance seen
+  task restart_trial(bit by_timer, longint aim, string name, output longint delta, output bit valid);
+    logic [31:0] data;
+    longint      returned;
+    longint      due;
+    longint      cleared;
+    longint      first_latency;
+    longint      second_latency;
+    int unsigned starts_before;
+    int          index;
+    bit          ok;
+    valid = 1'b0;
+    delta = 0;
+    apb_regs.write(ctrl_reg(0, CTRL_MASK), 32'h0);
+    sb.expect_session(idle);
+    sb.expect_session(lone);
+    mark_dones();
+    starts_before = starts[0];
+    if (by_timer) begin
+      arm_timer(period_units);
+      due = expiry_start(1);
+      wait_issue(due - aim - lone_done - duration, name);
+    end
+
+    // Run 1, then controller 0 given its memory once it is done
+    apb_regs.write(hub(HUB_RUN_START), 32'h3);
+    returned = vif.cycle;
+    wait_events(0, done_mark[0] + 1, starts_before + 1, name, ok);
+    if (!ok) return;
+    apb_regs.write(ctrl_reg(0, CTRL_MASK), 32'(rerun.mask));
+    sb.expect_session(rerun);
+    if (!by_timer) begin
+      wait_issue(returned + lone_done + aim - write_lag - duration, name);
+      apb_regs.write(hub(HUB_RUN_START), 32'h1);
+    end
+    wait_events(1, done_mark[1] + 1, starts_before + 2, name, ok);
+    if (!ok) return;
+    delta = start_cycle[0] - done_cycle[1];
+    valid = 1'b1;
+    if (deltas.exists(delta)) deltas[delta]++;
+    else deltas[delta] = 1;
+    name = $sformatf("%s, START %0d cycles from the DONE", name, delta);
+
+    // Run 1 ends with the DONE of controller 1
+    expect_run_done(done_cycle[1], returned, {name, ", run 1"}, first_latency);
+    apb_regs.read(hub(HUB_RUN_STATUS), data);
+    tb_check(data[23:0] == 24'h00_0201, $sformatf("%s: RUN_STATUS %h, controller 1 done and controller 0 running expected",
+                                                 name, data));
+    if (by_timer) begin
+      stop_timer();
+      index = find_start(0, due - EXPIRY_SLACK, due + EXPIRY_SLACK);
+      tb_check(index >= 0 && start_notes[index].cycle == due && start_notes[index].infield,
+               $sformatf("%s: START of the period missing, off its cycle %0d or without the in-field flag",
+                         name, due));
+      model_started++;
+    end
+    apb_regs.write(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_DONE));
+    cleared = vif.cycle;
+    tb_check(vif.irq === 1'b0, $sformatf("%s: irq_o %b after RUN_DONE was cleared", name, vif.irq));
+    tb_check(dones[0] == done_mark[0] + 1, $sformatf("%s: controller 0 ended again before RUN_DONE was cleared",
+                                                     name));
+
+    // The restart is a run of its own
+    wait_events(0, done_mark[0] + 2, starts_before + 2, name, ok);
+    if (!ok) return;
+    expect_run_done(done_cycle[0], cleared, {name, ", restarted controller 0"}, second_latency);
+    apb_regs.read_check(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_DONE), {name, ": INT_STATUS after the restart"});
+    apb_regs.write(hub(HUB_INT_STATUS), 32'(1 << INT_RUN_DONE));
+    tb_check(sb.collars[sb.gidx_of(1, second)].result.verdict == VERDICT_PASS &&
+             sb.collars[sb.gidx_of(0, first)].result.verdict == VERDICT_PASS,
+             $sformatf("%s: verdicts %s and %s, both collars must pass", name,
+                       sb.collars[sb.gidx_of(1, second)].result.verdict.name(),
+                       sb.collars[sb.gidx_of(0, first)].result.verdict.name()));
+    $display("INFO: %s: RUN_DONE %s after the DONE of controller 1, %s after the restart ended", name,
+             latency_text(first_latency), latency_text(second_latency));
+  endtask
+
+  // Every distance within RESTART_SPAN of the DONE, each aimed at up to
+  // RESTART_ATTEMPTS times
+  task sweep(bit by_timer);
+    longint correction;
+    longint delta;
+    bit     valid;
+    bit     hit;
+    string  how;
+    int     trials;
+    how        = by_timer ? "period" : "RUN_START";
+    correction = 0;
+    trials     = 0;
+    deltas.delete();
+    latency_low  = -1;
+    latency_high = -1;
+    for (longint wanted = -longint'(RESTART_SPAN); wanted <= longint'(RESTART_SPAN); wanted++) begin
+      hit = deltas.exists(wanted);
+      for (int attempt = 0; attempt < RESTART_ATTEMPTS && !hit; attempt++) begin
+        restart_trial(by_timer, wanted + correction,
+                      $sformatf("restart by %s aimed at %0d", how, wanted), delta, valid);
+        trials++;
+        if (!valid) continue;
+        hit = delta == wanted;
+        correction += wanted - delta;
+      end
+    end
+    for (longint wanted = -longint'(RESTART_SPAN); wanted <= longint'(RESTART_SPAN); wanted++) begin
+      tb_check(deltas.exists(wanted),
+               $sformatf("restart by %s: no trial put the START of controller 0 %0d cycles from the DONE of controller 1",
+                         how, wanted));
+    end
+    $display("MEASURE: restart by %s: %0d trials, %0d distances from the DONE covered, RUN_DONE %0d to %0d cycles after the last DONE",
+             how, trials, deltas.num(), latency_low, latency_high);
+  endtask
+endclass

@@ -127,6 +127,7 @@ package tb_top_pkg;
       `TB_TEST(budget)
       `TB_TEST(abort_cross)
       `TB_TEST(sideband_cross)
+      `TB_TEST(run_done_restart)
       `TB_TEST(watchdog_quiesce)
       `TB_TEST(watchdog_ring)
       `TB_TEST(abort_before_own)
