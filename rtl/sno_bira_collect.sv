@@ -278,29 +278,32 @@ module sno_bira_collect #(
   // The final search reads which slots share a row or an IO from registers.
   // The compares of an update are kept for one cycle, and the slots written
   // by it take their pairs from them until the registers have caught up, so
-  // the pairs are current in every cycle and stay off the list write.
+  // the pairs are current in every cycle and stay off the list write. The
+  // written slots are kept apart from fwd_slot_q, with another reset value so
+  // that synthesis does not merge them, to keep the load of the pair select
+  // off the forwarding.
   slot_mask_t [SLOTS-1:0] same_row_q;
   slot_mask_t [SLOTS-1:0] same_io_q;
-  slot_mask_t             fwd_row_same_q;
-  slot_mask_t [ BITS-1:0] fwd_io_same_q;
-  logic                   fwd_bits_same_q;
-  slot_mask_t             fwd_any;
+  slot_mask_t             pair_new_q;
+  slot_mask_t             pair_bit_q;
+  slot_mask_t             pair_row_q;
+  slot_mask_t [ BITS-1:0] pair_io_q;
+  logic                   pair_bits_same_q;
   slot_mask_t [SLOTS-1:0] same_row;
   slot_mask_t [SLOTS-1:0] same_io;
 
   always_comb begin
-    fwd_any = fwd_slot_q[0] | fwd_slot_q[1];
     for (int i = 0; i < int'(SLOTS); i++) begin
       for (int j = 0; j < int'(SLOTS); j++) begin
-        if (fwd_any[i] && fwd_any[j]) begin
+        if (pair_new_q[i] && pair_new_q[j]) begin
           same_row[i][j] = 1'b1;
-          same_io[i][j]  = (fwd_slot_q[1][i] == fwd_slot_q[1][j]) || fwd_bits_same_q;
-        end else if (fwd_any[i]) begin
-          same_row[i][j] = fwd_row_same_q[j];
-          same_io[i][j]  = fwd_slot_q[1][i] ? fwd_io_same_q[1][j] : fwd_io_same_q[0][j];
-        end else if (fwd_any[j]) begin
-          same_row[i][j] = fwd_row_same_q[i];
-          same_io[i][j]  = fwd_slot_q[1][j] ? fwd_io_same_q[1][i] : fwd_io_same_q[0][i];
+          same_io[i][j]  = (pair_bit_q[i] == pair_bit_q[j]) || pair_bits_same_q;
+        end else if (pair_new_q[i]) begin
+          same_row[i][j] = pair_row_q[j];
+          same_io[i][j]  = pair_bit_q[i] ? pair_io_q[1][j] : pair_io_q[0][j];
+        end else if (pair_new_q[j]) begin
+          same_row[i][j] = pair_row_q[i];
+          same_io[i][j]  = pair_bit_q[j] ? pair_io_q[1][i] : pair_io_q[0][i];
         end else begin
           same_row[i][j] = same_row_q[i][j];
           same_io[i][j]  = same_io_q[i][j];
@@ -311,17 +314,21 @@ module sno_bira_collect #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      same_row_q      <= '1;
-      same_io_q       <= '1;
-      fwd_row_same_q  <= '0;
-      fwd_io_same_q   <= '0;
-      fwd_bits_same_q <= 1'b0;
+      same_row_q       <= '1;
+      same_io_q        <= '1;
+      pair_new_q       <= '0;
+      pair_bit_q       <= '1;
+      pair_row_q       <= '0;
+      pair_io_q        <= '0;
+      pair_bits_same_q <= 1'b0;
     end else begin
-      same_row_q      <= same_row;
-      same_io_q       <= same_io;
-      fwd_row_same_q  <= row_same;
-      fwd_io_same_q   <= io_same;
-      fwd_bits_same_q <= upd_bit_q[0] == upd_bit_q[1];
+      same_row_q       <= same_row;
+      same_io_q        <= same_io;
+      pair_new_q       <= start_i ? '0 : write_slot[0] | write_slot[1];
+      pair_bit_q       <= write_slot[1];
+      pair_row_q       <= row_same;
+      pair_io_q        <= io_same;
+      pair_bits_same_q <= upd_bit_q[0] == upd_bit_q[1];
     end
   end
 
