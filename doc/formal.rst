@@ -134,6 +134,8 @@ sched        sno_sched      Two controllers of two collars, weights 3, 5, 2
                             fixed while a run is active. Acknowledges are free
                             while requested and fall at most one cycle after
                             the request. Repair entries are held at zero.
+                            RUN_DONE is checked only while no RUN_START has
+                            named a running controller, which the hub refuses.
 bira         sno_bira       2 spare rows, 1 spare column, fail list of 4, an
                             8-bit collar with fails in rows 0 to 3. Fails come
                             between start and finish with consistent bit
@@ -154,6 +156,10 @@ signature properties run in the sig task and the CAM record properties in
 the cam task. The seq_cam properties are proved by PDR in the prove task
 and also checked to 30 cycles by the bmc task, which took 24 s. For a
 bounded proof the depth is the number of cycles checked from reset.
+run_done_at_run_end was added to the safety task after that run. It fails
+on the present RTL at depth 7, where the last DONE of a run meets a
+RUN_START of its finished member (the lost RUN_DONE of the known-issues
+list), and the failure ends the task after 13 s.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
@@ -224,6 +230,7 @@ weight_within_budget         sno_sched      2 x 2       pdr         pass   \-   
 granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        39
 result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        39
 answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        39
+run_done_at_run_end          sno_sched      2 x 2       pdr         fail   7         13
 no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        pass   20        6
 grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        25
 repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        39
@@ -295,7 +302,7 @@ sva_seq.sv        sno_seq        origin_write_spaced, pair_never_origin and the 
                                  properties but cam_write_or_search
 sva_access_arb.sv sno_access_arb Order, lock and step-by-step service properties
 sva_net_node.sv   sno_net_node   Every node property
-sva_sched.sv      sno_sched      Weight sum, release, answers and the message order
+sva_sched.sv      sno_sched      Weight sum, release, answers, the message order and the run end
 sva_bira.sv       sno_bira       Every BIRA property, over all failing bits of a run
 ================= ============== ===========================================================
 

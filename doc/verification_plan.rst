@@ -86,7 +86,9 @@ Test                       Seed Start          Checks
 ========================== ==== ============== ======================================================================
 sched_unit_1               1    sno_sched      Power-on run, arrival order, oversized collar, quiesce timeout, pause
                                                and resume, RUN_ABORT in every admission state, watchdog, BUSY rules
-                                               and random runs
+                                               and random runs. RUN_DONE is checked against a model of the runs,
+                                               also when RUN_START or a period starts a finished member again in
+                                               the cycle of the last DONE of its run, which the random runs must hit.
 sched_unit_2               2    sno_sched      The same scenarios with 40 random runs (+rounds=40)
 ========================== ==== ============== ======================================================================
 
@@ -756,7 +758,7 @@ RUN_START, RUN_ABORT, RUN_STATUS       sched, top, top_power_on_run,      None  
                                        repair_ready_o)
 BUDGET, WEIGHT_SUM and BUSY rules      sched, top_budget                  formal sched             cg_sched_run.cp_budget_full
 QUIESCE_TIMEOUT, WATCHDOG              sched, top_quiesce_timeout_rerun   None                     cg_sched_run.cp_watchdog
-INT_STATUS, INT_ENABLE, irq_o, error_o sched, top_locks,                  None                     cg_sched_run, cg_access_lock
+INT_STATUS, INT_ENABLE, irq_o, error_o sched, top_locks,                  formal sched (RUN_DONE)  cg_sched_run, cg_access_lock
                                        top_ring_corrupt,
                                        top_power_on_run, top_fuse_load
 NET_RETRY, NET_LINK, NET_DROP          net, top_ring_corrupt              None                     cg_master_access, cg_master_drop

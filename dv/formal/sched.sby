@@ -1,5 +1,5 @@
 # ============================================================================
-# sched.sby : scheduler budget, order and progress
+# sched.sby : scheduler budget, run end, order and progress
 # ============================================================================
 
 [tasks]

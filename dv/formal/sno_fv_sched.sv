@@ -1,5 +1,5 @@
 // ============================================================================
-// sno_fv_sched.sv : scheduler budget, quiesce and grant proof
+// sno_fv_sched.sv : scheduler budget, quiesce, grant and run end proof
 // ============================================================================
 
 module sno_fv_sched #(
@@ -67,6 +67,7 @@ module sno_fv_sched #(
   // Unit under proof
   // ==========================================================================
 
+  logic         [NUM_CTRL-1:0] period_start;
   logic         [NUM_CTRL-1:0] running;
   logic         [NUM_CTRL-1:0] done;
   logic         [NUM_CTRL-1:0] error;
@@ -103,7 +104,7 @@ module sno_fv_sched #(
       .period_mask_i      (period_mask_i),
       .period_hold_i      (period_hold_i),
       .lock_apb_i         (lock_apb_i),
-      .period_start_o     (),
+      .period_start_o     (period_start),
       .period_started_o   (),
       .period_skipped_o   (),
       .period_skip_event_o(),
@@ -325,6 +326,66 @@ module sno_fv_sched #(
   end
 
   // ==========================================================================
+  // Runs
+  // ==========================================================================
+
+  // Each controller keeps the set it was started with, less those started
+  // again since. A DONE of a running member that leaves none of that set
+  // running ends the run, and RUN_DONE follows one cycle later. The
+  // power-on run has no command, so it is taken from a rise of running that
+  // no start of the cycle before explains. That is one cycle late, but no
+  // DONE can come before the START that follows it. The hub refuses a
+  // RUN_START that names a running controller as BUSY, and the inputs here
+  // are free, so the property is checked only while no such start was seen.
+  logic [NUM_CTRL-1:0]               command_start;
+  logic [NUM_CTRL-1:0]               command_q;
+  logic [NUM_CTRL-1:0]               running_q;
+  logic [NUM_CTRL-1:0]               start_now;
+  logic [NUM_CTRL-1:0]               done_now;
+  logic [NUM_CTRL-1:0]               member_q;
+  logic [NUM_CTRL-1:0][NUM_CTRL-1:0] mates_q;
+  logic                              run_end;
+  logic                              run_end_q;
+  logic                              restart_end;
+  logic                              starts_legal_q;
+
+  always_comb begin
+    command_start = period_start | (run_start_i ? run_start_mask_i : '0);
+    start_now     = command_start | (running & ~running_q & ~command_q);
+    run_end       = 1'b0;
+    restart_end   = 1'b0;
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      done_now[c] = up_take[c] && sb_up_i[c].kind == SB_DONE && member_q[c];
+    end
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      if (done_now[c] && (mates_q[c] & member_q & ~done_now & ~start_now) == '0) begin
+        run_end = 1'b1;
+        if ((mates_q[c] & start_now) != '0) restart_end = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      command_q      <= '0;
+      running_q      <= '0;
+      member_q       <= '0;
+      mates_q        <= '0;
+      run_end_q      <= 1'b0;
+      starts_legal_q <= 1'b1;
+    end else begin
+      if (run_start_i && (run_start_mask_i & running) != '0) starts_legal_q <= 1'b0;
+      command_q <= command_start;
+      running_q <= running;
+      member_q  <= (member_q & ~done_now) | start_now;
+      run_end_q <= run_end;
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        mates_q[c] <= start_now[c] ? start_now : mates_q[c] & ~start_now;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -358,6 +419,10 @@ module sno_fv_sched #(
 
     answer_only_to_admission :
     assert property (@(posedge clk_i) !rst_n_i || (&answer_ok));
+
+    run_done_at_run_end :
+    assert property (@(posedge clk_i)
+      !rst_n_i || !past_valid_q || !starts_legal_q || run_done_event == run_end_q);
   end
 
   // Message order
@@ -386,6 +451,7 @@ module sno_fv_sched #(
       cover (sb_down[0].valid && sb_down[0].kind == SB_DENY &&
                                   sb_down[0].reason == ERR_QUIESCE_TIMEOUT);
       cover_long_grant : cover (held_age_q[1] == AGE_W'(CLOSE_MAX - 1));
+      cover_restart_at_run_end : cover (restart_end);
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// sva_sched.sv : scheduler weight, release and message order checks
+// sva_sched.sv : scheduler weight, release, message order and run end checks
 // ============================================================================
 
 module sno_sva_sched #(
@@ -20,7 +20,12 @@ module sno_sva_sched #(
     input logic     [sno_pkg::BUDGET_W-1:0] weight_sum_o,
     input logic                             grant_i,
     input logic     [         NUM_CTRL-1:0] grant_sel_i,
-    input logic     [sno_pkg::COLLAR_W-1:0] grant_collar_i
+    input logic     [sno_pkg::COLLAR_W-1:0] grant_collar_i,
+    input logic                             run_start_i,
+    input logic     [         NUM_CTRL-1:0] run_start_mask_i,
+    input logic     [         NUM_CTRL-1:0] period_start_o,
+    input logic     [         NUM_CTRL-1:0] running_o,
+    input logic                             run_done_event_o
 );
 
   import sno_pkg::*;
@@ -89,6 +94,58 @@ module sno_sva_sched #(
   end
 
   // ==========================================================================
+  // Runs
+  // ==========================================================================
+
+  // Each controller keeps the set it was started with, less those started
+  // again since. The power-on run is taken from a rise of running that no
+  // start of the cycle before explains, one cycle late, which no DONE can
+  // precede. Checking stops after a RUN_START that names a running
+  // controller, which the hub refuses.
+  logic [NUM_CTRL-1:0]               command_start;
+  logic [NUM_CTRL-1:0]               command_q;
+  logic [NUM_CTRL-1:0]               running_q;
+  logic [NUM_CTRL-1:0]               start_now;
+  logic [NUM_CTRL-1:0]               done_now;
+  logic [NUM_CTRL-1:0]               member_q;
+  logic [NUM_CTRL-1:0][NUM_CTRL-1:0] mates_q;
+  logic                              run_end;
+  logic                              run_end_q;
+  logic                              starts_legal_q;
+
+  always_comb begin
+    command_start = period_start_o | (run_start_i ? run_start_mask_i : '0);
+    start_now     = command_start | (running_o & ~running_q & ~command_q);
+    run_end       = 1'b0;
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      done_now[c] = up_take[c] && sb_up_i[c].kind == SB_DONE && member_q[c];
+    end
+    for (int c = 0; c < NUM_CTRL; c++) begin
+      if (done_now[c] && (mates_q[c] & member_q & ~done_now & ~start_now) == '0) run_end = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      command_q      <= '0;
+      running_q      <= '0;
+      member_q       <= '0;
+      mates_q        <= '0;
+      run_end_q      <= 1'b0;
+      starts_legal_q <= 1'b1;
+    end else begin
+      if (run_start_i && (run_start_mask_i & running_o) != '0) starts_legal_q <= 1'b0;
+      command_q <= command_start;
+      running_q <= running_o;
+      member_q  <= (member_q & ~done_now) | start_now;
+      run_end_q <= run_end;
+      for (int c = 0; c < NUM_CTRL; c++) begin
+        mates_q[c] <= start_now[c] ? start_now : mates_q[c] & ~start_now;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -97,6 +154,10 @@ module sno_sva_sched #(
 
   result_releases_collar_a :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) (released_q & quiesce_req_o) == '0);
+
+  run_done_at_run_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    starts_legal_q |-> run_done_event_o == run_end_q);
 
   for (genvar c = 0; c < NUM_CTRL; c++) begin : g_ctrl
     answer_only_to_admission_a :
@@ -116,15 +177,20 @@ bind sno_sched sno_sva_sched #(
     .sb_down_t(sb_down_t),
     .sb_up_t  (sb_up_t)
 ) u_sva_sched (
-    .clk_i          (clk_i),
-    .rst_n_i        (rst_n_i),
-    .sb_down_o      (sb_down_o),
-    .sb_down_ready_i(sb_down_ready_i),
-    .sb_up_i        (sb_up_i),
-    .sb_up_ready_o  (sb_up_ready_o),
-    .quiesce_req_o  (quiesce_req_o),
-    .weight_sum_o   (weight_sum_o),
-    .grant_i        (serve_grant),
-    .grant_sel_i    (serve_sel),
-    .grant_collar_i (serve_collar)
+    .clk_i           (clk_i),
+    .rst_n_i         (rst_n_i),
+    .sb_down_o       (sb_down_o),
+    .sb_down_ready_i (sb_down_ready_i),
+    .sb_up_i         (sb_up_i),
+    .sb_up_ready_o   (sb_up_ready_o),
+    .quiesce_req_o   (quiesce_req_o),
+    .weight_sum_o    (weight_sum_o),
+    .grant_i         (serve_grant),
+    .grant_sel_i     (serve_sel),
+    .grant_collar_i  (serve_collar),
+    .run_start_i     (run_start_i),
+    .run_start_mask_i(run_start_mask_i),
+    .period_start_o  (period_start_o),
+    .running_o       (running_o),
+    .run_done_event_o(run_done_event_o)
 );

@@ -282,6 +282,7 @@ module tb_sched;
 
   sched_ctrl_stub stub[TB_CTRL];
   int unsigned    sessions_done[TB_CTRL];
+  int unsigned    sessions_launched[TB_CTRL];
 
   initial begin
     sb.sb_up         = '0;
@@ -289,6 +290,7 @@ module tb_sched;
     for (int c = 0; c < TB_CTRL; c++) begin
       stub[c] = new(sb, c);
       sessions_done[c] = 0;
+      sessions_launched[c] = 0;
     end
     for (int c = 0; c < TB_CTRL; c++) begin
       automatic int unsigned index = c;
@@ -299,6 +301,7 @@ module tb_sched;
   end
 
   task automatic launch(int unsigned ctrl);
+    sessions_launched[ctrl]++;
     fork
       begin
         stub[ctrl].session();
@@ -563,6 +566,133 @@ module tb_sched;
   end
 
   // ==========================================================================
+  // Run model
+  // ==========================================================================
+
+  // A run is the set of controllers started in one cycle, by RUN_START, a
+  // period or the power-on run. A controller started again leaves its run,
+  // and the run is over at the DONE that leaves none of it running.
+  // RUN_DONE must follow every such DONE by the latency of the first one.
+  typedef struct {
+    longint unsigned    cycle;
+    logic [TB_CTRL-1:0] members;
+    logic [TB_CTRL-1:0] restarted;
+  } run_end_t;
+
+  int unsigned                   run_of            [TB_CTRL];
+  logic            [TB_CTRL-1:0] member_running;
+  int unsigned                   run_next;
+  bit                            por_owed;
+  run_end_t                      run_ends          [      $];
+  longint unsigned               done_events       [      $];
+  int                            done_latency = -1;
+  int unsigned                   restart_hits = 0;
+
+  function automatic void run_model_clear(bit strap);
+    for (int c = 0; c < TB_CTRL; c++) run_of[c] = 0;
+    member_running = '0;
+    run_next       = 0;
+    por_owed       = strap;
+    run_ends.delete();
+    done_events.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic        [TB_CTRL-1:0] started;
+      logic        [TB_CTRL-1:0] finished;
+      logic        [TB_CTRL-1:0] members;
+      logic        [TB_CTRL-1:0] left;
+      int unsigned               old_run  [TB_CTRL];
+      run_end_t                  ended;
+      bit                        over;
+
+      // Starts and DONEs of this edge
+      started = period_start;
+      if (run_start) started |= run_start_mask;
+      // The power-on run has no command, so it is taken from running, which
+      // shows it one cycle late. No DONE can come before it.
+      if (por_owed && running != '0) begin
+        started |= running;
+        por_owed = 0;
+      end
+      finished = '0;
+      for (int c = 0; c < TB_CTRL; c++) begin
+        if (sb.sb_up[c].valid && sb.sb_up_ready[c] && sb.sb_up[c].kind == SB_DONE
+            && member_running[c]) begin
+          finished[c] = 1'b1;
+        end
+      end
+
+      // Membership
+      for (int c = 0; c < TB_CTRL; c++) old_run[c] = run_of[c];
+      member_running &= ~finished;
+      if (started != '0) begin
+        run_next++;
+        for (int c = 0; c < TB_CTRL; c++) begin
+          if (started[c]) begin
+            if (member_running[c]) fail($sformatf("ctrl %0d started while it runs", c));
+            run_of[c]         = run_next;
+            member_running[c] = 1'b1;
+          end
+        end
+      end
+
+      // Runs ended by this edge
+      ended.cycle     = cycle;
+      ended.members   = '0;
+      ended.restarted = '0;
+      for (int c = 0; c < TB_CTRL; c++) begin
+        if (finished[c]) begin
+          members = '0;
+          left    = '0;
+          over    = 1;
+          for (int d = 0; d < TB_CTRL; d++) begin
+            if (old_run[d] == old_run[c]) begin
+              members[d] = 1'b1;
+              if (started[d]) left[d] = 1'b1;
+              else if (member_running[d]) over = 0;
+            end
+          end
+          if (over) begin
+            ended.members |= members;
+            ended.restarted |= left;
+          end
+        end
+      end
+      if (ended.members != '0) begin
+        run_ends.push_back(ended);
+        if (ended.restarted != '0) restart_hits++;
+      end
+
+      // RUN_DONE against the ended runs
+      while (run_ends.size() != 0
+             && run_ends[0].cycle + longint'(done_latency < 0 ? 2 : done_latency) < cycle) begin
+        fail($sformatf(
+             "RUN_DONE missing: last DONE of run %b taken at cycle %0d, %b started again then",
+             run_ends[0].members,
+             run_ends[0].cycle,
+             run_ends[0].restarted
+             ));
+        void'(run_ends.pop_front());
+      end
+      if (run_done_event) begin
+        done_events.push_back(cycle);
+        if (done_latency < 0 && run_ends.size() != 0) begin
+          done_latency = int'(cycle - run_ends[0].cycle);
+          $display("RUN_DONE follows the last DONE by %0d cycles", done_latency);
+        end
+        if (run_ends.size() != 0 && run_ends[0].cycle + longint'(done_latency) == cycle) begin
+          void'(run_ends.pop_front());
+        end else begin
+          fail($sformatf(
+               "RUN_DONE at cycle %0d, but no run ended %0d cycles before", cycle, done_latency));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Period timer observer
   // ==========================================================================
 
@@ -679,13 +809,16 @@ module tb_sched;
       stub[c].diagnostic_percent = 10;
       stub[c].transparent        = 0;
       stub[c].verdict            = VERDICT_NONE;
+      stub[c].hold_done          = 0;
       sessions_done[c]           = 0;
+      sessions_launched[c]       = 0;
     end
     fuse_loaded = 1'b1;
     fuse_busy   = 1'b0;
     lock_apb    = '1;
     expiry_clear();
     checker_clear();
+    run_model_clear(strap);
     cross_grant  = 0;
     cross_result = 0;
     repeat (3) @(negedge clk);
@@ -1008,9 +1141,13 @@ module tb_sched;
     scenario_done("register rules");
   endtask
 
-  // Random runs with random clients, backpressure and aborts
+  // Random runs with random clients, backpressure, aborts and restarts
   task automatic scenario_random(int unsigned rounds);
     int unsigned collars[$];
+    int unsigned restarts, aimed, hits;
+    restarts = 0;
+    aimed    = 0;
+    hits     = restart_hits;
     for (int round = 0; round < rounds; round++) begin
       reset_dut(1'b0);
       reg_write(HUB_BUDGET, $urandom_range(60, 8), ST_OK);
@@ -1033,11 +1170,114 @@ module tb_sched;
       if ($urandom_range(99) < 30) begin
         repeat ($urandom_range(600, 10)) @(negedge clk);
         reg_write(HUB_RUN_ABORT, $urandom_range(15, 1), ST_OK);
+      end else begin
+        restart_random($urandom_range(3, 1), restarts, aimed);
       end
       wait_sessions('1, 100_000);
       check_idle('1);
     end
+    hits = restart_hits - hits;
+    $display("random: %0d restarts of finished controllers, %0d aimed at the last DONE, %0d hit it",
+             restarts, aimed, hits);
+    if (rounds >= 10 && hits == 0) begin
+      fail("random rounds never restarted a controller at the last DONE of its run");
+    end
     scenario_done($sformatf("random, %0d runs", rounds));
+  endtask
+
+  // Finished controller whose run still has a running member, or -1
+  function automatic int pick_restart();
+    int found[$];
+    for (int j = 0; j < TB_CTRL; j++) begin
+      if (sessions_done[j] != sessions_launched[j] || running[j] || member_running[j]) continue;
+      for (int k = 0; k < TB_CTRL; k++) begin
+        if (member_running[k] && run_of[k] == run_of[j]) begin
+          found.push_back(j);
+          break;
+        end
+      end
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size()-1)];
+  endfunction
+
+  // Restarts finished members of a run that still goes on. Half of them are
+  // aimed: the running members hold their DONE, and the restart is written
+  // so that the last of them is taken in the cycle of the start.
+  task automatic restart_random(int unsigned count, inout int unsigned restarts,
+                                inout int unsigned aimed);
+    int                            pick;
+    logic            [TB_CTRL-1:0] held;
+    logic            [TB_CTRL-1:0] first;
+    logic            [TB_CTRL-1:0] restart;
+    int unsigned                   last;
+    longint unsigned               taken;
+    int unsigned                   waited;
+    bit                            settled;
+    for (int n = 0; n < count; n++) begin
+      waited = 0;
+      do begin
+        @(negedge clk);
+        pick = pick_restart();
+        if (running == '0 || ++waited > 20_000) return;
+      end while (pick < 0);
+      restart = '0;
+      restart[pick] = 1'b1;
+
+      if ($urandom_range(1) == 0) begin
+        repeat ($urandom_range(40)) @(negedge clk);
+        if (running[pick] || member_running[pick]) continue;
+        launch(pick);
+        reg_write(HUB_RUN_START, 32'(restart), ST_OK);
+        restarts++;
+        continue;
+      end
+
+      // Hold every running member of the run at its DONE
+      held = '0;
+      for (int k = 0; k < TB_CTRL; k++) begin
+        if (member_running[k] && run_of[k] == run_of[pick]) begin
+          held[k] = 1'b1;
+          stub[k].hold_done = 1;
+        end
+      end
+      waited = 0;
+      do begin
+        @(negedge clk);
+        settled = 1;
+        for (int k = 0; k < TB_CTRL; k++) begin
+          if (held[k] && !stub[k].done_waiting && member_running[k]) settled = 0;
+        end
+        if (++waited > 50_000) $fatal(1, "FAIL: held controllers %b never reached DONE", held);
+      end while (!settled);
+      for (int k = 0; k < TB_CTRL; k++) begin
+        if (held[k] && !stub[k].done_waiting) begin
+          held[k] = 1'b0;
+          stub[k].hold_done = 0;
+        end
+      end
+      if (held == '0) continue;
+
+      // All but one may end first, one at a time
+      if ($countones(held) > 1 && $urandom_range(1) == 0) begin
+        first = held;
+        do last = $urandom_range(TB_CTRL - 1); while (!held[last]);
+        first[last] = 1'b0;
+        for (int k = 0; k < TB_CTRL; k++) begin
+          if (first[k]) begin
+            repeat ($urandom_range(5)) @(negedge clk);
+            raise_done(4'(1 << k));
+            take_done(4'(1 << k), '0, "random", taken);
+          end
+        end
+        held &= ~first;
+      end
+
+      launch(pick);
+      done_at_write(held, restart, "random restart", taken);
+      restarts++;
+      aimed++;
+    end
   endtask
 
   // ==========================================================================
@@ -1576,6 +1816,233 @@ module tb_sched;
   endtask
 
   // ==========================================================================
+  // RUN_DONE of restarted runs
+  // ==========================================================================
+
+  // The bench sends DONE itself in these cases, so it picks the cycle in
+  // which the hub takes it. Stubs only answer the down channel.
+  localparam logic [TB_CTRL-1:0] NO_CTRL = '0;
+
+  task automatic raise_done(logic [TB_CTRL-1:0] mask);
+    for (int c = 0; c < TB_CTRL; c++) begin
+      if (mask[c]) begin
+        sb.sb_up[c].valid  = 1'b1;
+        sb.sb_up[c].kind   = SB_DONE;
+        sb.sb_up[c].collar = '0;
+        sb.sb_up[c].result = '0;
+        if (stub[c].done_waiting) sb.sb_up[c].result = stub[c].done_result;
+      end
+    end
+  endtask
+
+  // Takes the DONEs raised at the last negedge and checks that the starts
+  // in restart come in the same cycle
+  task automatic take_done(logic [TB_CTRL-1:0] mask, logic [TB_CTRL-1:0] restart, string name,
+                           output longint unsigned taken);
+    logic [TB_CTRL-1:0] started;
+    @(posedge clk);
+    taken   = cycle;
+    started = period_start | (run_start ? run_start_mask : NO_CTRL);
+    if ((sb.sb_up_ready & mask) != mask) begin
+      fail($sformatf("%s: DONE of %b not taken at once, ready %b", name, mask, sb.sb_up_ready));
+    end
+    if ((started & restart) != restart) begin
+      fail($sformatf("%s: %b not started in the DONE cycle, started %b", name, restart, started));
+    end
+    @(negedge clk);
+    for (int c = 0; c < TB_CTRL; c++) if (mask[c]) sb.sb_up[c] = '0;
+  endtask
+
+  task automatic direct_start(logic [TB_CTRL-1:0] mask);
+    int unsigned counted[TB_CTRL];
+    int unsigned waited;
+    bit          all;
+    for (int c = 0; c < TB_CTRL; c++) counted[c] = start_count[c];
+    reg_write(HUB_RUN_START, 32'(mask), ST_OK);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      all = 1;
+      for (int c = 0; c < TB_CTRL; c++) if (mask[c] && start_count[c] == counted[c]) all = 0;
+      if (++waited > 50) $fatal(1, "FAIL: START of %b not taken", mask);
+    end while (!all);
+  endtask
+
+  task automatic direct_done(logic [TB_CTRL-1:0] mask, output longint unsigned taken);
+    @(negedge clk);
+    raise_done(mask);
+    take_done(mask, NO_CTRL, "DONE", taken);
+  endtask
+
+  // DONE of done_mask in the cycle in which a RUN_START write starts restart
+  task automatic done_at_write(logic [TB_CTRL-1:0] done_mask, logic [TB_CTRL-1:0] restart,
+                               string name, output longint unsigned taken);
+    longint unsigned seen;
+    int unsigned     waited;
+    waited = 0;
+    fork
+      reg_write(HUB_RUN_START, 32'(restart), ST_OK);
+      begin
+        do begin
+          @(negedge clk);
+          #1;
+          if (++waited > 50) $fatal(1, "FAIL: %s: RUN_START of %b not executed", name, restart);
+        end while (!(run_start && run_start_mask == restart));
+        raise_done(done_mask);
+        take_done(done_mask, restart, name, seen);
+      end
+    join
+    taken = seen;
+  endtask
+
+  // DONE of done_mask in the cycle in which the next period starts restart
+  task automatic done_at_period(logic [TB_CTRL-1:0] done_mask, logic [TB_CTRL-1:0] restart,
+                                string name, output longint unsigned taken);
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      #1;
+      if (++waited > 3 * UNIT) $fatal(1, "FAIL: %s: no period started", name);
+    end while (period_start == '0);
+    raise_done(done_mask);
+    take_done(done_mask, restart, name, taken);
+  endtask
+
+  // Exactly one RUN_DONE since cycle taken, on time for a DONE taken then,
+  // or none, seen both as the event and in INT_STATUS, which is then cleared
+  task automatic expect_run_done(string name, longint unsigned taken, bit expected);
+    int unsigned        seen;
+    bit                 on_time;
+    logic        [31:0] rdata;
+    repeat (8) @(negedge clk);
+    seen    = 0;
+    on_time = 0;
+    foreach (done_events[i]) begin
+      if (done_events[i] >= taken) seen++;
+      if (done_events[i] == taken + longint'(done_latency)) on_time = 1;
+    end
+    if (done_latency < 0) fail($sformatf("%s: RUN_DONE latency not known yet", name));
+    if (expected && (seen != 1 || !on_time)) begin
+      fail($sformatf(
+           "%s: DONE taken at cycle %0d, expected one RUN_DONE at cycle %0d, seen %0d",
+           name,
+           taken,
+           taken + longint'(done_latency),
+           seen
+           ));
+    end
+    if (!expected && seen != 0) begin
+      fail($sformatf("%s: expected no RUN_DONE since cycle %0d, seen %0d", name, taken, seen));
+    end
+    reg_read(HUB_INT_STATUS, rdata);
+    if (rdata[INT_RUN_DONE] != expected) begin
+      fail($sformatf("%s: INT_STATUS RUN_DONE %b, expected %b", name, rdata[INT_RUN_DONE], expected
+           ));
+    end
+    reg_write(HUB_INT_STATUS, 32'(1 << INT_RUN_DONE), ST_OK);
+  endtask
+
+  task automatic scenario_restart_run_done();
+    longint unsigned taken;
+    reset_dut(1'b0);
+    for (int c = 0; c < TB_CTRL; c++) stub[c].ready_percent = 100;
+
+    // RUN_START, two members
+    direct_start(4'b0011);
+    direct_done(4'b0001, taken);
+    expect_run_done("write 2: first DONE", taken, 1'b0);
+    done_at_write(4'b0010, 4'b0001, "write 2", taken);
+    expect_run_done("write 2: last DONE, 0 restarted", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("write 2: end of the new run", taken, 1'b1);
+
+    // RUN_START, three members, one restarted and one DONE last
+    direct_start(4'b0111);
+    direct_done(4'b0001, taken);
+    direct_done(4'b0010, taken);
+    expect_run_done("write 3: first DONEs", taken, 1'b0);
+    done_at_write(4'b0100, 4'b0001, "write 3", taken);
+    expect_run_done("write 3: last DONE, 0 restarted", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("write 3: end of the new run", taken, 1'b1);
+
+    // RUN_START, three members, two DONEs in the restart cycle
+    direct_start(4'b0111);
+    direct_done(4'b0001, taken);
+    done_at_write(4'b0110, 4'b0001, "write 3 pair", taken);
+    expect_run_done("write 3 pair: two last DONEs, 0 restarted", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("write 3 pair: end of the new run", taken, 1'b1);
+
+    // RUN_START restarts two finished members
+    direct_start(4'b1111);
+    direct_done(4'b0011, taken);
+    direct_done(4'b0100, taken);
+    done_at_write(4'b1000, 4'b0011, "write 4", taken);
+    expect_run_done("write 4: last DONE, 0 and 1 restarted", taken, 1'b1);
+    direct_done(4'b0011, taken);
+    expect_run_done("write 4: end of the new run", taken, 1'b1);
+
+    // A restart while another member still runs ends nothing
+    direct_start(4'b0111);
+    direct_done(4'b0001, taken);
+    done_at_write(4'b0010, 4'b0001, "write early", taken);
+    expect_run_done("write early: DONE of 1, 0 restarted, 2 runs", taken, 1'b0);
+    taken = cycle;
+    direct_start(4'b0010);
+    expect_run_done("write early: 1 restarted, 2 runs", taken, 1'b0);
+    direct_done(4'b0100, taken);
+    expect_run_done("write early: DONE of 2", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("write early: end of the run of 0", taken, 1'b1);
+    direct_done(4'b0010, taken);
+    expect_run_done("write early: end of the run of 1", taken, 1'b1);
+
+    // Period of the timer, two members
+    reg_write(HUB_PERIOD_MASK, 32'b0001, ST_OK);
+    reg_write(HUB_PERIOD, 1, ST_OK);
+    direct_start(4'b0011);
+    direct_done(4'b0001, taken);
+    done_at_period(4'b0010, 4'b0001, "period 2", taken);
+    expect_run_done("period 2: last DONE, 0 restarted", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("period 2: end of the new run", taken, 1'b1);
+
+    // Period, three members, two DONEs in the restart cycle
+    direct_start(4'b0111);
+    direct_done(4'b0001, taken);
+    done_at_period(4'b0110, 4'b0001, "period 3 pair", taken);
+    expect_run_done("period 3 pair: two last DONEs, 0 restarted", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("period 3 pair: end of the new run", taken, 1'b1);
+
+    // Period restarts two finished members, one DONE last
+    reg_write(HUB_PERIOD_MASK, 32'b0011, ST_OK);
+    direct_start(4'b0111);
+    direct_done(4'b0011, taken);
+    done_at_period(4'b0100, 4'b0011, "period 3", taken);
+    expect_run_done("period 3: last DONE, 0 and 1 restarted", taken, 1'b1);
+    direct_done(4'b0011, taken);
+    expect_run_done("period 3: end of the new run", taken, 1'b1);
+
+    // Period restart while another member still runs
+    reg_write(HUB_PERIOD_MASK, 32'b0001, ST_OK);
+    direct_start(4'b0111);
+    direct_done(4'b0001, taken);
+    done_at_period(4'b0010, 4'b0001, "period early", taken);
+    expect_run_done("period early: DONE of 1, 0 restarted, 2 runs", taken, 1'b0);
+    reg_write(HUB_PERIOD, 0, ST_OK);
+    direct_done(4'b0100, taken);
+    expect_run_done("period early: DONE of 2", taken, 1'b1);
+    direct_done(4'b0001, taken);
+    expect_run_done("period early: end of the new run", taken, 1'b1);
+
+    reg_expect(HUB_RUN_STATUS, 32'h0000_0F00, 32'h0000_0FFF);
+    scenario_done("RUN_DONE of restarted runs");
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -1596,6 +2063,7 @@ module tb_sched;
     scenario_period_race();
     scenario_period_saturate();
     scenario_period_reset();
+    scenario_restart_run_done();
     scenario_random(rounds);
     if (failures == 0 && stub_failures == 0) $display("PASS tb_sched");
     else $fatal(1, "FAIL tb_sched: %0d checks failed", failures + stub_failures);

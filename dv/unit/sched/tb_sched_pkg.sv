@@ -57,6 +57,7 @@ package tb_sched_pkg;
     int unsigned collars[$];
     bit transparent = 0;
     sno_verdict_e verdict = VERDICT_NONE;
+    bit hold_done = 0;
 
     // Observed
     sno_sb_down_t rx_q[$];
@@ -67,6 +68,8 @@ package tb_sched_pkg;
     sno_err_e deny_reasons[$];
     sno_err_e abort_reason;
     sno_err_e session_error;
+    bit done_waiting = 0;
+    sno_result_t done_result;
 
     function new(virtual tb_sched_if #(.NUM_CTRL(TB_CTRL)) vif, int unsigned index);
       this.vif   = vif;
@@ -115,6 +118,21 @@ package tb_sched_pkg;
       end
       @(negedge vif.clk);
       vif.sb_up[index] = '0;
+    endtask
+
+    // With hold_done set, DONE waits until the bench raises it, so the bench
+    // picks the cycle in which it is taken
+    task automatic hold(sno_result_t result);
+      done_result  = result;
+      done_waiting = 1;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.sb_up[index].valid && vif.sb_up_ready[index]) break;
+      end
+      @(negedge vif.clk);
+      vif.sb_up[index] = '0;
+      done_waiting = 0;
+      hold_done    = 0;
     endtask
 
     task automatic next_message(output sno_sb_down_t message);
@@ -268,7 +286,8 @@ package tb_sched_pkg;
 
       result       = '0;
       result.error = session_error;
-      send(SB_DONE, 0, result);
+      if (hold_done) hold(result);
+      else send(SB_DONE, 0, result);
     endtask
 
   endclass
