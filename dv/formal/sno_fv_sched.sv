@@ -334,11 +334,13 @@ module sno_fv_sched #(
   // running ends the run, and RUN_DONE follows one cycle later. The
   // power-on run has no command, so it is taken from a rise of running that
   // no start of the cycle before explains. That is one cycle late, but no
-  // DONE can come before the START that follows it. The hub refuses a
+  // DONE can come before the START that follows it, and it forms a run of
+  // its own beside a start of that cycle. The hub refuses a
   // RUN_START that names a running controller as BUSY, and the inputs here
   // are free, so the property is checked only while no such start was seen.
   logic [NUM_CTRL-1:0]               command_start;
   logic [NUM_CTRL-1:0]               command_q;
+  logic [NUM_CTRL-1:0]               power_on_start;
   logic [NUM_CTRL-1:0]               running_q;
   logic [NUM_CTRL-1:0]               start_now;
   logic [NUM_CTRL-1:0]               done_now;
@@ -350,8 +352,9 @@ module sno_fv_sched #(
   logic                              starts_legal_q;
 
   always_comb begin
-    command_start = period_start | (run_start_i ? run_start_mask_i : '0);
-    start_now     = command_start | (running & ~running_q & ~command_q);
+    command_start  = period_start | (run_start_i ? run_start_mask_i : '0);
+    power_on_start = running & ~running_q & ~command_q;
+    start_now      = command_start | power_on_start;
     run_end       = 1'b0;
     restart_end   = 1'b0;
     for (int c = 0; c < NUM_CTRL; c++) begin
@@ -380,7 +383,9 @@ module sno_fv_sched #(
       member_q  <= (member_q & ~done_now) | start_now;
       run_end_q <= run_end;
       for (int c = 0; c < NUM_CTRL; c++) begin
-        mates_q[c] <= start_now[c] ? start_now : mates_q[c] & ~start_now;
+        if (command_start[c]) mates_q[c] <= command_start;
+        else if (power_on_start[c]) mates_q[c] <= power_on_start;
+        else mates_q[c] <= mates_q[c] & ~start_now;
       end
     end
   end

@@ -100,10 +100,11 @@ module sno_sva_sched #(
   // Each controller keeps the set it was started with, less those started
   // again since. The power-on run is taken from a rise of running that no
   // start of the cycle before explains, one cycle late, which no DONE can
-  // precede. Checking stops after a RUN_START that names a running
+  // precede, and forms a run of its own beside a start of that cycle. Checking stops after a RUN_START that names a running
   // controller, which the hub refuses.
   logic [NUM_CTRL-1:0]               command_start;
   logic [NUM_CTRL-1:0]               command_q;
+  logic [NUM_CTRL-1:0]               power_on_start;
   logic [NUM_CTRL-1:0]               running_q;
   logic [NUM_CTRL-1:0]               start_now;
   logic [NUM_CTRL-1:0]               done_now;
@@ -114,8 +115,9 @@ module sno_sva_sched #(
   logic                              starts_legal_q;
 
   always_comb begin
-    command_start = period_start_o | (run_start_i ? run_start_mask_i : '0);
-    start_now     = command_start | (running_o & ~running_q & ~command_q);
+    command_start  = period_start_o | (run_start_i ? run_start_mask_i : '0);
+    power_on_start = running_o & ~running_q & ~command_q;
+    start_now      = command_start | power_on_start;
     run_end       = 1'b0;
     for (int c = 0; c < NUM_CTRL; c++) begin
       done_now[c] = up_take[c] && sb_up_i[c].kind == SB_DONE && member_q[c];
@@ -140,7 +142,9 @@ module sno_sva_sched #(
       member_q  <= (member_q & ~done_now) | start_now;
       run_end_q <= run_end;
       for (int c = 0; c < NUM_CTRL; c++) begin
-        mates_q[c] <= start_now[c] ? start_now : mates_q[c] & ~start_now;
+        if (command_start[c]) mates_q[c] <= command_start;
+        else if (power_on_start[c]) mates_q[c] <= power_on_start;
+        else mates_q[c] <= mates_q[c] & ~start_now;
       end
     end
   end
