@@ -114,6 +114,7 @@ module sno_bira #(
   logic       [SLOTS-1:0][BIT_W-1:0] list_io;
   slot_mask_t [SLOTS-1:0]            same_row;
   slot_mask_t [SLOTS-1:0]            same_io;
+  logic                              pairs_ready;
   logic                              over_bound;
   logic                              over_list;
 
@@ -164,6 +165,7 @@ module sno_bira #(
       .list_io_o      (list_io),
       .same_row_o     (same_row),
       .same_io_o      (same_io),
+      .pairs_ready_o  (pairs_ready),
       .over_bound_o   (over_bound),
       .over_list_o    (over_list)
   );
@@ -187,6 +189,7 @@ module sno_bira #(
       .list_io_i     (list_io),
       .same_row_i    (same_row),
       .same_io_i     (same_io),
+      .pairs_ready_i (pairs_ready),
       .upd_valid_i   (upd_valid),
       .upd_row_i     (upd_row),
       .upd_bit_i     (upd_bit),

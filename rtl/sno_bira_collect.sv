@@ -41,6 +41,7 @@ module sno_bira_collect #(
     output logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_o,
     output logic [         SLOTS-1:0][         SLOTS-1:0] same_row_o,
     output logic [         SLOTS-1:0][         SLOTS-1:0] same_io_o,
+    output logic                                          pairs_ready_o,
     output logic                                          over_bound_o,
     output logic                                          over_list_o
 );
@@ -48,6 +49,11 @@ module sno_bira_collect #(
   import sno_pkg::*;
 
   localparam int unsigned LIST_SIZE = int'(CFG.fail_list);
+
+  // Lists longer than 8 slots take their slot pairs from a compare of the
+  // list one cycle late, to meet the clock, and the cascade then waits a
+  // cycle after a list write.
+  localparam bit PAIRS_LATE = LIST_SIZE > 8;
 
   typedef logic [SLOTS-1:0] slot_mask_t;
   typedef logic [TALLY_W-1:0] tally_t;
@@ -226,6 +232,7 @@ module sno_bira_collect #(
   logic       [BITS-1:0] drop_over_bound;
   logic       [BITS-1:0] drop_over_list;
   slot_mask_t [BITS-1:0] write_slot;
+  slot_mask_t [BITS-1:0] enter_slot;
   logic                  over_bound;
   logic                  over_list;
 
@@ -268,7 +275,11 @@ module sno_bira_collect #(
       write_slot[1] = upd_col_must[0] ? drop_first[0] : free_first;
     end
     over_list = over_list && !over_bound;
-    if (over_bound || over_list) write_slot = '0;
+
+    // A full list still takes the row and IO into the chosen slot, which is
+    // free or dropped in this cycle, and only leaves it invalid. This keeps
+    // the list size checks off the enables of the row and IO registers.
+    enter_slot = (over_bound || over_list) ? '0 : write_slot;
   end
 
   // ==========================================================================
@@ -276,12 +287,12 @@ module sno_bira_collect #(
   // ==========================================================================
 
   // The final search reads which slots share a row or an IO from registers.
-  // The compares of an update are kept for one cycle, and the slots written
-  // by it take their pairs from them until the registers have caught up, so
-  // the pairs are current in every cycle and stay off the list write. The
-  // written slots are kept apart from fwd_slot_q, with another reset value so
-  // that synthesis does not merge them, to keep the load of the pair select
-  // off the forwarding.
+  // In short lists the compares of an update are kept for one cycle, and the
+  // slots written by it take their pairs from them until the registers have
+  // caught up, so the pairs are current in every cycle. The written slots are
+  // kept apart from fwd_slot_q, with another reset value so that synthesis
+  // does not merge them, to keep the load of the pair select off the
+  // forwarding.
   slot_mask_t [SLOTS-1:0] same_row_q;
   slot_mask_t [SLOTS-1:0] same_io_q;
   slot_mask_t             pair_new_q;
@@ -295,7 +306,10 @@ module sno_bira_collect #(
   always_comb begin
     for (int i = 0; i < int'(SLOTS); i++) begin
       for (int j = 0; j < int'(SLOTS); j++) begin
-        if (pair_new_q[i] && pair_new_q[j]) begin
+        if (PAIRS_LATE) begin
+          same_row[i][j] = same_row_q[i][j];
+          same_io[i][j]  = same_io_q[i][j];
+        end else if (pair_new_q[i] && pair_new_q[j]) begin
           same_row[i][j] = 1'b1;
           same_io[i][j]  = (pair_bit_q[i] == pair_bit_q[j]) || pair_bits_same_q;
         end else if (pair_new_q[i]) begin
@@ -322,8 +336,12 @@ module sno_bira_collect #(
       pair_io_q        <= '0;
       pair_bits_same_q <= 1'b0;
     end else begin
-      same_row_q       <= same_row;
-      same_io_q        <= same_io;
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        for (int j = 0; j < int'(SLOTS); j++) begin
+          same_row_q[i][j] <= PAIRS_LATE ? list_row_q[i] == list_row_q[j] : same_row[i][j];
+          same_io_q[i][j]  <= PAIRS_LATE ? list_io_q[i] == list_io_q[j] : same_io[i][j];
+        end
+      end
       pair_new_q       <= start_i ? '0 : write_slot[0] | write_slot[1];
       pair_bit_q       <= write_slot[1];
       pair_row_q       <= row_same;
@@ -356,7 +374,7 @@ module sno_bira_collect #(
       fwd_col_q     <= col_write_i;
       fwd_col_bit_q <= col_write_bit_i;
 
-      list_valid_q  <= (list_valid_q & ~invalidate_i) | write_slot[0] | write_slot[1];
+      list_valid_q  <= (list_valid_q & ~invalidate_i) | enter_slot[0] | enter_slot[1];
       for (int i = 0; i < int'(SLOTS); i++) begin
         for (int b = 0; b < int'(BITS); b++) begin
           if (write_slot[b][i]) begin
@@ -380,6 +398,7 @@ module sno_bira_collect #(
   assign list_io_o      = list_io_q;
   assign same_row_o     = same_row;
   assign same_io_o      = same_io;
+  assign pairs_ready_o  = !PAIRS_LATE || pair_new_q == '0;
   assign over_bound_o   = over_bound;
   assign over_list_o    = over_list;
 
@@ -415,6 +434,10 @@ module sno_bira_collect #(
     write_slot[0] == (upd_append[0] ? open_first : '0) &&
     write_slot[1] == (&upd_append ? open_second : upd_append[1] ? open_first : '0));
 
+  writes_only_open_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    ((write_slot[0] | write_slot[1]) & list_kept) == '0);
+
   // Slot pairs against a full compare of the list
   always @(posedge clk_i) begin
     if (rst_n_i) begin
@@ -428,8 +451,8 @@ module sno_bira_collect #(
           end
         end
         for (int j = 0; j < int'(SLOTS); j++) begin
-          assert (same_row[i][j] == (list_row_q[i] == list_row_q[j]) &&
-                  same_io[i][j] == (list_io_q[i] == list_io_q[j]))
+          assert (!pairs_ready_o || (same_row[i][j] == (list_row_q[i] == list_row_q[j]) &&
+                                     same_io[i][j] == (list_io_q[i] == list_io_q[j])))
           else $error("sno_bira: slot pair (%0d, %0d) is stale", i, j);
         end
       end

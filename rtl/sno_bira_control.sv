@@ -19,6 +19,7 @@ module sno_bira_control #(
     input  logic [         SLOTS-1:0][sno_pkg::BIT_W-1:0] list_io_i,
     input  logic [         SLOTS-1:0][         SLOTS-1:0] same_row_i,
     input  logic [         SLOTS-1:0][         SLOTS-1:0] same_io_i,
+    input  logic                                          pairs_ready_i,
     input  logic                                          upd_valid_i,
     input  logic [sno_pkg::ROW_W-1:0]                     upd_row_i,
     input  logic [          BITS-1:0][sno_pkg::BIT_W-1:0] upd_bit_i,
@@ -177,13 +178,17 @@ module sno_bira_control #(
       phase_next = PHASE_FINAL;
     end else begin
       unique case (phase_q)
+        // Late slot pairs lag a list write by one cycle, and the cascade
+        // waits for them.
         PHASE_CASCADE: begin
-          row_req       = |must_row;
-          row_req_addr  = must_row_addr;
-          col_req[0]    = |must_col;
-          col_req_io[0] = must_col_io;
-          invalidate    = must_row_group | must_col_group;
-          if (!(|must_row) && !(|must_col)) phase_next = PHASE_SEARCH;
+          if (pairs_ready_i) begin
+            row_req       = |must_row;
+            row_req_addr  = must_row_addr;
+            col_req[0]    = |must_col;
+            col_req_io[0] = must_col_io;
+            invalidate    = must_row_group | must_col_group;
+            if (!(|must_row) && !(|must_col)) phase_next = PHASE_SEARCH;
+          end
         end
         PHASE_SEARCH: begin
           if (found) begin
@@ -259,9 +264,9 @@ module sno_bira_control #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  list_still_in_search :
+  search_reads_current_pairs :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-    phase_q inside {PHASE_SEARCH, PHASE_ROWS} |-> !upd_valid_i);
+    phase_q inside {PHASE_SEARCH, PHASE_ROWS} |-> pairs_ready_i && !upd_valid_i);
 `endif
 
 endmodule
