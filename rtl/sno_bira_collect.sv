@@ -232,6 +232,7 @@ module sno_bira_collect #(
   logic       [BITS-1:0] drop_over_bound;
   logic       [BITS-1:0] drop_over_list;
   slot_mask_t [BITS-1:0] write_slot;
+  slot_mask_t [BITS-1:0] enter_slot;
   logic                  over_bound;
   logic                  over_list;
 
@@ -274,7 +275,11 @@ module sno_bira_collect #(
       write_slot[1] = upd_col_must[0] ? drop_first[0] : free_first;
     end
     over_list = over_list && !over_bound;
-    if (over_bound || over_list) write_slot = '0;
+
+    // A full list still takes the row and IO into the chosen slot, which is
+    // free or dropped in this cycle, and only leaves it invalid. This keeps
+    // the list size checks off the enables of the row and IO registers.
+    enter_slot = (over_bound || over_list) ? '0 : write_slot;
   end
 
   // ==========================================================================
@@ -369,7 +374,7 @@ module sno_bira_collect #(
       fwd_col_q     <= col_write_i;
       fwd_col_bit_q <= col_write_bit_i;
 
-      list_valid_q  <= (list_valid_q & ~invalidate_i) | write_slot[0] | write_slot[1];
+      list_valid_q  <= (list_valid_q & ~invalidate_i) | enter_slot[0] | enter_slot[1];
       for (int i = 0; i < int'(SLOTS); i++) begin
         for (int b = 0; b < int'(BITS); b++) begin
           if (write_slot[b][i]) begin
@@ -393,7 +398,7 @@ module sno_bira_collect #(
   assign list_io_o      = list_io_q;
   assign same_row_o     = same_row;
   assign same_io_o      = same_io;
-  assign pairs_ready_o  = !PAIRS_LATE || fwd_slot_q == '0;
+  assign pairs_ready_o  = !PAIRS_LATE || pair_new_q == '0;
   assign over_bound_o   = over_bound;
   assign over_list_o    = over_list;
 
@@ -428,6 +433,10 @@ module sno_bira_collect #(
     |upd_append && !over_bound && !over_list |->
     write_slot[0] == (upd_append[0] ? open_first : '0) &&
     write_slot[1] == (&upd_append ? open_second : upd_append[1] ? open_first : '0));
+
+  writes_only_open_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    ((write_slot[0] | write_slot[1]) & list_kept) == '0);
 
   // Slot pairs against a full compare of the list
   always @(posedge clk_i) begin
