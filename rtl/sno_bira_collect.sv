@@ -398,7 +398,7 @@ module sno_bira_collect #(
   assign list_io_o      = list_io_q;
   assign same_row_o     = same_row;
   assign same_io_o      = same_io;
-  assign pairs_ready_o  = !PAIRS_LATE || pair_new_q == '0;
+  assign pairs_ready_o  = !PAIRS_LATE || fwd_slot_q == '0;
   assign over_bound_o   = over_bound;
   assign over_list_o    = over_list;
 
