@@ -195,17 +195,19 @@ slack of each synthesized build at the ASAP7 slow corner, with a clock of
 =============================== ============ =========== ============
 Build                           Spares, F    Slack       Measured by
 =============================== ============ =========== ============
-``sno_top`` (default)           2/1, F = 4   +369.8 ps   make synth
-``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +255.8 ps   make synth
-``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  +2.3 ps     make synth
+``sno_top`` (default)           2/1, F = 4   +331.3 ps   make synth
+``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +187.3 ps   make synth
+``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  -105.9 ps   make synth
 =============================== ============ =========== ============
 
 The worst path of the default build lies outside this unit. In the edge
 build it runs from the first column registers of the column search to the
 count of spare rows left. In the max build it runs from the list valid bits
-through the update stage to the list write, which the edge build meets by
-292.8 ps, so the margin there depends on how synthesis buffers the list
-valid bits in the larger build.
+through the list size checks back to the valid bits, and misses the clock
+(doc/known_issues.rst).
+A fail list longer than 8 entries takes its slot pairs from a compare of
+the list one cycle late to meet the clock, and a shorter one from the
+compares of the update stage, which are current in every cycle.
 
 done_o rises a number of cycles after the edge that takes finish_i, which
 is given below for the worst case over the spare counts.
@@ -213,13 +215,15 @@ is given below for the worst case over the spare counts.
 ===================== ========= ===============================================
 Spares (rows/columns) Cycles    Made up of
 ===================== ========= ===============================================
-2/1, F = 4            8         1 start, 1 wait, 3 cascade, 1 search, 1 row,
-                                1 result
+2/1, F = 4            7         1 start, 3 cascade, 1 search, 1 row, 1 result
 4/2, F = 16           29        1 start, 1 wait, 5 cascade, 17 search, 4 rows,
                                 1 result
 ===================== ========= ===============================================
 
-The wait cycle is taken only when the list was written in the cycle before
-the cascade. The 4/2 figure is an upper bound from the step counts. The
-most seen in the unit testbench (make test, bira_unit and bira_unit_maps17)
-is 8 cycles at 2/1 and 21 at 4/2.
+The wait cycle is taken only in lists longer than 8 entries, when the list
+was written in the cycle before the cascade. The 4/2 figure is an upper
+bound from the step counts, one cycle over the 28 that the list without the
+wait would give (doc/known_issues.rst). The most seen in the unit
+testbench (make test, bira_unit and bira_unit_maps17) is 7 cycles at 2/1
+and 21 at 4/2.
+

@@ -156,10 +156,11 @@ signature properties run in the sig task and the CAM record properties in
 the cam task. The seq_cam properties are proved by PDR in the prove task
 and also checked to 30 cycles by the bmc task, which took 24 s. For a
 bounded proof the depth is the number of cycles checked from reset.
-run_done_at_run_end was added to the safety task after that run. It fails
-on the present RTL at depth 7, where the last DONE of a run meets a
-RUN_START of its finished member (the lost RUN_DONE of the known-issues
-list), and the failure ends the task after 13 s.
+run_done_at_run_end was added to the safety task after that run. On the
+RTL before the run-done check masked the controllers started in the same
+cycle, it failed at depth 7, where the last DONE of a run meets a
+RUN_START of its finished member. On the present RTL the safety task,
+with it, proved in 36 s in ``make ci`` on eight cores.
 
 ============================ ============== =========== =========== ====== ========= ========
 Property                     Unit           Config      Engine      Result Depth     Time (s)
@@ -230,7 +231,7 @@ weight_within_budget         sno_sched      2 x 2       pdr         pass   \-   
 granted_collar_quiesced      sno_sched      2 x 2       pdr         pass   \-        39
 result_releases_collar       sno_sched      2 x 2       pdr         pass   \-        39
 answer_only_to_admission     sno_sched      2 x 2       pdr         pass   \-        39
-run_done_at_run_end          sno_sched      2 x 2       pdr         fail   7         13
+run_done_at_run_end          sno_sched      2 x 2       pdr         pass   \-        36
 no_grant_after_abort_sent    sno_sched      2 x 2       bmc3        pass   20        6
 grant_closed_in_time         sno_sched      2 x 2       bmc         pass   28        25
 repair_covers_fail           sno_bira       2/1, F = 4  bmc         pass   18        39

@@ -27,9 +27,9 @@ that are not met are listed below, each with its reason.
 =================================== ==========================================================
 Item                                Reason
 =================================== ==========================================================
-Tests left out of coverage          make coverage runs 64 of the 231 tests of the list under
+Tests left out of coverage          make coverage runs 64 of the 232 tests of the list under
                                     Verilator, which count 91.6 % of lines and 94.6 % of
-                                    branches. The 167 marked nocov in dv/tests.list run once
+                                    branches. The 168 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
 
@@ -82,7 +82,7 @@ Tests left out of coverage          make coverage runs 64 of the 231 tests of th
                                     - The three ROM measurements of dv/fault, on a build of
                                       their own.
 
-                                    Sixteen run on builds of their own: the four sweep builds,
+                                    Seventeen run on builds of their own: the four sweep builds,
                                     the reduced build, the two ports-only builds and the ring
                                     build of fault_detection and its eight transparent parts.
                                     Five need testbenches that make coverage does not build:
@@ -139,15 +139,38 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     time although they changed little, so part of the
                                     difference is the machine. The difference was not
                                     divided further.
+Clock of the max build              make synth misses 3.0 ns in the max build (SNO_CFG_MAX)
+                                    by 105.9 ps, on the fail list valid bits of the
+                                    redundancy analysis, which run through the list size
+                                    checks back to themselves. The edge build, with the same
+                                    4 spare rows, 2 spare columns and list of 16 entries,
+                                    meets the clock by 187.3 ps, and every other build
+                                    meets it. Runs of the max build on nearly the same list
+                                    logic gave +2.3 ps, -40.0 ps (the list logic of the
+                                    previous release), -14.0 ps and -105.9 ps (both with
+                                    the present list write), so synthesis of this path in
+                                    the large build varies by about 100 ps. Splitting the
+                                    list size checks over two cycles would mend it.
+done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
+                                    28 cycles after finish_i at 4 spare rows, 2 spare
+                                    columns and a list of 16 entries. A list longer than 8
+                                    entries reads its slot pairs one cycle late to meet the
+                                    clock, and its cascade waits that cycle when the list
+                                    was written just before it, so the bound from the step
+                                    counts is 29. It applies to the edge and max builds.
+                                    Taking the pairs from the update stage instead, as the
+                                    shorter lists do, met 3.0 ns in the edge build
+                                    (+142.3 ps) but not in the max build (-156.9 ps, and
+                                    -146.4 ps with the present list write). The most seen
+                                    in bira_unit is 21 cycles, so its check of 28 passes.
 =================================== ==========================================================
 
 Weaknesses
 ==========
 
 The weaknesses listed below were found by reasoning, by review or by the
-tools. Apart from the TAP result at a core reset edge and the lost RUN_DONE,
-which are described in their rows, none of them gives a wrong verdict,
-corrupts data or hangs.
+tools. Apart from the TAP result at a core reset edge, which is described
+in its row, none of them gives a wrong verdict, corrupts data or hangs.
 
 =================================== ==========================================================
 Weakness                            Detail
@@ -273,26 +296,10 @@ TAP result at a core reset edge     A core reset clears the acknowledge synchron
                                     makes it. Loading the result one tck edge after the
                                     acknowledge, from core registers that the reset leaves
                                     alone, would remove it.
-Lost RUN_DONE                       When the last running controller of a run sends DONE in
-                                    the cycle in which RUN_START or a period starts a
-                                    finished controller of the same run again, RUN_DONE of
-                                    that run is never raised, because
-                                    sno_sched_run counts the restarted controller among the
-                                    run's running ones in that cycle. Found by reading the
-                                    RTL. No test makes this case, and software that waits
-                                    for RUN_DONE alone would wait for ever. Masking the
-                                    started controllers out of that check would mend it.
 ALLOC of a DENIED result            ALLOC[k] of a DENIED result holds the entry of the last
                                     grant the controller took since core reset, which can
                                     belong to another collar (section 6.5 of the interface
                                     specification states it).
-Setup margin of the max build       make synth meets 3.0 ns in the max build (SNO_CFG_MAX) by
-                                    2.3 ps, on the fail list write of the redundancy analysis,
-                                    which the edge build with the same spares meets by
-                                    292.8 ps. The list valid bits drive that path, and in the
-                                    max build synthesis leaves them with a slew of several
-                                    hundred ps, so a small change elsewhere can move the
-                                    margin either way.
 Planted fault M21                   M21 changes the sum of spare rows left in sno_bira. The
                                     final search now reads the registered count, so the sum
                                     feeds only the assertion that compares the two

@@ -104,13 +104,16 @@ allocator, with sva_bira.sv bound: every spare count from 0 rows and 0
 columns to 4 rows and 2 columns with its fail list at the 2RC bound, the
 directed build of the default spares, and a 4/2 build with a short list of
 6 entries that must report OVERFLOWED. All but the short-list build make up
-the measured set.
+the measured set. The builds at 2/1 with F = 4 and at 4/2 with F = 16 also
+check every map against the done_o bound of the BIRA datasheet, 7 and 28
+cycles after the edge that takes finish_i.
 
 ========================== ==== ============== ======================================================================
 Test                       Seed Start          Checks
 ========================== ==== ============== ======================================================================
 bira_unit                  1    X              Directed cases (stuck bit in an applied spare, crossing spare, the
-                                               must-repair map of the design review) and 2,000 random fail maps
+                                               must-repair map of the design review with finish right after its
+                                               last list write) and 2,000 random fail maps
 bira_unit_rand             5    sno_bira       The same cases from random state
 bira_unit_maps17           17   sno_bira       A second set of random maps (+bira_seed=17)
 ========================== ==== ============== ======================================================================
@@ -1195,7 +1198,7 @@ its own build. The ALL pattern at the last entry is excluded because CAM-ML
 searches for ALL only in M2, at entry 0, and that search expects every
 entry to match.
 
-``make coverage`` is part of ``make ci`` and runs 64 of the 231 tests: the
+``make coverage`` is part of ``make ci`` and runs 64 of the 232 tests: the
 unit tests but those of the collar and transparent comparator testbenches
 and of the fuse unit on the small and CAM builds, six unit tests that reach
 nothing the others miss and the model checks, the ROM sessions of
@@ -1440,7 +1443,7 @@ RESUME after an abort                The hub never sends RESUME after ABORT_COLL
 BIRA input after a restart           top_diag_restart_bira cannot tell a replayed fail that reached BIRA twice,
                                      because BIRA ignores a stuck-at fail it holds. seq_diag and seq_diag_rand
                                      check the input flag directly.
-Coverage                             make coverage leaves out the 167 tests marked nocov (doc/known_issues.rst),
+Coverage                             make coverage leaves out the 168 tests marked nocov (doc/known_issues.rst),
                                      so code that only they reach, among them the sweep, reduced, ports-only and
                                      ring builds, is not counted.
 Gate-level test                      The netlist is simulated without timing, on the reduced build only.
