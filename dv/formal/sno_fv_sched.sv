@@ -335,9 +335,9 @@ module sno_fv_sched #(
   // power-on run has no command, so it is taken from a rise of running that
   // no start of the cycle before explains. That is one cycle late, but no
   // DONE can come before the START that follows it, and it forms a run of
-  // its own beside a start of that cycle. The hub refuses a
-  // RUN_START that names a running controller as BUSY, and the inputs here
-  // are free, so the property is checked only while no such start was seen.
+  // its own beside a start of that cycle. The hub refuses a RUN_START that
+  // names a running controller as BUSY, and the inputs here are free, so the
+  // property is checked only while no such start was seen.
   logic [NUM_CTRL-1:0]               command_start;
   logic [NUM_CTRL-1:0]               command_q;
   logic [NUM_CTRL-1:0]               power_on_start;
@@ -355,8 +355,8 @@ module sno_fv_sched #(
     command_start  = period_start | (run_start_i ? run_start_mask_i : '0);
     power_on_start = running & ~running_q & ~command_q;
     start_now      = command_start | power_on_start;
-    run_end       = 1'b0;
-    restart_end   = 1'b0;
+    run_end        = 1'b0;
+    restart_end    = 1'b0;
     for (int c = 0; c < NUM_CTRL; c++) begin
       done_now[c] = up_take[c] && sb_up_i[c].kind == SB_DONE && member_q[c];
     end

@@ -100,8 +100,9 @@ module sno_sva_sched #(
   // Each controller keeps the set it was started with, less those started
   // again since. The power-on run is taken from a rise of running that no
   // start of the cycle before explains, one cycle late, which no DONE can
-  // precede, and forms a run of its own beside a start of that cycle. Checking stops after a RUN_START that names a running
-  // controller, which the hub refuses.
+  // precede, and forms a run of its own beside a start of that cycle.
+  // Checking stops after a RUN_START that names a running controller, which
+  // the hub refuses.
   logic [NUM_CTRL-1:0]               command_start;
   logic [NUM_CTRL-1:0]               command_q;
   logic [NUM_CTRL-1:0]               power_on_start;
@@ -118,7 +119,7 @@ module sno_sva_sched #(
     command_start  = period_start_o | (run_start_i ? run_start_mask_i : '0);
     power_on_start = running_o & ~running_q & ~command_q;
     start_now      = command_start | power_on_start;
-    run_end       = 1'b0;
+    run_end        = 1'b0;
     for (int c = 0; c < NUM_CTRL; c++) begin
       done_now[c] = up_take[c] && sb_up_i[c].kind == SB_DONE && member_q[c];
     end
