@@ -84,6 +84,10 @@ module sno_bira_collect #(
 
   logic       [ BITS-1:0]            in_bit_en;
   logic       [ BITS-1:0][BIT_W-1:0] in_bit;
+  slot_mask_t                        in_row_hit;
+  slot_mask_t [ BITS-1:0]            in_io_hit;
+  slot_mask_t                        row_same;
+  slot_mask_t [ BITS-1:0]            io_same;
 
   logic                              upd_valid_q;
   logic       [ROW_W-1:0]            upd_row_q;
@@ -96,14 +100,34 @@ module sno_bira_collect #(
   logic       [ BITS-1:0][   NC-1:0] upd_spare_col_q;
   logic                              upd_prev_row_q;
   logic       [ BITS-1:0][ BITS-1:0] upd_prev_io_q;
+  tally_t                            upd_row_tally_q;
+  tally_t     [ BITS-1:0]            upd_io_tally_q;
+  logic       [ BITS-1:0]            upd_listed_q;
+  logic       [ BITS-1:0]            upd_col_pair_q;
+  logic       [ BITS-1:0]            upd_row_pair_q;
 
   assign in_bit[0]    = first_bit_i;
   assign in_bit[1]    = last_bit_i;
   assign in_bit_en[0] = bit_count_i != '0;
   assign in_bit_en[1] = bit_count_i >= BIT_W'(2) && last_bit_i != first_bit_i;
 
-  // The fail now in the update stage changes the list and the spares at the
-  // end of this cycle, so it is compared here for forwarding.
+  always_comb begin
+    for (int i = 0; i < int'(SLOTS); i++) begin
+      in_row_hit[i] = list_valid_q[i] && list_row_q[i] == fail_row_i;
+      for (int b = 0; b < int'(BITS); b++) begin
+        in_io_hit[b][i] = list_valid_q[i] && list_io_q[i] == in_bit[b];
+      end
+    end
+  end
+
+  // The entries on the fail's row and IOs are counted here, in the list as it
+  // stands, so that the must-repair checks of the update stage start from
+  // registers. The fail now in the update stage changes the list and the
+  // spares at the end of this cycle, so it is compared here for forwarding,
+  // and the entries that its removals may take from the counts are marked:
+  // an entry on this fail's row and an IO of that fail, and an entry on an
+  // IO of this fail and that fail's row. The list holds each bit once, so
+  // each of these is one entry at most.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       upd_valid_q     <= 1'b0;
@@ -117,6 +141,11 @@ module sno_bira_collect #(
       upd_spare_col_q <= '0;
       upd_prev_row_q  <= 1'b0;
       upd_prev_io_q   <= '0;
+      upd_row_tally_q <= '0;
+      upd_io_tally_q  <= '0;
+      upd_listed_q    <= '0;
+      upd_col_pair_q  <= '0;
+      upd_row_pair_q  <= '0;
     end else begin
       upd_valid_q <= accept_i && !start_i;
       if (accept_i) begin
@@ -133,7 +162,14 @@ module sno_bira_collect #(
           for (int k = 0; k < int'(NC); k++) upd_spare_col_q[b][k] <= col_io_i[k] == in_bit[b];
           for (int a = 0; a < int'(BITS); a++) upd_prev_io_q[b][a] <= upd_bit_q[a] == in_bit[b];
         end
-        upd_prev_row_q <= upd_row_q == fail_row_i;
+        upd_prev_row_q  <= upd_row_q == fail_row_i;
+        upd_row_tally_q <= tally(in_row_hit);
+        for (int b = 0; b < int'(BITS); b++) begin
+          upd_io_tally_q[b] <= tally(in_io_hit[b]);
+          upd_listed_q[b]   <= |(in_row_hit & in_io_hit[b]);
+          upd_col_pair_q[b] <= |(in_row_hit & io_same[b]);
+          upd_row_pair_q[b] <= |(in_io_hit[b] & row_same);
+        end
       end
     end
   end
@@ -148,8 +184,11 @@ module sno_bira_collect #(
   logic       [  NC-1:0] fwd_col_q;
   logic       [  NC-1:0] fwd_col_bit_q;
 
-  slot_mask_t            row_same;
-  slot_mask_t [BITS-1:0] io_same;
+  // Decisions of the previous update
+  logic                  last_row_must_q;
+  logic       [BITS-1:0] last_col_must_q;
+  logic       [BITS-1:0] last_entered_q;
+
   slot_mask_t            row_hit;
   slot_mask_t [BITS-1:0] io_hit;
   logic                  row_covered;
@@ -157,8 +196,10 @@ module sno_bira_collect #(
   logic       [BITS-1:0] bit_live;
   logic       [BITS-1:0] bit_listed;
   logic       [BITS-1:0] bit_fresh;
+  logic       [BITS-1:0] entered_io;
+  tally_t                row_listed;
+  tally_t     [BITS-1:0] io_listed;
   tally_t                row_count;
-  tally_t     [BITS-1:0] io_count;
   tally_t     [BITS-1:0] col_count;
   logic                  upd_active;
   logic                  upd_row_must;
@@ -185,6 +226,20 @@ module sno_bira_collect #(
         row_covered = 1'b1;
     end
 
+    // The counts of the match stage, with the drops and entries of the
+    // previous update. A row it dropped is covered now, and so is a column
+    // it dropped, so those drops matter only to the other kind of count.
+    // Where the fail's row or an IO is covered its counts are not used.
+    row_listed = upd_row_tally_q;
+    for (int b = 0; b < int'(BITS); b++) begin
+      entered_io[b] = (last_entered_q[0] && upd_prev_io_q[b][0]) ||
+                      (last_entered_q[1] && upd_prev_io_q[b][1]);
+      io_listed[b]  = upd_io_tally_q[b] - tally_t'(last_row_must_q && upd_row_pair_q[b]) +
+                      tally_t'(entered_io[b]);
+      row_listed = row_listed - tally_t'(last_col_must_q[b] && upd_col_pair_q[b]);
+      if (upd_prev_row_q) row_listed = row_listed + tally_t'(last_entered_q[b]);
+    end
+
     for (int b = 0; b < int'(BITS); b++) begin
       bit_covered[b] = 1'b0;
       for (int k = 0; k < int'(NC); k++) begin
@@ -194,16 +249,15 @@ module sno_bira_collect #(
         end
       end
       bit_live[b]   = upd_bit_en_q[b] && !bit_covered[b];
-      bit_listed[b] = |(row_hit & io_hit[b]);
+      bit_listed[b] = upd_listed_q[b] || (upd_prev_row_q && entered_io[b]);
       bit_fresh[b]  = bit_live[b] && !bit_listed[b];
     end
 
-    row_count = tally(row_hit) + tally_t'(bit_fresh[0]) + tally_t'(bit_fresh[1]);
+    row_count = row_listed + tally_t'(bit_fresh[0]) + tally_t'(bit_fresh[1]);
     upd_row_must = upd_active && !row_covered && (upd_wide_q || row_count > tally_t'(cols_free0_i));
 
     for (int b = 0; b < int'(BITS); b++) begin
-      io_count[b] = tally(io_hit[b]);
-      col_count[b] = io_count[b] + tally_t'(bit_fresh[b]);
+      col_count[b] = io_listed[b] + tally_t'(bit_fresh[b]);
       upd_col_must[b] = upd_active && !row_covered && !upd_row_must && bit_live[b] &&
                         col_count[b] > tally_t'(rows_free0_i);
       upd_append[b]   = upd_active && !row_covered && !upd_row_must && bit_fresh[b] &&
@@ -253,8 +307,8 @@ module sno_bira_collect #(
     two_over_list  = valid_count + tally_t'(2) > tally_t'(LIST_SIZE);
     for (int b = 0; b < int'(BITS); b++) begin
       drop_first[b]      = lowest((LIST_SIZE > 0) ? (~list_valid_q | io_hit[b]) : '0);
-      drop_over_bound[b] = valid_count + tally_t'(1) > bound_i + io_count[b];
-      drop_over_list[b]  = valid_count + tally_t'(1) > tally_t'(LIST_SIZE) + io_count[b];
+      drop_over_bound[b] = valid_count + tally_t'(1) > bound_i + io_listed[b];
+      drop_over_list[b]  = valid_count + tally_t'(1) > tally_t'(LIST_SIZE) + io_listed[b];
     end
 
     over_bound = 1'b0;
@@ -274,7 +328,7 @@ module sno_bira_collect #(
       over_list     = upd_col_must[0] ? drop_over_list[0] : one_over_list;
       write_slot[1] = upd_col_must[0] ? drop_first[0] : free_first;
     end
-    over_list = over_list && !over_bound;
+    over_list  = over_list && !over_bound;
 
     // A full list still takes the row and IO into the chosen slot, which is
     // free or dropped in this cycle, and only leaves it invalid. This keeps
@@ -356,25 +410,36 @@ module sno_bira_collect #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      list_valid_q  <= '0;
-      list_row_q    <= '0;
-      list_io_q     <= '0;
-      fwd_slot_q    <= '0;
-      fwd_row_q     <= '0;
-      fwd_col_q     <= '0;
-      fwd_col_bit_q <= '0;
+      list_valid_q    <= '0;
+      list_row_q      <= '0;
+      list_io_q       <= '0;
+      fwd_slot_q      <= '0;
+      fwd_row_q       <= '0;
+      fwd_col_q       <= '0;
+      fwd_col_bit_q   <= '0;
+      last_row_must_q <= 1'b0;
+      last_col_must_q <= '0;
+      last_entered_q  <= '0;
     end else if (start_i) begin
-      list_valid_q  <= '0;
-      fwd_slot_q    <= '0;
-      fwd_row_q     <= '0;
-      fwd_col_q     <= '0;
-      fwd_col_bit_q <= '0;
+      list_valid_q    <= '0;
+      fwd_slot_q      <= '0;
+      fwd_row_q       <= '0;
+      fwd_col_q       <= '0;
+      fwd_col_bit_q   <= '0;
+      last_row_must_q <= 1'b0;
+      last_col_must_q <= '0;
+      last_entered_q  <= '0;
     end else begin
-      fwd_row_q     <= row_write_i;
-      fwd_col_q     <= col_write_i;
-      fwd_col_bit_q <= col_write_bit_i;
+      fwd_row_q       <= row_write_i;
+      fwd_col_q       <= col_write_i;
+      fwd_col_bit_q   <= col_write_bit_i;
+      last_row_must_q <= upd_row_must;
+      last_col_must_q <= upd_col_must;
+      for (int b = 0; b < int'(BITS); b++) begin
+        last_entered_q[b] <= upd_append[b] && !over_bound && !over_list;
+      end
 
-      list_valid_q  <= (list_valid_q & ~invalidate_i) | enter_slot[0] | enter_slot[1];
+      list_valid_q <= (list_valid_q & ~invalidate_i) | enter_slot[0] | enter_slot[1];
       for (int i = 0; i < int'(SLOTS); i++) begin
         for (int b = 0; b < int'(BITS); b++) begin
           if (write_slot[b][i]) begin
@@ -437,6 +502,32 @@ module sno_bira_collect #(
   writes_only_open_slots :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     ((write_slot[0] | write_slot[1]) & list_kept) == '0);
+
+  // Counts of the match stage against a count of the list as it stands,
+  // where the checks use them
+  always @(posedge clk_i) begin
+    if (rst_n_i && upd_active) begin
+      if (!row_covered) begin
+        assert (row_listed == tally(row_hit))
+        else $error("sno_bira: row count %0d is stale", row_listed);
+      end
+      for (int b = 0; b < int'(BITS); b++) begin
+        if (bit_live[b]) begin
+          assert (io_listed[b] == tally(io_hit[b]))
+          else $error("sno_bira: IO count %0d of bit %0d is stale", io_listed[b], b);
+        end
+        if (bit_live[b] && !row_covered) begin
+          assert (bit_listed[b] == |(row_hit & io_hit[b]))
+          else $error("sno_bira: listed flag of bit %0d is stale", b);
+        end
+      end
+    end
+  end
+
+  entered_by_append :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+    (upd_append[0] && !over_bound && !over_list) == (enter_slot[0] != '0) &&
+    (upd_append[1] && !over_bound && !over_list) == (enter_slot[1] != '0));
 
   // Slot pairs against a full compare of the list
   always @(posedge clk_i) begin
