@@ -155,7 +155,6 @@ module sno_bira_control #(
   logic       [ BITS-1:0][BIT_W-1:0] col_req_io;
   slot_mask_t                        invalidate;
   logic                              fail_search;
-  logic                              search_step;
   phase_e                            phase_next;
 
   always_comb begin
@@ -165,7 +164,6 @@ module sno_bira_control #(
     col_req_io   = '0;
     invalidate   = '0;
     fail_search  = 1'b0;
-    search_step  = 1'b0;
     phase_next   = phase_q;
 
     if (upd_valid_i) begin
@@ -198,9 +196,7 @@ module sno_bira_control #(
             col_req_io[1] = second_io;
             invalidate    = covered;
             phase_next    = PHASE_ROWS;
-          end else if (cols_left_i >= 2'd2 && |next_first) begin
-            search_step = 1'b1;
-          end else begin
+          end else if (cols_left_i < 2'd2 || next_first == '0) begin
             fail_search = 1'b1;
             phase_next  = PHASE_FINAL;
           end
@@ -240,7 +236,10 @@ module sno_bira_control #(
 
       // The list holds still during the search, so the first column's IO and
       // the entries it covers are taken once here, not found every cycle.
-      if (search_step) begin
+      // They are taken in every search cycle: the search reads them no more
+      // after the cycle that finds its columns or fails, and the load stays
+      // off the column search.
+      if (phase_q == PHASE_SEARCH) begin
         first_en_q <= 1'b1;
         first_q    <= next_first;
         first_io_q <= next_first_io;
@@ -264,6 +263,9 @@ module sno_bira_control #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  first_cover_only_with_first :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !first_en_q |-> first_cover_q == '0);
+
   search_reads_current_pairs :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
     phase_q inside {PHASE_SEARCH, PHASE_ROWS} |-> pairs_ready_i && !upd_valid_i);

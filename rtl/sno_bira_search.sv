@@ -76,21 +76,19 @@ module sno_bira_search #(
   // ==========================================================================
 
   // Candidate SLOTS takes no second column. Every candidate shares the first
-  // column, so one cycle tries all second columns for one first column.
-  slot_mask_t           first_cover;
+  // column, so one cycle tries all second columns for one first column. The
+  // entries of the first column are zero while there is none.
   slot_mask_t [SLOTS:0] column_cover;
   slot_mask_t [SLOTS:0] leaders;
   logic       [SLOTS:0] fits;
   logic                 second_allowed;
-
-  assign first_cover = first_en_i ? first_cover_i : '0;
 
   assign second_allowed = first_en_i ? (cols_left_i >= 2'd2) : (cols_left_i >= 2'd1);
 
   always_comb begin
     for (int candidate = 0; candidate <= int'(SLOTS); candidate++) begin
       slot_mask_t open;
-      column_cover[candidate] = first_cover;
+      column_cover[candidate] = first_cover_i;
       if (candidate < int'(SLOTS))
         column_cover[candidate] = column_cover[candidate] | same_io_i[candidate];
       open = valid_i & ~column_cover[candidate];
@@ -118,7 +116,7 @@ module sno_bira_search #(
         if (second_o[i]) begin
           second_en_o   = 1'b1;
           covered_o     = valid_i & column_cover[i];
-          second_same_o = |(first_cover & second_o);
+          second_same_o = |(first_cover_i & second_o);
         end
       end
     end
