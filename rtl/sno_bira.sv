@@ -216,7 +216,8 @@ module sno_bira #(
   logic [NC-1:0] col_pick_second;
   logic [NC-1:0] col_grant;
   logic [NC-1:0] col_grant_bit;
-  logic          short;
+  logic          row_short;
+  logic          col_short;
 
   always_comb begin
     row_pick        = '0;
@@ -245,16 +246,19 @@ module sno_bira #(
       col_grant_bit = col_pick_first;
     end
 
-    short = (row_req && row_free == '0) ||
-            (|col_req && col_free == '0) ||
-            (&col_req && col_pick_second == '0);
+    row_short = row_req && row_free == '0;
+    col_short = (|col_req && col_free == '0) || (&col_req && col_pick_second == '0);
   end
 
   // Spares taken this cycle. A failed search requests no spare, and
   // fail_search is left out here to keep the column search off these paths.
-  assign row_write     = (row_req && !short) ? row_pick : '0;
-  assign col_write     = !short ? col_grant : '0;
-  assign col_write_bit = !short ? col_grant_bit : '0;
+  // A short of spare rows or columns makes the analysis unrepairable, which
+  // reports no spare taken, so a row request is not held back by a short of
+  // columns in the same cycle, nor the other way round. This keeps the column
+  // search off the row writes.
+  assign row_write     = (row_req && !row_short) ? row_pick : '0;
+  assign col_write     = !col_short ? col_grant : '0;
+  assign col_write_bit = !col_short ? col_grant_bit : '0;
 
   // ==========================================================================
   // Registers
@@ -300,7 +304,7 @@ module sno_bira #(
       rows_left_q    <= start_rows_free;
       cols_left_q    <= start_cols_free;
     end else begin
-      if (short || fail_search) unrepairable_q <= 1'b1;
+      if (row_short || col_short || fail_search) unrepairable_q <= 1'b1;
       rows_left_q <= rows_left_q - 3'($countones(row_write));
       cols_left_q <= cols_left_q - 2'($countones(col_write));
       for (int k = 0; k < int'(NR); k++) begin
