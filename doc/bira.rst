@@ -121,13 +121,18 @@ of UNREPAIRABLE takes precedence.
 Pipeline
 --------
 
-A fail is compared with the list and the spares in the match stage, and the
-counts, the allocation and the list write are made in the update stage. The
-fail in the update stage changes the list and the spares at the end of the
-cycle, so the match stage also compares the next fail with it. In the update
-stage these results replace the match bits of the list slots and spares that
-were written in the previous cycle. Back-to-back fails on the same row or IO
-therefore never allocate a spare twice or enter a bit twice.
+A fail is compared with the list and the spares in the match stage, which
+also counts the list entries on the fail's row and on each of its IOs. The
+must-repair checks, the allocation and the list write are made in the update
+stage. The fail in the update stage changes the list and the spares at the
+end of the cycle, so the match stage also compares the next fail with it. In
+the update stage these results replace the match bits of the list slots and
+spares that were written in the previous cycle, and the counts gain the
+entries written then and lose the entries removed then. A removed row or IO
+is covered by its new spare, so its own counts are no longer used; it takes
+at most one entry from a count of the other kind, because the list holds
+each bit once. Back-to-back fails on the same row or IO therefore never
+allocate a spare twice or enter a bit twice.
 
 An append of both bits of a fail never meets a removal, and an append of one
 bit meets at most the removal of the other bit's IO. The update stage finds
@@ -195,16 +200,14 @@ slack of each synthesized build at the ASAP7 slow corner, with a clock of
 =============================== ============ =========== ============
 Build                           Spares, F    Slack       Measured by
 =============================== ============ =========== ============
-``sno_top`` (default)           2/1, F = 4   +331.3 ps   make synth
-``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +187.3 ps   make synth
-``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  -105.9 ps   make synth
+``sno_top`` (default)           2/1, F = 4   +423.0 ps   make synth
+``sno_top_edge`` (SNO_CFG_EDGE) 4/2, F = 16  +376.9 ps   make synth
+``sno_top_max`` (SNO_CFG_MAX)   4/2, F = 16  +211.0 ps   make synth
 =============================== ============ =========== ============
 
-The worst path of the default build lies outside this unit. In the edge
-build it runs from the first column registers of the column search to the
-count of spare rows left. In the max build it runs from the list valid bits
-through the list size checks back to the valid bits, and misses the clock
-(doc/known_issues.rst).
+The worst path of the default build lies outside this unit. In the edge and
+max builds it runs from the entries of the first column of the column
+search through the search for a second column to the list valid bits.
 A fail list longer than 8 entries takes its slot pairs from a compare of
 the list one cycle late to meet the clock, and a shorter one from the
 compares of the update stage, which are current in every cycle.

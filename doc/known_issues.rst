@@ -139,18 +139,6 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     time although they changed little, so part of the
                                     difference is the machine. The difference was not
                                     divided further.
-Clock of the max build              make synth misses 3.0 ns in the max build (SNO_CFG_MAX)
-                                    by 105.9 ps, on the fail list valid bits of the
-                                    redundancy analysis, which run through the list size
-                                    checks back to themselves. The edge build, with the same
-                                    4 spare rows, 2 spare columns and list of 16 entries,
-                                    meets the clock by 187.3 ps, and every other build
-                                    meets it. Runs of the max build on nearly the same list
-                                    logic gave +2.3 ps, -40.0 ps (the list logic of the
-                                    previous release), -14.0 ps and -105.9 ps (both with
-                                    the present list write), so synthesis of this path in
-                                    the large build varies by about 100 ps. Splitting the
-                                    list size checks over two cycles would mend it.
 done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
                                     28 cycles after finish_i at 4 spare rows, 2 spare
                                     columns and a list of 16 entries. A list longer than 8
@@ -159,10 +147,11 @@ done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done
                                     was written just before it, so the bound from the step
                                     counts is 29. It applies to the edge and max builds.
                                     Taking the pairs from the update stage instead, as the
-                                    shorter lists do, met 3.0 ns in the edge build
-                                    (+142.3 ps) but not in the max build (-156.9 ps, and
-                                    -146.4 ps with the present list write). The most seen
-                                    in bira_unit is 21 cycles, so its check of 28 passes.
+                                    shorter lists do, was last tried before the match stage
+                                    counted the list entries, and missed 3.0 ns in the max
+                                    build by 146.4 ps at best (make synth). It has not been
+                                    tried on the present RTL. The most seen in bira_unit is
+                                    21 cycles, so its check of 28 passes.
 =================================== ==========================================================
 
 Weaknesses

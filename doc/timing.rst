@@ -67,32 +67,32 @@ was not applied, and on an untimed port or register. The tools and their
 settings are described in ``tools/README.rst``.
 
 The figures of the last ``make synth`` run, on the present RTL, are given
-below. With ``SYNTH_THREADS=6`` on a machine of eight cores that also ran
-``make ci``, the five builds took 118 s, 27 s, 23 s, 32 s and 209 s, and the
-second run of the default build for the cells per unit (section 2.1) took
-133 s. The run failed, because the max build misses the clock.
+below. With ``SYNTH_THREADS=5`` on a machine of eight cores that also ran a
+simulation beside it, the five builds took 73 s, 19 s, 21 s, 25 s and 150 s,
+and the second run of the default build for the cells per unit (section 2.1)
+took 87 s. Every build meets the clock.
 
 ================================  ============  ===============  ===============  ================  ===============
 Figure                            ``sno_top``   ``sno_top_rom``  ``sno_top_cam``  ``sno_top_edge``  ``sno_top_max``
 ================================  ============  ===============  ===============  ================  ===============
-Cells                             361,230       85,317           85,689           114,260           787,737
-Registers                         68,422        19,879           20,005           22,336            139,308
-Cell area, macros included        52,828 um2    13,204 um2       13,282 um2       17,057 um2        114,131 um2
-Register file macros              4 (917 um2)   0                0                0                 8 (1,834 um2)
-Worst setup slack, clk            +331 ps       +458 ps          +328 ps          +187 ps           -106 ps
+Cells                             362,525       86,072           85,272           114,578           794,323
+Registers                         68,502        19,919           20,045           22,388            139,954
+Cell area, macros included        52,930 um2    13,244 um2       13,297 um2       17,105 um2        114,600 um2
+Register file macros              4 (917 um2)   0                0                0                 8 (1,835 um2)
+Worst setup slack, clk            +423 ps       +504 ps          +617 ps          +377 ps           +211 ps
 Worst setup slack, tck            +3,901 ps     +3,903 ps        +3,903 ps        +3,903 ps         +3,900 ps
-Layout estimate, clk              +225 ps       +430 ps          +440 ps          +241 ps           +144 ps
+Layout estimate, clk              +58 ps        +631 ps          +500 ps          +323 ps           +68 ps
 Latch, loop or undriven warnings  none          none             none             none              none
 Untimed ports or registers        none          none             none             none              none
 ================================  ============  ===============  ===============  ================  ===============
 
-The worst path of the edge build runs from the first column registers of
-the redundancy analysis (``u_bira.u_control.first_en_q``) to the count of
-spare rows left (``u_bira.rows_left_q``). That of the max build runs from
-the fail list valid bits through the list size checks to the valid bits
-(``u_bira.u_collect.list_valid_q``), and misses the clock by 105.9 ps
-(doc/known_issues.rst). The redundancy analysis datasheet describes the
-pipeline behind these paths.
+The worst path of the edge and max builds runs in the redundancy analysis,
+from the entries of the first column of the column search
+(``u_bira.u_control.first_cover_q``) through the search for a second
+column to the fail list valid bits (``u_bira.u_collect.list_valid_q``),
+which lose the entries the chosen columns cover. It meets the clock by
+376.9 ps in the edge build and 211.0 ps in the max build. The redundancy
+analysis datasheet describes the pipeline behind these paths.
 
 The release 1.3 figures of the same target are listed below with the change
 to the present RTL.
@@ -100,15 +100,15 @@ to the present RTL.
 ==========================  ===============  ============  ========
 Figure                      Build            Release 1.3   Change
 ==========================  ===============  ============  ========
-Cells                       ``sno_top``      388,437       -27,207
-Worst setup slack, clk      ``sno_top``      +407 ps       -76 ps
-Layout estimate, clk        ``sno_top``      +7 ps         +218 ps
-Cells                       ``sno_top_rom``  87,838        -2,521
-Worst setup slack, clk      ``sno_top_rom``  +647 ps       -189 ps
-Layout estimate, clk        ``sno_top_rom``  +727 ps       -297 ps
-Cells                       ``sno_top_cam``  88,537        -2,848
-Worst setup slack, clk      ``sno_top_cam``  +613 ps       -285 ps
-Layout estimate, clk        ``sno_top_cam``  +438 ps       +2 ps
+Cells                       ``sno_top``      388,437       -25,912
+Worst setup slack, clk      ``sno_top``      +407 ps       +16 ps
+Layout estimate, clk        ``sno_top``      +7 ps         +51 ps
+Cells                       ``sno_top_rom``  87,838        -1,766
+Worst setup slack, clk      ``sno_top_rom``  +647 ps       -143 ps
+Layout estimate, clk        ``sno_top_rom``  +727 ps       -96 ps
+Cells                       ``sno_top_cam``  88,537        -3,265
+Worst setup slack, clk      ``sno_top_cam``  +613 ps       +4 ps
+Layout estimate, clk        ``sno_top_cam``  +438 ps       +62 ps
 ==========================  ===============  ============  ========
 
 In release 1.3 every collar port carried the CAM fields (298 bits of
@@ -123,7 +123,7 @@ RAM port structure, which they hold at zero.
 
 The worst paths of the ROM build moved. Its least setup slack is still the
 sequencer path to the transparent sequencer's first word described below,
-which the synthesis of the ROM build now meets by 458 ps against 647 ps in
+which the synthesis of the ROM build now meets by 504 ps against 647 ps in
 release 1.3, although that logic did not change. Release 1.3 had the CAM
 fields in the same port structures as the RAM fields, so the CAM ports were
 timed. The present CAM port group has its port delays in
@@ -144,12 +144,13 @@ earlier runs from the collar select of a controller's run control
 repair register (``u_repair.update_q``). The
 layout of the reduced build holds both paths in each of its RAM collars and
 meets them by more than 900 ps (section 3), so they stay the ones to watch
-when the full build is laid out. In the CAM build the estimate's worst path
-runs from a CAM collar's operation register to its request port
-(``cam_req_o``), in the ROM build it is the transparent sequencer path
-above, in the edge build the path from the first column registers to the
-spare rows left in the redundancy analysis, and in the max build the weight sum of the scheduler
-(``u_serve.weight_sum_q``).
+when the full build is laid out. In the max build the estimate's worst path
+is the same collar path as in the default build. In the CAM build it runs
+from a functional request input (``fn_req_i``) to a macro request port
+(``mem_req_o``), in the ROM build it is the transparent sequencer path
+above, and in the edge build it runs in the redundancy analysis from the
+fail list valid bits to the IO of a new spare column
+(``u_bira.col_new_io_q``).
 
 Cells per Unit
 --------------
@@ -178,35 +179,36 @@ order of the printed lines.
 =============================  ===========  ===========
 Unit                           Release 1.3  Present
 =============================  ===========  ===========
-Collars                        118,604      118,108
-Collar repair registers        29,355       29,785
-Comparator                     23,593       23,699
-Signature compare              7,674        7,743
-MISR                           2,928        2,963
-Fail FIFO                      30,230       30,276
-Sequencer                      11,446       11,813
-Transparent sequencer          2,487        2,489
-Program store                  9,475        9,221
-Controller registers           27,493       28,832
-SIG_EXPECT table               34,035       34,147
-Run control                    8,192        8,312
-Controller result              2,495        2,560
-BIRA                           7,600        8,463
-Controller node and rest       9,888        10,128
-Scheduler                      4,950        5,266
-Period timer                   414          418
-Hub registers                  822          815
-Fuse and repair table          6,312        6,346
-Access, network and rest       111,352      83,909
-Total                          449,345      425,293
-Flat netlist                   388,437      361,230
+Collars                        118,604      118,230
+Collar repair registers        29,355       29,601
+Comparator                     23,593       23,710
+Signature compare              7,674        7,661
+MISR                           2,928        2,957
+Fail FIFO                      30,230       30,288
+Sequencer                      11,446       11,771
+Transparent sequencer          2,487        2,456
+Program store                  9,475        9,307
+Controller registers           27,493       28,712
+SIG_EXPECT table               34,035       34,050
+Run control                    8,192        8,330
+Controller result              2,495        2,557
+BIRA                           7,600        9,067
+Controller node and rest       9,888        10,053
+Scheduler                      4,950        5,288
+Period timer                   414          413
+Hub registers                  822          816
+Fuse and repair table          6,312        6,254
+Access, network and rest       111,352      83,905
+Total                          449,345      425,426
+Flat netlist                   388,437      362,525
 =============================  ===========  ===========
 
-The total is 15.7 % above the flat netlist in release 1.3 and 17.7 % in
-the present run. Of the 24,052 cells less in all, 27,443 are in the access,
+The total is 15.7 % above the flat netlist in release 1.3 and 17.4 % in
+the present run. Of the 23,919 cells less in all, 27,447 are in the access,
 network and rest unit, which holds the buffers of the constant output bits
-of the collar ports at the top level. The BIRA unit grew by 863 cells with
-the slot pairs and counts that its final search reads from registers.
+of the collar ports at the top level. The BIRA unit grew by 1,467 cells with
+the slot pairs and counts that its final search reads from registers and
+the list counts of its match stage.
 Release 1.2 (``106c8cf``) was counted from the same kind of run by summing its cell report outside the
 make targets, which gave 420,305 cells in all and 83,780 in the access,
 network and rest unit. Nearly all of the growth since then is in that unit,
@@ -263,34 +265,36 @@ Worst Core Clock Paths
 ----------------------
 
 The ten endpoints with the least setup slack on ``clk`` in the last
-``make synth`` run of the default build are listed below. All are the
+``make synth`` run of the default build are listed below. Eight are the
 registered first element of the next pass in the transparent sequencer
 (``u_seq.u_transp.first_word_q`` and ``first_map_q``). That path starts at
 the next pair entry (``u_seq.next_entry_q``) and runs through the built-in
 element table, the read map of a prediction pass and the pause skip
-(``rtl/sno_seq_transp.sv``). All meet the clock.
+(``rtl/sno_seq_transp.sv``). The other two are macro request ports
+(``mem_req_o``), reached from the operation register of collar 62
+(``u_collar.op_q``) through the background expander. All meet the clock.
 
 =====  ==============================================  ===========
 Rank   Endpoint                                        Slack (ps)
 =====  ==============================================  ===========
-1      ``g_ctrl[1]`` ``u_transp.first_map_q[4]``       +331.3
-2      ``g_ctrl[1]`` ``u_transp.first_map_q[3]``       +374.5
-3      ``g_ctrl[1]`` ``u_transp.first_map_q[1]``       +402.0
-4      ``g_ctrl[1]`` ``u_transp.first_map_q[5]``       +403.3
-5      ``g_ctrl[1]`` ``u_transp.first_map_q[2]``       +419.5
-6      ``g_ctrl[1]`` ``u_transp.first_map_q[6]``       +441.4
-7      ``g_ctrl[1]`` ``u_transp.first_map_q[8]``       +442.6
-8      ``g_ctrl[2]`` ``u_transp.first_map_q[1]``       +452.6
-9      ``g_ctrl[1]`` ``u_transp.first_word_q[22]``     +454.2
-10     ``g_ctrl[1]`` ``u_transp.first_map_q[7]``       +456.1
+1      ``g_ctrl[2]`` ``u_transp.first_map_q[11]``      +423.0
+2      ``g_ctrl[2]`` ``u_transp.first_map_q[1]``       +429.0
+3      ``g_ctrl[2]`` ``u_transp.first_map_q[9]``       +439.3
+4      ``g_ctrl[2]`` ``u_transp.first_map_q[10]``      +450.3
+5      ``mem_req_o[42315]``                            +473.1
+6      ``mem_req_o[42619]``                            +473.1
+7      ``g_ctrl[2]`` ``u_transp.first_word_q[21]``     +477.2
+8      ``g_ctrl[2]`` ``u_transp.first_map_q[2]``       +481.6
+9      ``g_ctrl[2]`` ``u_transp.first_word_q[22]``     +487.3
+10     ``g_ctrl[1]`` ``u_transp.first_map_q[1]``       +491.6
 =====  ==============================================  ===========
 
 The worst ``tck`` paths end at the ``tdo_o`` and ``tdo_en_o`` outputs, which
 are launched on the falling edge of ``tck``.
 
-Before layout, 2,195 nets of the default build are over the slew limit and
-25 over the capacitance limit of the libraries (524 and 3 in the ROM build,
-634 and 2 in the CAM build, 893 and 2 in the edge build, 6,706 and 141 in
+Before layout, 2,069 nets of the default build are over the slew limit and
+30 over the capacitance limit of the libraries (552 and 2 in the ROM build,
+565 and 2 in the CAM build, 802 and 4 in the edge build, 7,730 and 89 in
 the max build). The largest is the synchronized core reset,
 which is left unbuffered before placement. The layout flow buffers these
 nets.
@@ -350,9 +354,9 @@ at 40 % utilization left 6,096 places, so ``syn/config.mk`` places them on
 every track (``PLACE_PINS_ARGS``), which gives about 12,200. The present
 ports are fewer, and the setting was kept.
 
-The results of the last ``make pnr`` runs are given below. They were made on
-the present RTL, the hub on 4 cores (``NUM_CORES=4``) and the reduced build
-on 6, proofs included, on a machine that also ran synthesis or ``make ci``. The reduced build holds
+The results of the last ``make pnr`` run are given below. It was made on
+the present RTL on 5 cores (``NUM_CORES=5``), proofs included, on a machine
+that also ran synthesis and a simulation. The reduced build holds
 both paths that the layout estimate of ``make synth`` names for the default
 build in each of its RAM collars, the test bus to the repair register and
 the operation register to the macro port, and meets the clock with the
@@ -363,14 +367,14 @@ part.
 ==============================  ==================  ==================
 Figure                          ``sno_top_small``   ``sno_hub``
 ==============================  ==================  ==================
-Worst setup slack, WC           +917.3 ps           +1,058.4 ps
-Worst hold slack, WC            +61.6 ps            +41.0 ps
-Worst setup slack, BC           +1,058.2 ps         +1,611.2 ps
-Worst hold slack, BC            +27.0 ps            +16.4 ps
-Cells after synthesis           52,352              17,362
-Standard cells after layout     62,410              21,624
+Worst setup slack, WC           +941.4 ps           +1,058.4 ps
+Worst hold slack, WC            +61.3 ps            +41.0 ps
+Worst setup slack, BC           +1,064.2 ps         +1,611.2 ps
+Worst hold slack, BC            +24.5 ps            +16.4 ps
+Cells after synthesis           52,459              17,362
+Standard cells after layout     62,826              21,624
 Macros placed                   0                   4 (936 um2)
-Area after layout, with macros  8,783 um2           4,066 um2
+Area after layout, with macros  8,830 um2           4,066 um2
 Core utilization                43%                 43%
 Unrouted nets                   0                   0
 Router DRC violations           0                   0
@@ -436,7 +440,7 @@ Every output known after reset        pass          pass
 JTAG MATS+ and APB March C- session   pass          pass
 ROM collar fails its signature        pass          pass
 CAM collar fails CAM-ML               pass          pass
-Wall time of the run                  27 s          74 s
+Wall time of the run                  12 s          57 s
 ====================================  ============  ============
 
 Open Items

@@ -91,8 +91,8 @@ targets are the customer's.
 | BIRA against an exhaustive allocator, 3,450 maps over every spare count | at least 98% of repairable maps, no unrepairable map called repairable | 100% (1,995 of 1,995), none | make test (bira_unit) |
 | Robustness, 1 packet in 500 corrupted and fuse-copy damage | correct result or reported error within 2 ms (666,000 cycles) | every session correct or reported, worst 15,115 cycles (88 sessions) | make test (top_robustness_1, top_robustness_2) |
 | Power-up fuse load with readback, default build | within 2 ms | 14,950 to 20,157 cycles | make test (fuse_unit_1) |
-| Core clock, slow corner, full build, ROM, CAM, edge (4 spare rows, 2 spare columns, F = 16) and max sweep builds | 3.0 ns | +331 ps, +458 ps, +328 ps and +187 ps slack, max build missed by 106 ps (361,230, 85,317, 85,689, 114,260 and 787,737 cells), no untimed port or register (doc/known_issues.rst) | make synth |
-| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed, a minimum and maximum delay on every port | clean at both corners, worst setup +917.3 ps, worst hold +16.4 ps, every net routed, no DRC violation, no port without delays and no unconstrained endpoint, routed netlists proved equal to the RTL | make pnr |
+| Core clock, slow corner, full build, ROM, CAM, edge (4 spare rows, 2 spare columns, F = 16) and max sweep builds | 3.0 ns | +423 ps, +504 ps, +617 ps, +377 ps and +211 ps slack (362,525, 86,072, 85,272, 114,578 and 794,323 cells), no untimed port or register | make synth |
+| Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed, a minimum and maximum delay on every port | clean at both corners, worst setup +941.4 ps, worst hold +16.4 ps, every net routed, no DRC violation, no port without delays and no unconstrained endpoint, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.6% lines, 94.6% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
