@@ -235,10 +235,10 @@ module sno_bira_control #(
       if (phase_q == PHASE_FINAL) phase_q <= PHASE_IDLE;
 
       // The list holds still during the search, so the first column's IO and
-      // the entries it covers are taken once here, not found every cycle.
-      // They are taken in every search cycle: the search reads them no more
-      // after the cycle that finds its columns or fails, and the load stays
-      // off the column search.
+      // the entries it covers are kept here, not found every cycle. They are
+      // loaded in every search cycle, because the search reads them no more
+      // after the cycle that finds its columns or fails, and this keeps the
+      // load off the column search.
       if (phase_q == PHASE_SEARCH) begin
         first_en_q <= 1'b1;
         first_q    <= next_first;
