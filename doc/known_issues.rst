@@ -28,7 +28,7 @@ that are not met are listed below, each with its reason.
 Item                                Reason
 =================================== ==========================================================
 Tests left out of coverage          make coverage runs 64 of the 232 tests of the list under
-                                    Verilator, which count 91.6 % of lines and 94.6 % of
+                                    Verilator, which count 91.7 % of lines and 94.6 % of
                                     branches. The 168 marked nocov in dv/tests.list run once
                                     each in the simulator (make test-rest), for the reasons
                                     below. Code that only they reach is not counted.
@@ -126,19 +126,22 @@ Tests left out of coverage          make coverage runs 64 of the 232 tests of th
 make ci on two cores                The aim is 30 minutes on a machine of two cores, the limit
                                     60 minutes and 110 CPU minutes. .ci/run on a clean clone
                                     with an empty HOME, confined to two cores (taskset) with
-                                    nothing else running, took 3,955 s (66 minutes) and 7,856
-                                    CPU seconds (131 minutes) and passed 231 of 231 tests, so
-                                    the limit and the aim are missed. The stages took 76 s
-                                    (lint), 4 s (elab), 281 s (formal), 1 s
-                                    (access-openocd), 1,518 s (coverage), 1,818 s
-                                    (test-rest) and 252 s (mutants). The same tree took
-                                    1,241 s on eight cores of the same machine. The last tree
-                                    before it measured 3,207 s and 6,358 CPU seconds on two
-                                    cores of a machine of the same kind. Every stage took
-                                    longer, the formal proofs by 29 % and lint by 15 % in CPU
-                                    time although they changed little, so part of the
-                                    difference is the machine. The difference was not
-                                    divided further.
+                                    nothing else running, took 4,415 s (74 minutes) and 8,773
+                                    CPU seconds (146 minutes) and passed 232 of 232 tests, so
+                                    the limit and the aim are missed. The stages took 86 s
+                                    (lint), 4 s (elab), 310 s (formal), 1 s
+                                    (access-openocd), 1,617 s (coverage), 2,139 s
+                                    (test-rest) and 253 s (mutants). The same tree took
+                                    1,205 s on eight cores of the same machine. An earlier
+                                    tree measured 3,955 s and 7,856 CPU seconds on two cores,
+                                    and one before it 3,207 s and 6,358 CPU seconds on two
+                                    cores of a machine of the same kind. The two longest
+                                    top-level tests, top_robustness_1 and top_sweep_max, ran
+                                    side by side on the RTL before and after the last change
+                                    of the redundancy analysis in 219 s and 143 s against
+                                    237 s and 136 s, so that change does not account for the
+                                    difference, and part of it is the machine. The difference
+                                    was not divided further.
 done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
                                     28 cycles after finish_i at 4 spare rows, 2 spare
                                     columns and a list of 16 entries. A list longer than 8

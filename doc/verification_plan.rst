@@ -1078,8 +1078,8 @@ Content check                  FAIL for each of 1,000           make test       
 CAM fault detection            At least 99 % of 1,000 faults    make test                    1,000 of 1,000 (100.00 %), every
                                drawn before the run, an entry   (cam_fault_detection)        record equal to the model's
                                fault named by a record
-Line and branch coverage       90 % of rtl/ each                make coverage                91.6 % of lines, 94.6 % of
-                                                                                             branches over 64 of the 231
+Line and branch coverage       90 % of rtl/ each                make coverage                91.7 % of lines, 94.6 % of
+                                                                                             branches over 64 of the 232
                                                                                              tests
 Cover points                   Every bin hit or excluded        make coverage                292 of 296 hit, 4 excluded,
                                                                                              none missed

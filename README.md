@@ -94,9 +94,9 @@ targets are the customer's.
 | Core clock, slow corner, full build, ROM, CAM, edge (4 spare rows, 2 spare columns, F = 16) and max sweep builds | 3.0 ns | +423 ps, +504 ps, +617 ps, +377 ps and +211 ps slack (362,525, 86,072, 85,272, 114,578 and 794,323 cells), no untimed port or register | make synth |
 | Layout, reduced build with its ROM and CAM collars and hub, WC and BC | no negative slack, no DRC, every net routed, a minimum and maximum delay on every port | clean at both corners, worst setup +941.4 ps, worst hold +16.4 ps, every net routed, no DRC violation, no port without delays and no unconstrained endpoint, routed netlists proved equal to the RTL | make pnr |
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
-| Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.6% lines, 94.6% branches | make coverage |
+| Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.7% lines, 94.6% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
-| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 66 minutes and 131 CPU minutes on two cores, so the limit and the aim are missed (doc/known_issues.rst); 21 minutes on eight cores | .ci/run |
+| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 74 minutes and 146 CPU minutes on two cores, so the limit and the aim are missed (doc/known_issues.rst); 20 minutes on eight cores | .ci/run |
 | Formal proofs, 39 tasks | every task proved | 39 of 39 | make formal |
 | Planted faults, 57 rows (three removed when their lines were replaced) | each killed, proved equivalent or waived, at most two waived | 47 killed, 8 equivalent, 2 waived | make mutants |
 
@@ -120,19 +120,19 @@ The stage times of .ci/run on a clean clone with an empty HOME are listed
 below for the present tree, confined to two cores (taskset) and on all
 eight cores of the same machine, each with nothing else running, and for
 release 1.3 on two cores. CPU is user plus system time, as .ci/run prints
-it. Both runs of the present tree passed all 231 tests. The verification
+it. Both runs of the present tree passed all 232 tests. The verification
 plan is doc/verification_plan.rst.
 
 | Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU | Release 1.3, two cores, wall | Release 1.3, two cores, CPU |
 |---|---|---|---|---|---|---|
-| make lint | 76 s | 141 s | 50 s | 124 s | 92 s | 171 s |
-| make elab | 4 s | 8 s | 2 s | 5 s | 4 s | 6 s |
-| make formal | 281 s | 546 s | 87 s | 501 s | 292 s | 561 s |
-| make access-openocd | 1 s | 0 s | 1 s | 1 s | 1 s | 0 s |
-| make coverage | 1,518 s | 3,020 s | 519 s | 2,820 s | 1,551 s | 3,085 s |
-| make test-rest | 1,818 s | 3,632 s | 509 s | 3,897 s | 1,963 s | 3,924 s |
-| make mutants | 252 s | 503 s | 69 s | 509 s | 193 s | 384 s |
-| .ci/run in all, package install included | 3,955 s (66 minutes) | 7,856 s (131 minutes) | 1,241 s (21 minutes) | 7,862 s (131 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
+| make lint | 86 s | 165 s | 51 s | 125 s | 92 s | 171 s |
+| make elab | 4 s | 7 s | 3 s | 8 s | 4 s | 6 s |
+| make formal | 310 s | 597 s | 107 s | 579 s | 292 s | 561 s |
+| make access-openocd | 1 s | 1 s | 1 s | 1 s | 1 s | 0 s |
+| make coverage | 1,617 s | 3,218 s | 577 s | 3,087 s | 1,551 s | 3,085 s |
+| make test-rest | 2,139 s | 4,276 s | 406 s | 3,211 s | 1,963 s | 3,924 s |
+| make mutants | 253 s | 504 s | 57 s | 422 s | 193 s | 384 s |
+| .ci/run in all, package install included | 4,415 s (74 minutes) | 8,773 s (146 minutes) | 1,205 s (20 minutes) | 7,436 s (124 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
 
 `make model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
