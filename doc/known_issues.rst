@@ -132,14 +132,11 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     (lint), 4 s (elab), 310 s (formal), 1 s
                                     (access-openocd), 1,617 s (coverage), 2,139 s
                                     (test-rest) and 253 s (mutants). The same tree took
-                                    1,205 s on eight cores of the same machine. An earlier
-                                    tree measured 3,955 s and 7,856 CPU seconds on two cores,
-                                    and one before it 3,207 s and 6,358 CPU seconds on two
-                                    cores of a machine of the same kind. The two longest
-                                    top-level tests, top_robustness_1 and top_sweep_max, ran
-                                    side by side on the RTL before and after the last change
-                                    of the redundancy analysis in 219 s and 143 s against
-                                    237 s and 136 s, so that change does not account for the
+                                    1,205 s on eight cores of the same machine. The previous
+                                    tree took 3,955 s on two cores. The two longest top-level
+                                    tests, top_robustness_1 and top_sweep_max, ran side by
+                                    side on both trees in 219 s and 143 s against 237 s and
+                                    136 s, so the RTL change does not account for the
                                     difference, and part of it is the machine. The difference
                                     was not divided further.
 done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
