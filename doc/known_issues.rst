@@ -135,10 +135,10 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     1,205 s on eight cores of the same machine. The previous
                                     tree took 3,955 s on two cores. The two longest top-level
                                     tests, top_robustness_1 and top_sweep_max, ran side by
-                                    side on both trees in 219 s and 143 s against 237 s and
-                                    136 s, so the RTL change does not account for the
-                                    difference, and part of it is the machine. The difference
-                                    was not divided further.
+                                    side in 219 s and 143 s on the previous tree and in 237 s
+                                    and 136 s on the present one, so the RTL change does not
+                                    account for the difference, and part of it is the
+                                    machine. The difference was not divided further.
 done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
                                     28 cycles after finish_i at 4 spare rows, 2 spare
                                     columns and a list of 16 entries. A list longer than 8
