@@ -195,9 +195,11 @@ cell that fails one read in three. The top-level tests are listed below.
 =============== ===========================================================
 Test            Checks
 =============== ===========================================================
-diag_stop       Stop on the 3rd fail of a stuck-at map, exact resume point,
-                BUSY and ILLEGAL writes, then records, counters and result
-                equal to an uninterrupted run
+diag_stop       Writes of DIAG_STOP, DIAG_CTRL, RESTART_ELEM and RESTART_ADDR
+                while RUNNING are BUSY and leave the registers as they were;
+                stop on the 3rd fail of a stuck-at map, exact resume point,
+                BUSY and ILLEGAL writes while STOPPED, then records, counters
+                and result equal to an uninterrupted run
 diag_restart    Stop on the 5th fail, restart 40 sweep steps back, no false
                 fail, FAIL_COUNT and records from the restart point, result
                 DIAGNOSTIC, REPAIR entry unchanged, clean normal run after

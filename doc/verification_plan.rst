@@ -330,7 +330,8 @@ top_ctrl_read_only         1    X              Every read-only controller regist
                                                ILLEGAL, contents kept
 top_bira_mats              1    X              Repairable and unrepairable maps under March C- against the exhaustive
                                                allocator
-top_diag_stop              1    X              Stop on the third fail, writes while stopped, resume to the end
+top_diag_stop              1    X              Writes of the four diagnosis registers while running: BUSY, contents
+                                               kept; stop on the third fail, writes while stopped, resume to the end
 top_diag_restart           1    X              Restart 40 sweep steps before the stop, no false fail, DIAGNOSTIC
                                                result
 top_diag_repeat            1    X              Repeat reads (R = 3) with a cell failing one read in three

@@ -16,6 +16,7 @@ class test_diag_stop extends tb_env;
     logic [31:0] fails;
     int unsigned ops_before;
     int unsigned waited;
+    longint unsigned running_from;
     apb_regs.lock(8'h01);
     mem = sb.collars[0].mem;
 
@@ -32,9 +33,19 @@ class test_diag_stop extends tb_env;
     apb_regs.read_check(ctrl_reg(0, CTRL_DIAG_STOP), 32'd3, "DIAG_STOP");
     apb_regs.write(hub(HUB_RUN_START), 32'h1);
 
-    // Diagnosis writes are BUSY while the controller runs
+    // Diagnosis writes are BUSY while the controller runs, and change nothing
     diag_wait_state(apb_regs, 0, 2'd1, 20);
-    apb_regs.write(ctrl_reg(0, CTRL_DIAG_STOP), 32'd3, ST_BUSY);
+    running_from = vif.cycle;
+    apb_regs.write(ctrl_reg(0, CTRL_DIAG_STOP), 32'd7, ST_BUSY);
+    apb_regs.write(ctrl_reg(0, CTRL_DIAG_CTRL), 32'h0000_0004, ST_BUSY);
+    apb_regs.write(ctrl_reg(0, CTRL_RESTART_ELEM), 32'h5, ST_BUSY);
+    apb_regs.write(ctrl_reg(0, CTRL_RESTART_ADDR), 32'h123, ST_BUSY);
+    apb_regs.read_check(ctrl_reg(0, CTRL_DIAG_STOP), 32'd3, "DIAG_STOP after a BUSY write");
+    apb_regs.read_check(ctrl_reg(0, CTRL_DIAG_CTRL), 32'd0, "DIAG_CTRL after a BUSY write");
+    apb_regs.read_check(ctrl_reg(0, CTRL_RESTART_ELEM), 32'd0, "RESTART_ELEM after a BUSY write");
+    apb_regs.read_check(ctrl_reg(0, CTRL_RESTART_ADDR), 32'd0, "RESTART_ADDR after a BUSY write");
+    apb_regs.read_check(ctrl_reg(0, CTRL_STATUS), 32'd1, "STATUS after the BUSY writes", 32'h3);
+    $display("INFO: BUSY writes and reads took %0d cycles of the run", vif.cycle - running_from);
 
     // Stopped: collar held, in-flight fails recorded, resume point exact
     diag_wait_state(apb_regs, 0, 2'd2, 4000);
