@@ -126,19 +126,20 @@ Tests left out of coverage          make coverage runs 64 of the 232 tests of th
 make ci on two cores                The aim is 30 minutes on a machine of two cores, the limit
                                     60 minutes and 110 CPU minutes. .ci/run on a clean clone
                                     with an empty HOME, confined to two cores (taskset) with
-                                    nothing else running, took 4,415 s (74 minutes) and 8,773
-                                    CPU seconds (146 minutes) and passed 232 of 232 tests, so
-                                    the limit and the aim are missed. The stages took 86 s
-                                    (lint), 4 s (elab), 310 s (formal), 1 s
-                                    (access-openocd), 1,617 s (coverage), 2,139 s
-                                    (test-rest) and 253 s (mutants). The same tree took
-                                    1,205 s on eight cores of the same machine. The previous
-                                    tree took 3,955 s on two cores. The two longest top-level
-                                    tests, top_robustness_1 and top_sweep_max, ran side by
-                                    side in 219 s and 143 s on the previous tree and in 237 s
-                                    and 136 s on the present one, so the RTL change does not
-                                    account for the difference, and part of it is the
-                                    machine. The difference was not divided further.
+                                    nothing else running, took 7,688 s (128 minutes) and
+                                    15,275 CPU seconds (255 minutes) and passed 232 of 232
+                                    tests, so the limit and the aim are missed, and the run is
+                                    also past the two hours in which a CI run must end. The
+                                    stages took 117 s (lint), 7 s (elab), 502 s (formal), 1 s
+                                    (access-openocd), 2,639 s (coverage), 3,989 s (test-rest)
+                                    and 425 s (mutants). The same tree took 3,001 s on eight
+                                    cores of the same machine. The machine was slower on that
+                                    day: the tree before, which differs from it only in one
+                                    top-level test and in the documents, took 4,415 s on two
+                                    cores and 1,205 s on eight, and
+                                    make lint and make formal, whose inputs the two trees
+                                    share, took 117 s and 502 s against 86 s and 310 s on two
+                                    cores. The difference was not divided further.
 done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
                                     28 cycles after finish_i at 4 spare rows, 2 spare
                                     columns and a list of 16 entries. A list longer than 8

@@ -96,7 +96,7 @@ targets are the customer's.
 | Gate-level session of the reduced build from X, ROM and CAM collars included | every control output known after reset, session correct | clean | make gate |
 | Line and branch coverage, the 64 tests not marked nocov | 90% each | 91.7% lines, 94.6% branches | make coverage |
 | Cover points of the verification plan, transparent runs, the period timer, signature passes and CAM-ML included (same run) | every bin hit or excluded | 292 of 296 hit, 4 excluded, none missed | make coverage |
-| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 74 minutes and 146 CPU minutes on two cores, so the limit and the aim are missed (doc/known_issues.rst); 20 minutes on eight cores | .ci/run |
+| make ci on a clean clone | 30 minutes on two cores (aim), 60 minutes and 110 CPU minutes (limit) | 128 minutes and 255 CPU minutes on two cores, so the limit and the aim are missed (doc/known_issues.rst); 50 minutes on eight cores | .ci/run |
 | Formal proofs, 39 tasks | every task proved | 39 of 39 | make formal |
 | Planted faults, 57 rows (three removed when their lines were replaced) | each killed, proved equivalent or waived, at most two waived | 47 killed, 8 equivalent, 2 waived | make mutants |
 
@@ -120,19 +120,23 @@ The stage times of .ci/run on a clean clone with an empty HOME are listed
 below for the present tree, confined to two cores (taskset) and on all
 eight cores of the same machine, each with nothing else running, and for
 release 1.3 on two cores. CPU is user plus system time, as .ci/run prints
-it. Both runs of the present tree passed all 232 tests. The verification
-plan is doc/verification_plan.rst.
+it. Both runs of the present tree passed all 232 tests. They ran on a day
+when the machine was slower: make lint and make formal, whose inputs the
+present tree shares with the tree before it, took 117 s and 502 s on two
+cores against 86 s and 310 s for that tree, which took 4,415 s in all on
+two cores and 1,205 s on eight. The verification plan is
+doc/verification_plan.rst.
 
 | Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU | Release 1.3, two cores, wall | Release 1.3, two cores, CPU |
 |---|---|---|---|---|---|---|
-| make lint | 86 s | 165 s | 51 s | 125 s | 92 s | 171 s |
-| make elab | 4 s | 7 s | 3 s | 8 s | 4 s | 6 s |
-| make formal | 310 s | 597 s | 107 s | 579 s | 292 s | 561 s |
-| make access-openocd | 1 s | 1 s | 1 s | 1 s | 1 s | 0 s |
-| make coverage | 1,617 s | 3,218 s | 577 s | 3,087 s | 1,551 s | 3,085 s |
-| make test-rest | 2,139 s | 4,276 s | 406 s | 3,211 s | 1,963 s | 3,924 s |
-| make mutants | 253 s | 504 s | 57 s | 422 s | 193 s | 384 s |
-| .ci/run in all, package install included | 4,415 s (74 minutes) | 8,773 s (146 minutes) | 1,205 s (20 minutes) | 7,436 s (124 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
+| make lint | 117 s | 220 s | 92 s | 263 s | 92 s | 171 s |
+| make elab | 7 s | 12 s | 4 s | 12 s | 4 s | 6 s |
+| make formal | 502 s | 962 s | 179 s | 1,008 s | 292 s | 561 s |
+| make access-openocd | 1 s | 0 s | 1 s | 0 s | 1 s | 0 s |
+| make coverage | 2,639 s | 5,250 s | 1,241 s | 6,644 s | 1,551 s | 3,085 s |
+| make test-rest | 3,989 s | 7,975 s | 1,305 s | 10,324 s | 1,963 s | 3,924 s |
+| make mutants | 425 s | 850 s | 171 s | 1,296 s | 193 s | 384 s |
+| .ci/run in all, package install included | 7,688 s (128 minutes) | 15,275 s (255 minutes) | 3,001 s (50 minutes) | 19,552 s (326 minutes) | 4,100 s (68 minutes) | 8,135 s (136 minutes) |
 
 `make model` runs the Murphi models of the ring and sideband protocols
 (doc/models.rst) and is not part of CI. The tools that run each step, and
