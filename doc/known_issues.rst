@@ -134,11 +134,11 @@ make ci on two cores                The aim is 30 minutes on a machine of two co
                                     (access-openocd), 2,639 s (coverage), 3,989 s (test-rest)
                                     and 425 s (mutants). The same tree took 3,001 s on eight
                                     cores of the same machine. The machine was slower on that
-                                    day: the tree before, which differs from it only in one
-                                    top-level test and in the documents, took 4,415 s on two
-                                    cores and 1,205 s on eight, and
-                                    make lint and make formal, whose inputs the two trees
-                                    share, took 117 s and 502 s against 86 s and 310 s on two
+                                    day: the trees measured before, which differ from it only
+                                    in one top-level test, one RTL comment and the documents,
+                                    took 4,415 s on two cores and 1,205 s on eight, and make
+                                    lint and make formal, whose inputs differ by that comment
+                                    alone, took 117 s and 502 s against 86 s and 310 s on two
                                     cores. The difference was not divided further.
 done_o at 4/2 with F = 16           The redundancy analysis datasheet gives done_o at most
                                     28 cycles after finish_i at 4 spare rows, 2 spare

@@ -121,10 +121,10 @@ below for the present tree, confined to two cores (taskset) and on all
 eight cores of the same machine, each with nothing else running, and for
 release 1.3 on two cores. CPU is user plus system time, as .ci/run prints
 it. Both runs of the present tree passed all 232 tests. They ran on a day
-when the machine was slower: make lint and make formal, whose inputs the
-present tree shares with the tree before it, took 117 s and 502 s on two
-cores against 86 s and 310 s for that tree, which took 4,415 s in all on
-two cores and 1,205 s on eight. The verification plan is
+when the machine was slower: make lint and make formal, whose inputs
+differ from those of the trees measured before by one RTL comment, took
+117 s and 502 s on two cores against 86 s and 310 s there. Those trees
+took 4,415 s in all on two cores and 1,205 s on eight. The verification plan is
 doc/verification_plan.rst.
 
 | Stage | Two cores, wall | Two cores, CPU | Eight cores, wall | Eight cores, CPU | Release 1.3, two cores, wall | Release 1.3, two cores, CPU |
